@@ -1,0 +1,1137 @@
+.. ===========================================================================
+.. interface.rst : Boracay-ISS interface datasheet
+.. ===========================================================================
+
+==================================
+Boracay-ISS Interface Datasheet
+==================================
+
+1 Design
+========
+
+Boracay-ISS is an ion shuttling sequencer for a trapped-ion QCCD processor.
+It computes a 16-bit code for each of 192 trap electrodes in every DAC frame
+of 16 clock cycles and streams the codes to 12 DAC arrays. Eight transport
+lanes each carry an ion along a trajectory made of cubic segments in time. A
+lane's position is stepped once per frame by exact 64-bit forward
+differences, located on the knot grid of the lane's current primitive, and
+every electrode that the lane owns is evaluated from that primitive's cubic
+spline at that point. The codes pass through pre-emphasis, calibration and
+clamps before they leave the block. A timeline sequencer starts lanes, opens
+photon-counting windows on 32 detector channels, schedules 64 TTL outputs and
+branches on readout decisions.
+
+The block has one clock, ``i_clk``, of 575 MHz nominal, and one synchronous
+active-low reset, ``i_rst_n``. The detector inputs and the trigger are
+asynchronous.
+
+2 Ports
+=======
+
+2.1 Port list
+-------------
+
+The ports of ``bcy_top`` are listed in the table below. Widths use the
+parameters of ``bcy_pkg``.
+
+.. list-table:: Ports
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_s_aw*``, ``i_s_w*``, ``o_s_b*``, ``i_s_ar*``, ``o_s_r*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data (section 9)
+   * - ``o_m_ar*``, ``i_m_r*``
+     - 
+     - 
+     - AXI4 read master, 64-bit address, 256-bit data, 4-bit ID (section 7)
+   * - ``i_det``
+     - in
+     - 32
+     - Detector discriminator pulses, asynchronous
+   * - ``i_trigger``
+     - in
+     - 1
+     - External start trigger, asynchronous, rising edge
+   * - ``o_dac_valid``
+     - out
+     - 12
+     - Beat valid per DAC stream
+   * - ``i_dac_ready``
+     - in
+     - 12
+     - Beat ready per DAC stream
+   * - ``o_dac_data``
+     - out
+     - 12 x 32
+     - Beat data, channel ``2b`` in bits 15:0 and ``2b + 1`` in bits 31:16
+   * - ``o_dac_pair``
+     - out
+     - 12 x 3
+     - Channel-pair index ``b`` of the beat
+   * - ``o_dac_update``
+     - out
+     - 1
+     - Update strobe shared by all 12 DAC arrays, one cycle per frame
+   * - ``o_ttl``
+     - out
+     - 64
+     - Timed TTL outputs
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, active high level
+
+2.2 Reset
+---------
+
+While ``i_rst_n`` is low no port accepts a transfer. ``o_s_awready``,
+``o_s_wready``, ``o_s_arready``, ``o_s_bvalid``, ``o_s_rvalid``,
+``o_m_arvalid``, ``o_dac_valid``, ``o_dac_update``, ``o_ttl`` and ``o_irq``
+are low, and ``o_m_rready`` is low. All control state is reset, and the
+block has one reset domain, so a reset always resets the whole block. Table
+memories keep their contents across reset but are treated as unloaded: the
+calibration-valid flag is cleared (section 7.4), and every table must be
+loaded again before it is used. The timebase restarts at tick zero in the
+first cycle after reset ends. A transfer offered in that first cycle is
+accepted normally.
+
+3 Frame schedule and electrode mapping
+======================================
+
+3.1 Timebase
+------------
+
+The timebase is a 64-bit tick counter that counts clock cycles from the end
+of reset. Frame ``F`` starts at its sample point, tick ``16F``. The fan-out
+cycle ``c0`` of frame ``F`` is tick ``16F + 1``. All timestamps in commands are
+ticks.
+
+3.2 Mapping
+-----------
+
+Electrode ``e`` (0 to 191) is channel ``c = e / 12`` of DAC stream
+``t = e % 12``. Each beat carries two channels, so beat ``b`` (0 to 7) of
+stream ``t`` carries electrodes ``24b + t`` (bits 15:0) and ``24b + 12 + t``
+(bits 31:16), and ``o_dac_pair`` is ``b``. Electrode ``e`` is evaluated by Horner
+pipeline ``p = e % 16`` in slot ``s = e / 16``.
+
+3.3 DAC frames
+--------------
+
+The fixed latencies of a frame are listed below. They hold for every frame
+regardless of lane activity.
+
+.. list-table:: Frame latencies
+   :header-rows: 1
+
+   * - Event
+     - Tick
+   * - Sample point of frame F (lane starts decided)
+     - ``16F``
+   * - Fan-out cycle ``c0``
+     - ``16F + 1``
+   * - Earliest beat of frame F
+     - ``16F + 26`` (one cycle after the strobe of frame F - 1)
+   * - Last cycle in which a beat of frame F is accepted
+     - ``16F + 40``
+   * - Update strobe of frame F
+     - ``16F + 41``
+
+Every stream delivers exactly the 8 beats of a frame between the strobe of
+the previous frame and the strobe of its own frame, in pair order 0 to 7, so
+all 192 codes applied by one strobe belong to one frame. Beats are offered
+as soon as their codes are ready, normally from ``16F + 26`` to ``16F + 35``,
+which leaves five cycles of backpressure that a stream can absorb. A beat
+that has been offered stays valid with unchanged data and pair index until
+it is accepted. A DAC array loads each accepted beat into the input registers
+named by ``o_dac_pair`` and transfers all 16 input registers to its outputs
+on ``o_dac_update``.
+
+No beat and no strobe is sent until the calibration-valid flag is set
+(section 7.4). From the first frame whose fan-out cycle follows that, a frame
+is sent every 16 cycles. An electrode that no lane evaluates is sent with its
+last code. After reset every last code is zero.
+
+3.4 Lane start latency
+----------------------
+
+A lane that starts at the sample point of frame ``F`` evaluates its start
+position in frame ``F``, so the first strobe that carries its codes is 41
+cycles after the sample point.
+
+4 Number formats and arithmetic
+===============================
+
+4.1 Formats
+-----------
+
+Formats that the model must reproduce are listed below. Signed values are
+two's complement. ``>>>`` is an arithmetic shift right (floor), and every
+truncation named in this section is a floor.
+
+.. list-table:: Formats
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - Position, grid origin, pitch, grid length, endpoint
+     - Q16.48 signed, 64 bits, micrometers
+   * - Forward differences ``d1``, ``d2``, ``d3``
+     - Q16.48 signed per frame (squared, cubed), 64 bits
+   * - Reciprocal pitch ``recip``
+     - 32-bit unsigned, top bit set, with a 7-bit shift ``sh``
+   * - Knot index ``k``, fraction ``u``
+     - 10-bit unsigned, 20-bit unsigned (Q0.20)
+   * - Coefficients ``a``, ``b``, ``c``, ``d``
+     - 24-bit signed, Q16.8 code units
+   * - Horner value ``h``
+     - signed, 12 fraction bits (Q.12 code units)
+   * - FIR taps ``f0``, ``f1``
+     - 18-bit signed, Q3.15
+   * - Gain
+     - 16-bit unsigned, Q1.15
+   * - Offset, window limits, safe code, DAC code
+     - 16-bit signed code units
+   * - Step limit
+     - 12-bit unsigned code units per frame
+   * - SPRT weights ``W1``, ``W0``
+     - 16-bit unsigned log units
+   * - SPRT thresholds ``A``, ``B`` and LLR
+     - 24-bit signed log units
+   * - Timestamps
+     - 64-bit unsigned ticks
+
+4.2 Trajectory
+--------------
+
+A trajectory is a start position, an endpoint and a list of segments, each
+with differences ``d1``, ``d2``, ``d3`` and a frame count ``n`` of at least 1. A
+lane that starts at frame ``F0`` has position ``x = start`` in ``F0``. Each frame
+step computes, in this order and with 64-bit wrap-around adds::
+
+    x  = x + d1
+    d1 = d1 + d2
+    d2 = d2 + d3
+
+A segment loads its three differences into ``d1``, ``d2`` and ``d3`` before its
+first step and takes ``n`` steps. When the last step of the last segment has
+been taken, the position must equal the endpoint bit for bit. A mismatch
+raises ``ENDPOINT`` (section 10). The position is never corrected. The
+velocity of a frame is the ``d1`` that will be added to reach the next frame,
+and zero for a lane that is not moving. A segment may change the sign of
+``d1``, so a trajectory may reverse inside a segment.
+
+With ``S`` steps in all, frames ``F0`` to ``F0 + S`` are the trajectory frames,
+frame ``F0 + S`` is the endpoint frame and ``F0 + S + 1`` is the settle frame,
+which evaluates the lane's electrodes once more at the endpoint. From
+``F0 + S + 2`` the lane evaluates nothing until its next start, which can take
+effect at that sample point at the earliest.
+
+4.3 Locate
+----------
+
+A primitive's grid has origin ``x0``, pitch ``P``, segment count ``N`` (1 to
+1,023), grid length ``L = N * P``, reciprocal ``recip`` and shift ``sh``. The
+table generator sets ``recip = floor(2^sh / P)`` with ``sh`` chosen so that
+``2^31 <= recip < 2^32``, treating ``P`` as an integer. The position ``x`` is
+located as follows, with exact integer arithmetic on the full widths::
+
+    dx = x - x0                                   (65-bit signed)
+    if dx < 0:        k = 0, u = 0, outside
+    elif dx > L:      k = N, u = 0, outside
+    else:
+        t  = dx * recip                           (96-bit product)
+        q  = t >> sh                              (estimate, never above)
+        f  = ((t + 2^(sh - 21)) >> (sh - 20)) - q * 2^20
+        if dx >= (q + 1) * P:   k = q + 1, u = 0
+        else:                   k = q,     u = min(f, 2^20 - 1)
+        if k >= N:              k = N,     u = 0
+
+Because ``recip`` is rounded down and ``N < 2^10``, the estimate ``q`` is never
+above the true index and at most one below it, and after a correction the
+true fraction is below ``2^-21``, so ``u = 0`` is its nearest value. A position
+exactly on knot ``k`` gives ``k`` and ``u = 0``. One ulp below it gives ``k - 1``
+and ``u`` at its largest value, never a wrap to zero. A position equal to
+``x0 + L`` gives ``k = N``, ``u = 0``, which reads the end-knot row. An outside
+position is clamped as shown and raises ``OUTSIDE_GRID`` once per primitive
+start.
+
+4.4 Horner
+----------
+
+The row of electrode ``e`` (pipeline ``p``, slot ``s``) owned by a lane whose
+primitive has window start ``w`` is::
+
+    rank = s - ((w + 15 - p) >> 4)
+    row  = row_base[p] + rank * (N + 1) + k
+
+Each pipeline evaluates the row's coefficients with 12 guard bits::
+
+    t3 = (d * u) >>> 16
+    t2 = ((t3 + (c << 4)) * u) >>> 20
+    t1 = ((t2 + (b << 4)) * u) >>> 20
+    h  = t1 + (a << 4)
+
+4.5 Post-processing
+-------------------
+
+Calibration is taken from the bank that the owning lane latched. With the
+previous evaluated Horner value ``hp`` of the same electrode::
+
+    if history invalid:  hp = h
+    y  = (f0 * h + f1 * hp) >>> 15
+    z  = ((gain * y) >>> 15) + (offset << 12)
+    r  = (z + 2048) >>> 12                        (round half up)
+    c1 = min(max(r, min_code), max_code)          (window clamp if c1 != r)
+    c2 = min(max(c1, last - step), last + step)   (step clamp if c2 != c1)
+    code = c2, last = c2, hp = h, history valid
+
+An electrode that is not evaluated in a frame is sent with ``last`` and keeps
+its history. After an abort every history is invalid. ``last`` is reset to
+zero and every history is invalid after reset. Should ``last`` lie outside the
+window after a calibration change, the step limit wins and the code moves
+toward the window by at most ``step`` per frame.
+
+Every clamp of an evaluated code is flagged. The electrode's sticky clamp bit
+is set, the clamp count is incremented once per clamped code, and a
+``WINDOW_CLAMP`` or ``STEP_CLAMP`` fault (window first when both apply) is
+posted if the sticky bit was clear. ``CTRL.CLAMP_CLEAR`` clears every sticky
+bit.
+
+4.6 Accuracy budget
+-------------------
+
+The double-precision reference evaluates the stored spline at the exact
+position, ``t = (x - x0) / P - k`` with ``k`` the segment that contains ``x``,
+applies the same history rule, taps, gain and offset in double precision
+and compares the result, before rounding, with the code. The error of ``u``
+is at most ``2^-20``, so the error before rounding is at most
+``(|f0| + |f1|) * gain * s * 2^-20`` from the fraction plus about
+``8 * 2^-12`` codes from the truncations, where ``s = |b| + 2|c| + 3|d|`` is the
+swing per segment in codes. The tests use ``s <= 1024`` codes,
+``|f0| + |f1| <= 3`` and ``gain <= 1``, which bounds the error before rounding
+by 0.005 codes. Every code is then within 1 LSB, and a code differs from the
+round-to-nearest value only when the exact value lies within that error of a
+rounding boundary.
+
+5 Tables
+========
+
+5.1 Banks and words
+-------------------
+
+Every table is written by the DMA one 256-bit word per beat. Coefficients,
+trajectory segments, primitive descriptors and calibration are double-banked
+under the bank pointer ``P``. The instruction memory has one bank. A beat
+always fills whole memory words. Unused bits must be written as zero. The
+table codes and word addresses are listed below.
+
+.. list-table:: Tables
+   :header-rows: 1
+
+   * - Code
+     - Table
+     - Words
+     - Word address
+   * - 0
+     - Instructions
+     - 8,192
+     - ``pc / 2``, instruction ``pc`` even in bits 127:0
+   * - 1
+     - Coefficients
+     - 16 x 512 per bank
+     - ``p * 512 + row / 2``, even row in bits 95:0, odd in 191:96
+   * - 2
+     - Trajectory segments
+     - 1,024 per bank
+     - segment index
+   * - 3
+     - Primitive descriptors
+     - 1,024 per bank
+     - ``desc * 4 + w`` for word ``w`` (0 to 3)
+   * - 4
+     - Calibration
+     - 96 per bank
+     - ``e / 2``, even electrode in bits 127:0
+
+5.2 Coefficient row
+-------------------
+
+A row is 96 bits: ``a`` in bits 23:0, ``b`` in 47:24, ``c`` in 71:48 and ``d`` in
+95:72. A primitive with ``N`` segments stores ``N + 1`` rows per electrode, the
+rows of one electrode consecutive from its rank's base. Row ``N`` is the end
+knot and holds the spline's value there in ``a``, with ``b``, ``c`` and ``d`` zero.
+
+5.3 Trajectory segment
+----------------------
+
+.. list-table:: Segment word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:0
+     - ``d1``
+   * - 127:64
+     - ``d2``
+   * - 191:128
+     - ``d3``
+   * - 223:192
+     - Frame count ``n`` (at least 1)
+   * - 255:224
+     - Reserved, zero
+
+5.4 Primitive descriptor
+------------------------
+
+A descriptor is four words (1,024 bits). The fields are listed in the table
+below, with bit positions over the whole descriptor.
+
+.. list-table:: Descriptor
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - Kind: 0 linear, 1 approach, 2 junction pass, 3 exit, 4 split, 5 merge
+   * - 15:8
+     - Window start electrode ``win_lo``
+   * - 23:16
+     - Window end electrode ``win_hi`` (inclusive)
+   * - 31:24
+     - Junction set, one bit per junction
+   * - 41:32
+     - Segment count ``N`` of the grid
+   * - 54:48
+     - Reciprocal shift ``sh``
+   * - 95:64
+     - Reciprocal pitch ``recip``
+   * - 191:128
+     - Grid origin ``x0``
+   * - 255:192
+     - Pitch ``P``
+   * - 319:256
+     - Grid length ``L``
+   * - 383:320
+     - Trajectory start position
+   * - 447:384
+     - Trajectory endpoint
+   * - 457:448
+     - First segment index
+   * - 473:464
+     - Segment count of the trajectory
+   * - 767:512
+     - Row base of pipeline ``p`` in bits ``512 + 16p + 9 : 512 + 16p``
+   * - 831:768
+     - Split partner end position
+   * - 839:832
+     - Split partner part start electrode
+   * - 847:840
+     - Split partner part end electrode (inclusive)
+
+All other bits are reserved and must be zero.
+
+5.5 Calibration
+---------------
+
+.. list-table:: Calibration of one electrode
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 17:0
+     - ``f0``
+   * - 35:18
+     - ``f1``
+   * - 51:36
+     - Gain
+   * - 67:52
+     - Offset
+   * - 83:68
+     - Window minimum code
+   * - 99:84
+     - Window maximum code
+   * - 115:100
+     - Safe code
+   * - 127:116
+     - Step limit
+
+5.6 Instructions
+----------------
+
+An instruction is 128 bits. The fields are listed below, and section 6 gives
+each instruction's use of them.
+
+.. list-table:: Instruction fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127:120
+     - Opcode
+   * - 119:112
+     - ``a``
+   * - 111:104
+     - ``b``
+   * - 103:96
+     - ``c``
+   * - 95:88
+     - ``d``
+   * - 87:80
+     - ``e``
+   * - 77:64
+     - ``target`` (instruction index)
+   * - 63:0
+     - ``imm``
+
+6 Sequencer
+===========
+
+6.1 Execution
+-------------
+
+Writing ``CTRL.RUN`` while the sequencer is halted starts the program at
+``SEQ_START``, clears the four loop counters and the per-channel window
+numbers, and sets the cursor to the current tick plus the issue latency of
+12 ticks. Straight-line code issues one instruction per cycle, and a taken
+branch costs at most three cycles. Lane commands, readout windows and TTL
+events carry the cursor as their timestamp and enter the queue of their unit.
+The sequencer stalls while that queue is full. A command that leaves the
+sequencer with a timestamp below the current tick is late: it is still
+issued, ``LATE_CMD`` is posted and the late count is incremented.
+
+A wait resolves in the cycle that the sequencer sees its condition, and sets
+the cursor to that tick plus 12 (the issue latency). A wait until time
+therefore resolves at its time, or at once when that time has passed. A
+rising edge of the synchronized trigger sets a pending flag, and one wait for
+the trigger consumes it.
+
+Writing ``CTRL.HALT`` stops the sequencer after the instruction in progress.
+Queued commands stay queued.
+
+6.2 Windows and results
+-----------------------
+
+The sequencer numbers the windows it opens on each channel, 1 for the first
+after ``CTRL.RUN``, modulo 256. A wait, branch or arm names a window by
+channel and by a back-reference ``back``: 0 is the latest window opened on the
+channel, 1 the one before it, and so on. The named window number is
+``latest - back``, resolved when the instruction executes.
+
+6.3 Instruction set
+-------------------
+
+The instruction set is listed below. Fields not named are ignored and should
+be zero.
+
+.. list-table:: Instructions
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Code
+     - Name
+     - Operation
+   * - 0x00
+     - NOP
+     - None
+   * - 0x01
+     - DELAY
+     - ``cursor += imm``
+   * - 0x02
+     - WAIT_TIME
+     - Wait until ``tick >= imm``
+   * - 0x03
+     - WAIT_TRIG
+     - Wait for a pending trigger and consume it
+   * - 0x04
+     - WAIT_RESULT
+     - Wait until channel ``a[4:0]``'s window ``back = c`` has a decision
+   * - 0x05
+     - BRANCH
+     - As WAIT_RESULT, then jump to ``target`` if bit ``result`` of ``d`` is set
+   * - 0x06
+     - JUMP
+     - Jump to ``target``
+   * - 0x07
+     - LOOP_SET
+     - Load loop counter ``a[1:0]`` with ``imm[31:0]``
+   * - 0x08
+     - LOOP
+     - Decrement counter ``a[1:0]``, jump to ``target`` unless it reached zero
+   * - 0x10
+     - LANE_START
+     - Start descriptor ``b`` on lane ``a[2:0]``
+   * - 0x11
+     - LANE_ARM
+     - Arm lane ``a[2:0]`` with candidates ``b`` (BRIGHT) and ``c`` (DARK) on channel ``d[4:0]``, window ``back = e``
+   * - 0x12
+     - LANE_RELEASE
+     - Release every resource of lane ``a[2:0]`` and make it idle
+   * - 0x13
+     - SPLIT
+     - Play split descriptor ``b`` on lane ``a[2:0]`` with partner lane ``c[2:0]``
+   * - 0x14
+     - MERGE
+     - Play merge descriptor ``b`` on survivor lane ``a[2:0]`` with donor lane ``c[2:0]``
+   * - 0x18
+     - WINDOW
+     - Open the next window on channel ``a[4:0]`` for ``imm[15:0]`` frames (at least 1)
+   * - 0x19
+     - TTL
+     - Set TTL channel ``a[5:0]`` to level ``b[0]``
+   * - 0x1A
+     - IRQ
+     - Set ``IRQ_STATUS.SEQ``
+   * - 0x1B
+     - ABORT
+     - Request an abort, then halt
+   * - 0x1F
+     - HALT
+     - Halt
+
+The result codes used by BRANCH masks and in result records are 2 BRIGHT,
+3 DARK, 4 UNDECIDED, 5 TIMEOUT and 6 ABORTED. An undefined opcode posts
+``ILLEGAL_INSTR`` with the low 8 bits of its index and halts. A wait, branch
+or arm whose named window has been overwritten in the result register file
+posts ``RESULT_LOST`` with the channel and halts the sequencer (or, for an
+arm, disarms the lane).
+
+7 Host memory and DMA
+=====================
+
+7.1 Descriptors
+---------------
+
+Software builds a DMA descriptor in ``DMA_ADDR_LO``, ``DMA_ADDR_HI``,
+``DMA_LENGTH`` and ``DMA_DEST`` and pushes it with ``DMA_PUSH``. A push with
+bit 0 clear is a load of ``DMA_LENGTH`` words from the host address (32-byte
+aligned) into the table, bank and word address of ``DMA_DEST``. A push with
+bit 0 set is a bank swap. The queue holds four descriptors, and a push to a
+full queue is answered with SLVERR and dropped. Descriptors run in order.
+
+7.2 Read master
+---------------
+
+The read master issues INCR bursts of 32-byte beats (``arsize`` 5) of at most
+16 beats that never cross a 4 KB boundary, keeps up to four bursts
+outstanding, and uses ID 0, ``arcache`` 0 and ``arprot`` 0. It accepts
+``rvalid`` in any cycle outside reset and writes each beat's word into its
+table as it arrives. An error response (SLVERR or DECERR) ends the descriptor
+with ``DMA_ERROR``. The data of bursts still outstanding is taken and dropped.
+
+7.3 Checks at the head of the queue
+-----------------------------------
+
+A load is checked when it reaches the head of the queue. A load into the
+playing bank ``P`` is refused with ``DMA_REFUSED``. A load into the instruction
+memory while the sequencer is not halted is refused with ``DMA_REFUSED``. A
+load into the fill bank while a lane still references that bank waits at
+the head until the reference ends.
+
+After a refused or failed load, the DMA discards every following load until
+the next swap. That swap is cancelled with ``SWAP_CANCELLED`` and the bank
+pointer is left unchanged, so a partly loaded bank never plays.
+``DMA_STATUS.DISCARD`` shows this state.
+
+7.4 Bank swap and calibration valid
+-----------------------------------
+
+A swap at the head of the queue is applied at the first sample point at
+which no lane references the fill bank, after every earlier descriptor has
+completed. ``P`` then toggles, ``IRQ_STATUS.SWAP`` is set, and lanes that stage
+afterwards use the new bank, while lanes already playing finish on the old
+one. A lane references a bank from the cycle it starts staging until the end
+of its settle frame, or until its staged command is dropped.
+
+The calibration-valid flag is cleared by reset. It is set by the first swap
+whose new playing bank has received a complete calibration load since reset.
+Until it is set, no DAC beat or strobe is sent, no underrun is detected, and
+an abort holds every code.
+
+8 Lanes, ownership and readout
+==============================
+
+8.1 Lane commands
+-----------------
+
+Each lane has a command queue of two entries, and the sequencer stalls on a
+command for a lane whose queue is full. A lane takes the next command from
+its queue when it has no command staged. It latches ``P`` as its bank, reads
+the descriptor, stages the trajectory and the start location, and requests
+its resource set. The command starts at the first sample point that is at or
+after its timestamp, after staging and the grant, and after the lane's
+previous primitive has passed its settle frame.
+
+At a start, the lane's owned electrodes become the new window. Electrodes it
+owned outside the new window are released at the same frame boundary and
+hold their last codes. A lane state is shown in ``LANE_STATE``. It is IDLE,
+HOLD, MOVE (linear), APPROACH, PASS, EXIT, SPLIT, MERGE or ABORT, with codes
+0 to 8 in that order. A playing lane shows its primitive's state until its
+settle frame ends, and HOLD after that.
+
+8.2 Resource sets and the arbiter
+---------------------------------
+
+A lane's resource set is the electrodes of its window plus, for an approach,
+the junction set of the descriptor. A junction pass is refused with
+``ILLEGAL_LANE`` unless the lane owns every junction of its set from an
+earlier approach. An exit is refused unless the lane's last primitive was a
+pass. The junctions are released at the end of the exit's settle frame.
+``LANE_RELEASE`` releases every electrode and junction of a lane that is not
+playing or staging and makes it IDLE. A refused command is dropped and the
+lane stays as it was.
+
+Requests are granted only as a whole, at frame boundaries. The age order
+puts a request that started waiting in an earlier frame ahead of a younger
+one, and requests that started in the same frame in lane order, lowest
+first. Lane ``i`` waits for lane ``j`` when
+
+* ``i`` requests a resource that ``j`` holds (a hold edge), or
+* ``j``'s request is older and both name a free resource, unless ``j`` reaches
+  ``i`` over hold edges (an age edge).
+
+A request with no wait edges is granted. A resource that the requester holds
+never blocks it, so two ions in a convoy never block each other. The
+wait-for relation is evaluated every frame. A cycle in it raises ``DEADLOCK``
+once, with the cycle's lanes as a bit mask in the index, and grants nothing
+to those lanes. Each waiting request also counts frames, and at
+``ACQUIRE_TIMEOUT`` frames (0 disables) it is dropped with
+``ACQUIRE_TIMEOUT``. The owner map stores one lane per electrode and junction,
+so each has at most one owner in every frame.
+
+8.3 Arm, split and merge
+------------------------
+
+An armed lane stages both candidates and requests the union of their
+resource sets. When the named window's decision is BRIGHT it starts
+candidate ``b``, and when it is DARK candidate ``c``, at the first sample point
+after both the decision and the grant. The start releases what only the
+other candidate needed. Any other result disarms the lane, posts
+``ARM_NO_DECISION``, and the lane keeps what it holds.
+
+A split names a partner lane, which must be IDLE with an empty queue.
+Commands to the partner are refused with ``ILLEGAL_LANE`` until the split's
+settle frame ends. At the next frame boundary the partner takes the part of
+the window named in the descriptor, with the descriptor's partner end
+position and zero velocity, and enters HOLD. A merge names a donor that must
+be in HOLD with nothing queued. The survivor's request treats the donor's
+electrodes as its own, the grant moves them to the survivor, the donor
+becomes IDLE, and the survivor plays the merge.
+
+8.4 Readout windows and gating
+------------------------------
+
+A window command opens at the first frame whose sample point is at or after
+its timestamp and lasts its length in frames. Each channel holds one open
+window and one waiting window, and the sequencer stalls on a third. The gate
+of frame ``f`` on channel ``ch`` is open while the window is open, the zone's
+lane has its frame-``f`` position inside ``[x_lo, x_hi]`` (both ends inclusive)
+and ``|v| < v_max``.
+
+The counting interval of frame ``f`` is ticks ``[16f + 41 + g, 16f + 57 + g)``,
+where ``g`` is the channel's gate delay, latched when the window opens. A
+window's first interval begins no earlier than the end of the channel's
+previous interval. A detector pulse whose rising edge is first sampled high
+by the clock edge that ends tick ``n`` counts at tick ``n + 3``, and is counted
+once, in the interval that contains that tick, when that interval's gate is
+open. Pulses and gaps are at least 4 ns wide.
+
+8.5 SPRT and results
+--------------------
+
+At the end of every interval whose gate was open, with the count ``n``
+saturated at 255::
+
+    LLR = sat24(LLR + n * W1 - W0)
+
+starting from zero at window open. The window decides BRIGHT when
+``LLR >= A`` and DARK when ``LLR <= B``, checked in that order. A window that
+reaches its last frame undecided ends UNDECIDED when any of its frames was
+open, and TIMEOUT otherwise, which also posts ``READOUT_TIMEOUT``. A decision
+is posted no later than 4 cycles after its interval ends.
+
+The result register file keeps four entries per channel, indexed by the low
+two bits of the window number, each holding the window number and its state.
+Opening a window writes its entry as pending. A decision is written into its
+entry if the entry still holds that window, broadcast to the sequencer and the
+lanes in the next cycle, and appended to the result queue, channel order
+first when several channels decide in one cycle. A full result queue drops
+the record and counts it.
+
+8.6 TTL
+-------
+
+Each TTL channel has an event queue of four entries and a delay of ``D`` ticks
+from ``TTL_DELAY``. An event stamped ``T`` sets the channel's pin to its level
+from tick ``T + D`` on. ``T + D`` is computed when the event is queued, and an
+event whose ``T + D`` has passed then is applied at once, counted as late and
+posts ``LATE_TTL``. Each channel applies its events in issue order.
+
+9 Registers
+===========
+
+9.1 Access
+----------
+
+The AXI4-Lite slave has one outstanding transaction per channel. The write
+address and write data channels may arrive in either order. Byte strobes are
+ignored: every write writes the whole register. A read of an unmapped
+address returns zero with SLVERR, and a write to one is answered with SLVERR
+and has no effect. A read and a write in the same cycle are independent, and
+a read of an address being written in that cycle returns the old value.
+
+Shadowed registers are written to a shadow copy and read back from it. A
+write of ``CTRL.COMMIT`` copies every shadow to its active copy at the next
+sample point, all together. A write that lands in the same cycle as that copy
+takes effect at the next commit.
+
+9.2 Map
+-------
+
+The registers are listed below. Access is RW (read and write), RO (read
+only), WO (write only, reads zero) or W1C (write one to clear). "Sh" marks a
+shadowed register.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value zero unless given)
+   * - 0x0000
+     - ID
+     - RO
+     - 0x42435931
+   * - 0x0004
+     - CTRL
+     - WO
+     - 0 RUN, 1 HALT, 2 ABORT, 3 ABORT_CLEAR, 4 COMMIT, 5 CLAMP_CLEAR
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0 RUNNING, 1 HALTED (reset 1), 2 ABORT, 3 ABORT_DONE, 4 CAL_VALID, 5 BANK (``P``), 6 DMA_BUSY, 7 COMMIT_PENDING
+   * - 0x000C
+     - IRQ_STATUS
+     - W1C
+     - 0 FAULT (level, queue not empty), 1 RESULT (level, queue at watermark), 2 HALTED, 3 DMA_DONE, 4 SWAP, 5 ABORT_DONE, 6 SEQ
+   * - 0x0010
+     - IRQ_ENABLE
+     - RW
+     - Enable per IRQ_STATUS bit. ``o_irq`` is the OR of enabled set bits
+   * - 0x0014
+     - SEQ_START
+     - RW
+     - 13:0 start index
+   * - 0x0018
+     - SEQ_PC
+     - RO
+     - 13:0 current index
+   * - 0x001C
+     - TICK_LO
+     - RO
+     - Tick 31:0. A read latches tick 63:32 for TICK_HI
+   * - 0x0020
+     - TICK_HI
+     - RO
+     - Latched tick 63:32
+   * - 0x0030
+     - DMA_ADDR_LO
+     - RW
+     - Host address 31:0 (bits 4:0 ignored)
+   * - 0x0034
+     - DMA_ADDR_HI
+     - RW
+     - Host address 63:32
+   * - 0x0038
+     - DMA_LENGTH
+     - RW
+     - 13:0 words (1 to 8,192)
+   * - 0x003C
+     - DMA_DEST
+     - RW
+     - 2:0 table, 4 bank, 28:16 first word address
+   * - 0x0040
+     - DMA_PUSH
+     - WO
+     - 0: 0 load, 1 swap
+   * - 0x0044
+     - DMA_STATUS
+     - RO
+     - 2:0 queue count, 4 busy, 5 DISCARD, 15:8 completed loads, 23:16 failed or refused loads
+   * - 0x0050
+     - FAULT_POP
+     - RO
+     - A read pops. 31 valid, 28:24 code, 23:16 index, 15:0 frame
+   * - 0x0054
+     - FAULT_INFO
+     - RO
+     - 15:0 dropped faults, 23:16 queue count
+   * - 0x0058
+     - RESULT_POP
+     - RO
+     - A read pops. 31 valid, 28:24 channel, 18:16 result, 7:0 window
+   * - 0x005C
+     - RESULT_INFO
+     - RO
+     - 7:0 queue count, 23:16 dropped results
+   * - 0x0060
+     - ABORT_ENABLE
+     - RW Sh
+     - Bit ``n`` set: fault code ``n`` starts an abort
+   * - 0x0064
+     - CLAMP_COUNT
+     - RO
+     - 15:0 clamped codes
+   * - 0x0068
+     - LATE_COUNT
+     - RO
+     - 15:0 late sequencer commands, 31:16 late TTL events
+   * - 0x006C
+     - RESULT_WMARK
+     - RW
+     - 7:0 watermark (reset 1)
+   * - 0x0070
+     - ACQUIRE_TIMEOUT
+     - RW
+     - 15:0 frames, 0 disables
+   * - 0x0080 + 4l
+     - LANE_STATE
+     - RO
+     - 3:0 state of lane ``l`` (0 to 7)
+   * - 0x00C0 + 4i
+     - CLAMP_STICKY
+     - RO
+     - Sticky clamp bits of electrodes ``32i`` to ``32i + 31`` (``i`` 0 to 5)
+   * - 0x1000 + 64ch
+     - ZONE_LANE
+     - RW Sh
+     - 2:0 lane of channel ``ch``
+   * - 0x1004 + 64ch
+     - ZONE_XLO_LO, _HI (+0x08)
+     - RW Sh
+     - ``x_lo`` 31:0 and 63:32
+   * - 0x100C + 64ch
+     - ZONE_XHI_LO, _HI (+0x10)
+     - RW Sh
+     - ``x_hi`` 31:0 and 63:32
+   * - 0x1014 + 64ch
+     - ZONE_VMAX_LO, _HI (+0x18)
+     - RW Sh
+     - ``v_max`` 31:0 and 63:32
+   * - 0x101C + 64ch
+     - ZONE_W1
+     - RW Sh
+     - 15:0 ``W1``
+   * - 0x1020 + 64ch
+     - ZONE_W0
+     - RW Sh
+     - 15:0 ``W0``
+   * - 0x1024 + 64ch
+     - ZONE_THR_BRIGHT
+     - RW Sh
+     - 23:0 ``A``
+   * - 0x1028 + 64ch
+     - ZONE_THR_DARK
+     - RW Sh
+     - 23:0 ``B``
+   * - 0x102C + 64ch
+     - ZONE_GATE_DELAY
+     - RW Sh
+     - 7:0 ``g`` in cycles
+   * - 0x2000 + 8ch
+     - TTL_DELAY
+     - RW Sh
+     - 15:0 delay of TTL channel ``ch`` in ticks
+   * - 0x2004 + 8ch
+     - TTL_SAFE
+     - RW Sh
+     - 0 safe level of TTL channel ``ch``
+
+10 Faults
+=========
+
+Every fault is posted to the fault queue (32 entries) with its code, an
+index and the low 16 bits of the frame number in which it was queued. A full
+queue drops new faults and counts them. A fault starts an abort when its bit
+in ``ABORT_ENABLE`` is set, and ``UNDERRUN`` always does. The codes are listed
+below.
+
+.. list-table:: Fault codes
+   :header-rows: 1
+   :widths: 6 22 18 54
+
+   * - Code
+     - Name
+     - Index
+     - Raised when
+   * - 1
+     - DMA_ERROR
+     - table
+     - A read response of a load is SLVERR or DECERR
+   * - 2
+     - DMA_REFUSED
+     - table
+     - A load names the playing bank, or the instruction memory while running
+   * - 3
+     - SWAP_CANCELLED
+     - 0
+     - A swap follows a refused or failed load
+   * - 4
+     - ILLEGAL_INSTR
+     - index 7:0
+     - An undefined opcode is executed
+   * - 5
+     - LATE_CMD
+     - unit (0 lane, 1 window, 2 TTL)
+     - A command leaves the sequencer after its timestamp
+   * - 6
+     - RESULT_LOST
+     - channel
+     - A wait, branch or arm names an overwritten window
+   * - 7
+     - ILLEGAL_LANE
+     - lane
+     - A lane command is refused (section 8.2, 8.3)
+   * - 8
+     - ARM_NO_DECISION
+     - lane
+     - An armed lane's window ends neither BRIGHT nor DARK
+   * - 9
+     - ACQUIRE_TIMEOUT
+     - lane
+     - A request waits ``ACQUIRE_TIMEOUT`` frames
+   * - 10
+     - DEADLOCK
+     - lane mask
+     - The wait-for relation has a cycle
+   * - 11
+     - OUTSIDE_GRID
+     - lane
+     - A located position lies outside its grid
+   * - 12
+     - ENDPOINT
+     - lane
+     - A trajectory ends off its endpoint
+   * - 13
+     - WINDOW_CLAMP
+     - electrode
+     - First window clamp of an electrode since its sticky bit was cleared
+   * - 14
+     - STEP_CLAMP
+     - electrode
+     - First step clamp of an electrode since its sticky bit was cleared
+   * - 15
+     - UNDERRUN
+     - stream
+     - A stream misses the strobe of a frame
+   * - 16
+     - READOUT_TIMEOUT
+     - channel
+     - A window ends with no open frame
+   * - 17
+     - LATE_TTL
+     - TTL channel
+     - A TTL event is queued after its due tick
+
+11 Abort and underrun
+=====================
+
+An abort is started by ``CTRL.ABORT``, by an ABORT instruction, by an underrun,
+or by a fault enabled in ``ABORT_ENABLE``. At the next sample point every lane
+freezes its trajectory and enters ABORT, the sequencer halts and its queued
+commands are dropped, every open or waiting window ends ABORTED, the TTL
+queues are flushed and every TTL output goes to its safe level.
+``STATUS.ABORT`` is set.
+
+From the first frame whose fan-out cycle follows the abort, every electrode
+moves toward its safe code by at most its step limit per frame, with safe
+codes and step limits from bank ``P``. Ramp steps are not flagged as clamps.
+When every electrode's code equals its safe code, ``STATUS.ABORT_DONE`` and
+``IRQ_STATUS.ABORT_DONE`` are set. ``CTRL.ABORT_CLEAR`` is ignored until then.
+A clear releases every junction and electrode, empties every lane queue,
+returns every lane to IDLE and ends the abort. Electrodes then hold their
+safe codes.
+
+When a stream has not delivered all 8 beats of a frame by the last cycle
+before its strobe, the strobe is withheld, the remaining beats of that frame
+are dropped on every stream (a beat already offered is completed first),
+``UNDERRUN`` is posted with the lowest such stream and an abort starts. The
+ramp then starts from the codes last applied by a strobe, and every frame
+computed before the underrun is dropped.
+
+12 Latencies
+============
+
+The feedback latencies are listed below, measured with every DAC ready high,
+zero TTL delay, and a lane that holds its grant before the decision.
+
+.. list-table:: Latencies
+   :header-rows: 1
+
+   * - Path
+     - Limit
+   * - Decision to result register and broadcast
+     - 1 cycle
+   * - Decision to the strobe of the first frame of the branch-selected primitive
+     - 64 cycles
+   * - Decision to a TTL edge issued after a wait on it
+     - 16 cycles
+   * - Lane start sample point to first strobe
+     - 41 cycles
+
+13 Requests that meet
+=====================
+
+The outcome wherever two requests meet on one address or resource is given in
+the table below.
+
+.. list-table:: Contention
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - Two lanes request one junction or electrode in the same frame
+     - The lower lane index is older and is granted first
+   * - Two lanes whose requests cross at a junction
+     - The older request is granted, the other when the holder releases
+   * - A younger request for a free resource that an older waiting request names
+     - Waits, unless the older request waits over hold edges for the younger lane
+   * - AXI4-Lite read and write of one register in one cycle
+     - The read returns the old value
+   * - A shadow write in the cycle of a commit copy
+     - Applied at the next commit
+   * - A pop read and a queue push in one cycle
+     - Both take effect
+   * - A decision and a new pending window on one result entry in one cycle
+     - The pending window is written, and the decision is broadcast and queued
+   * - Several decisions in one cycle
+     - All written and broadcast, queued in channel order
+   * - Two faults from different units in one cycle
+     - Both queued, in round-robin source order
+   * - Two TTL events of one channel due at one tick
+     - Applied in issue order, so the later level shows
+   * - A swap and a lane staging at one sample point
+     - The lane latches the bank before the swap
+   * - ``CTRL.ABORT_CLEAR`` before abort-done
+     - Ignored
+   * - A load into the instruction memory while running
+     - Refused with ``DMA_REFUSED``
+   * - A command for a split partner or a merge donor in use
+     - Refused with ``ILLEGAL_LANE``

@@ -1,0 +1,493 @@
+// ============================================================================
+// bcy_pkg.sv : shared parameters, formats and unit types
+// ============================================================================
+
+package bcy_pkg;
+
+  // ==========================================================================
+  // Block sizes
+  // ==========================================================================
+
+  localparam int unsigned N_LANES        = 8;
+  localparam int unsigned LANE_W         = 3;
+  localparam int unsigned N_PIPES        = 16;
+  localparam int unsigned PIPE_W         = 4;
+  localparam int unsigned N_SLOTS        = 12;
+  localparam int unsigned SLOT_W         = 4;
+  localparam int unsigned N_ELEC         = 192;
+  localparam int unsigned ELEC_W         = 8;
+  localparam int unsigned N_STREAMS      = 12;
+  localparam int unsigned N_STREAM_CH    = 16;
+  localparam int unsigned N_BEATS        = 8;
+  localparam int unsigned BEAT_W         = 3;
+  localparam int unsigned N_JUNC         = 8;
+  localparam int unsigned N_DET          = 32;
+  localparam int unsigned DET_W          = 5;
+  localparam int unsigned N_TTL          = 64;
+  localparam int unsigned TTL_W          = 6;
+  localparam int unsigned N_LOOPS        = 4;
+  localparam int unsigned N_RESULT_SLOTS = 4;
+  localparam int unsigned AXI_ID_W       = 4;
+
+  // ==========================================================================
+  // Frame schedule (cycles after the sample point, phase 0)
+  // ==========================================================================
+
+  localparam int unsigned FRAME_CYCLES   = 16;
+  localparam int unsigned PHASE_W        = 4;
+  localparam int unsigned PH_SAMPLE      = 0;
+  localparam int unsigned PH_FANOUT      = 1;
+  localparam int unsigned HORNER_LAT     = 12;
+  localparam int unsigned POST_LAT       = 9;
+  localparam int unsigned STROBE_OFFSET  = 40;
+  localparam int unsigned ISSUE_LATENCY  = 12;
+  localparam int unsigned DET_LATENCY    = 3;
+
+  // ==========================================================================
+  // Memories
+  // ==========================================================================
+
+  localparam int unsigned WORD_W         = 256;
+  localparam int unsigned INSTR_W        = 128;
+  localparam int unsigned IMEM_DEPTH     = 16384;
+  localparam int unsigned PC_W           = 14;
+  localparam int unsigned IMEM_WORDS     = IMEM_DEPTH / 2;
+  localparam int unsigned COEF_ROWS      = 1024;
+  localparam int unsigned ROW_W          = 10;
+  localparam int unsigned COEF_WORDS     = COEF_ROWS / 2;
+  localparam int unsigned SEG_DEPTH      = 1024;
+  localparam int unsigned SEG_W          = 10;
+  localparam int unsigned DESC_DEPTH     = 256;
+  localparam int unsigned DESC_IDX_W     = 8;
+  localparam int unsigned DESC_WORDS     = 4;
+  localparam int unsigned CAL_WORDS      = N_ELEC / 2;
+
+  // ==========================================================================
+  // Number formats
+  // ==========================================================================
+
+  localparam int unsigned POS_FRAC       = 48;
+  localparam int unsigned U_W            = 20;
+  localparam int unsigned COEF_W         = 24;
+  localparam int unsigned COEF_FRAC      = 8;
+  localparam int unsigned GUARD_BITS     = 12;
+  localparam int unsigned HVAL_W         = 36;
+  localparam int unsigned CODE_W         = 16;
+  localparam int unsigned RECIP_W        = 32;
+  localparam int unsigned SHIFT_W        = 7;
+  localparam int unsigned FIR_W          = 18;
+  localparam int unsigned FIR_FRAC       = 15;
+  localparam int unsigned GAIN_W         = 16;
+  localparam int unsigned GAIN_FRAC      = 15;
+  localparam int unsigned STEP_W         = 12;
+  localparam int unsigned LLR_W          = 24;
+  localparam int unsigned WEIGHT_W       = 16;
+  localparam int unsigned COUNT_W        = 8;
+  localparam int unsigned WIN_NUM_W      = 8;
+  localparam int unsigned WIN_LEN_W      = 16;
+  localparam int unsigned GATE_DELAY_W   = 8;
+  localparam int unsigned TTL_DELAY_W    = 16;
+
+  typedef logic signed [63:0]             pos_t;
+  typedef logic [63:0]                    tick_t;
+  typedef logic [ROW_W-1:0]               knot_t;
+  typedef logic [U_W-1:0]                 frac_t;
+  typedef logic signed [COEF_W-1:0]       coef_t;
+  typedef logic signed [HVAL_W-1:0]       hval_t;
+  typedef logic signed [CODE_W-1:0]       code_t;
+  typedef logic [LANE_W-1:0]              lane_t;
+  typedef logic [ELEC_W-1:0]              elec_t;
+  typedef logic [PC_W-1:0]                pc_t;
+  typedef logic [WIN_NUM_W-1:0]           win_num_t;
+
+  // ==========================================================================
+  // Frame time, driven by the sequencer's timebase
+  // ==========================================================================
+
+  typedef struct packed {
+    tick_t                tick;
+    logic [PHASE_W-1:0]   phase;
+    logic                 sample;
+    logic                 fanout;
+  } frame_time_t;
+
+  // ==========================================================================
+  // Table write bus (DMA to every table, one 256-bit word per beat)
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    TBL_IMEM  = 3'd0,
+    TBL_COEF  = 3'd1,
+    TBL_SEG   = 3'd2,
+    TBL_DESC  = 3'd3,
+    TBL_CAL   = 3'd4
+  } table_e;
+
+  localparam int unsigned TBL_ADDR_W = 13;
+
+  typedef struct packed {
+    logic                   valid;
+    table_e                 table_id;
+    logic                   bank;
+    logic [TBL_ADDR_W-1:0]  addr;
+    logic [WORD_W-1:0]      data;
+  } tbl_wr_t;
+
+  // ==========================================================================
+  // Table row formats
+  // ==========================================================================
+
+  // One coefficient row, two per macro word (rows 2w and 2w+1)
+  typedef struct packed {
+    coef_t d;
+    coef_t c;
+    coef_t b;
+    coef_t a;
+  } coef_row_t;
+
+  // One trajectory segment per word
+  typedef struct packed {
+    logic [31:0] reserved;
+    logic [31:0] frames;
+    pos_t        d3;
+    pos_t        d2;
+    pos_t        d1;
+  } seg_row_t;
+
+  // Calibration of one electrode, two per word (electrodes 2w and 2w+1)
+  typedef struct packed {
+    logic [STEP_W-1:0]        step;
+    code_t                    safe;
+    code_t                    code_max;
+    code_t                    code_min;
+    code_t                    offset;
+    logic [GAIN_W-1:0]        gain;
+    logic signed [FIR_W-1:0]  fir1;
+    logic signed [FIR_W-1:0]  fir0;
+  } cal_t;
+
+  typedef enum logic [3:0] {
+    KIND_LINEAR   = 4'd0,
+    KIND_APPROACH = 4'd1,
+    KIND_PASS     = 4'd2,
+    KIND_EXIT     = 4'd3,
+    KIND_SPLIT    = 4'd4,
+    KIND_MERGE    = 4'd5
+  } prim_kind_e;
+
+  // Grid of a primitive, as the locator uses it
+  typedef struct packed {
+    pos_t                  origin;
+    pos_t                  pitch;
+    pos_t                  length;
+    logic [RECIP_W-1:0]    recip;
+    logic [SHIFT_W-1:0]    shift;
+    knot_t                 segments;
+  } grid_t;
+
+  // Primitive descriptor, four words (1,024 bits); word 0 is the low end
+  typedef struct packed {
+    // word 3
+    logic [175:0]                  w3_reserved;
+    elec_t                         part_hi;
+    elec_t                         part_lo;
+    pos_t                          part_end;
+    // word 2
+    logic [N_PIPES-1:0][15:0]      row_base;
+    // word 1
+    logic [31:0]                   w1_reserved;
+    logic [5:0]                    w1_pad;
+    logic [SEG_W-1:0]              seg_count;
+    logic [5:0]                    w1_pad2;
+    logic [SEG_W-1:0]              seg_first;
+    pos_t                          endpoint;
+    pos_t                          start;
+    pos_t                          length;
+    // word 0
+    pos_t                          pitch;
+    pos_t                          origin;
+    logic [31:0]                   w0_reserved;
+    logic [RECIP_W-1:0]            recip;
+    logic [8:0]                    w0_pad;
+    logic [SHIFT_W-1:0]            shift;
+    logic [5:0]                    w0_pad2;
+    knot_t                         segments;
+    logic [N_JUNC-1:0]             junctions;
+    elec_t                         win_hi;
+    elec_t                         win_lo;
+    logic [3:0]                    w0_pad3;
+    prim_kind_e                    kind;
+  } desc_t;
+
+  // ==========================================================================
+  // Instructions
+  // ==========================================================================
+
+  typedef enum logic [7:0] {
+    OP_NOP          = 8'h00,
+    OP_DELAY        = 8'h01,
+    OP_WAIT_TIME    = 8'h02,
+    OP_WAIT_TRIG    = 8'h03,
+    OP_WAIT_RESULT  = 8'h04,
+    OP_BRANCH       = 8'h05,
+    OP_JUMP         = 8'h06,
+    OP_LOOP_SET     = 8'h07,
+    OP_LOOP         = 8'h08,
+    OP_LANE_START   = 8'h10,
+    OP_LANE_ARM     = 8'h11,
+    OP_LANE_RELEASE = 8'h12,
+    OP_SPLIT        = 8'h13,
+    OP_MERGE        = 8'h14,
+    OP_WINDOW       = 8'h18,
+    OP_TTL          = 8'h19,
+    OP_IRQ          = 8'h1a,
+    OP_ABORT        = 8'h1b,
+    OP_HALT         = 8'h1f
+  } opcode_e;
+
+  typedef struct packed {
+    opcode_e      opcode;
+    logic [7:0]   f_a;
+    logic [7:0]   f_b;
+    logic [7:0]   f_c;
+    logic [7:0]   f_d;
+    logic [7:0]   f_e;
+    logic [1:0]   f_pad;
+    pc_t          target;
+    logic [63:0]  imm;
+  } instr_t;
+
+  // ==========================================================================
+  // Commands from the sequencer
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    LCMD_START   = 3'd0,
+    LCMD_ARM     = 3'd1,
+    LCMD_RELEASE = 3'd2,
+    LCMD_SPLIT   = 3'd3,
+    LCMD_MERGE   = 3'd4
+  } lane_op_e;
+
+  typedef struct packed {
+    lane_op_e                 op;
+    lane_t                    lane;
+    logic [DESC_IDX_W-1:0]    desc_a;
+    logic [DESC_IDX_W-1:0]    desc_b;
+    lane_t                    partner;
+    logic [DET_W-1:0]         arm_channel;
+    win_num_t                 arm_window;
+    tick_t                    time_stamp;
+  } lane_cmd_t;
+
+  typedef struct packed {
+    logic [DET_W-1:0]         channel;
+    win_num_t                 window;
+    logic [WIN_LEN_W-1:0]     length;
+    tick_t                    time_stamp;
+  } win_cmd_t;
+
+  typedef struct packed {
+    logic [TTL_W-1:0]         channel;
+    logic                     level;
+    tick_t                    time_stamp;
+  } ttl_evt_t;
+
+  // ==========================================================================
+  // Lane state and per-lane frame context
+  // ==========================================================================
+
+  typedef enum logic [3:0] {
+    LANE_IDLE     = 4'd0,
+    LANE_HOLD     = 4'd1,
+    LANE_MOVE     = 4'd2,
+    LANE_APPROACH = 4'd3,
+    LANE_PASS     = 4'd4,
+    LANE_EXIT     = 4'd5,
+    LANE_SPLIT    = 4'd6,
+    LANE_MERGE    = 4'd7,
+    LANE_ABORT    = 4'd8
+  } lane_state_e;
+
+  // Held for a whole frame from its fan-out cycle
+  typedef struct packed {
+    logic                          eval;
+    logic                          bank;
+    elec_t                         win_lo;
+    logic [ROW_W:0]                stride;
+    logic [N_PIPES-1:0][ROW_W-1:0] row_base;
+  } lane_ctx_t;
+
+  typedef struct packed {
+    logic   valid;
+    lane_t  lane;
+  } owner_t;
+
+  typedef struct packed {
+    knot_t  k;
+    frac_t  u;
+    logic   outside;
+  } loc_t;
+
+  // Trajectory start handed to bcy_traj when a lane starts
+  typedef struct packed {
+    logic                 bank;
+    pos_t                 start;
+    pos_t                 endpoint;
+    logic [SEG_W-1:0]     seg_first;
+    logic [SEG_W-1:0]     seg_count;
+  } traj_start_t;
+
+  // ==========================================================================
+  // Frame datapath records
+  // ==========================================================================
+
+  // Horner result of one slot on one pipeline
+  typedef struct packed {
+    logic                 valid;
+    logic                 eval;
+    logic                 bank;
+    logic [SLOT_W-1:0]    slot;
+    hval_t                value;
+  } hslot_t;
+
+  // Post-processed code of one slot on one pipeline
+  typedef struct packed {
+    logic                 valid;
+    logic [SLOT_W-1:0]    slot;
+    code_t                code;
+  } pslot_t;
+
+  // ==========================================================================
+  // Readout results
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    RES_NONE      = 3'd0,
+    RES_PENDING   = 3'd1,
+    RES_BRIGHT    = 3'd2,
+    RES_DARK      = 3'd3,
+    RES_UNDECIDED = 3'd4,
+    RES_TIMEOUT   = 3'd5,
+    RES_ABORTED   = 3'd6
+  } result_e;
+
+  typedef struct packed {
+    win_num_t  window;
+    result_e   result;
+  } result_t;
+
+  // Result queue entry
+  typedef struct packed {
+    logic [DET_W-1:0]  channel;
+    win_num_t          window;
+    result_e           result;
+  } result_rec_t;
+
+  // ==========================================================================
+  // Shadowed configuration
+  // ==========================================================================
+
+  typedef struct packed {
+    lane_t                        lane;
+    pos_t                         x_lo;
+    pos_t                         x_hi;
+    pos_t                         v_max;
+    logic [WEIGHT_W-1:0]          w1;
+    logic [WEIGHT_W-1:0]          w0;
+    logic signed [LLR_W-1:0]      thr_bright;
+    logic signed [LLR_W-1:0]      thr_dark;
+    logic [GATE_DELAY_W-1:0]      gate_delay;
+  } zone_cfg_t;
+
+  typedef struct packed {
+    logic [TTL_DELAY_W-1:0]       delay;
+    logic                         safe_level;
+  } ttl_cfg_t;
+
+  // ==========================================================================
+  // Faults
+  // ==========================================================================
+
+  typedef enum logic [4:0] {
+    FLT_DMA_ERROR       = 5'd1,
+    FLT_DMA_REFUSED     = 5'd2,
+    FLT_SWAP_CANCELLED  = 5'd3,
+    FLT_ILLEGAL_INSTR   = 5'd4,
+    FLT_LATE_CMD        = 5'd5,
+    FLT_RESULT_LOST     = 5'd6,
+    FLT_ILLEGAL_LANE    = 5'd7,
+    FLT_ARM_NO_DECISION = 5'd8,
+    FLT_ACQUIRE_TIMEOUT = 5'd9,
+    FLT_DEADLOCK        = 5'd10,
+    FLT_OUTSIDE_GRID    = 5'd11,
+    FLT_ENDPOINT        = 5'd12,
+    FLT_WINDOW_CLAMP    = 5'd13,
+    FLT_STEP_CLAMP      = 5'd14,
+    FLT_UNDERRUN        = 5'd15,
+    FLT_READOUT_TIMEOUT = 5'd16,
+    FLT_LATE_TTL        = 5'd17
+  } fault_e;
+
+  localparam int unsigned FRAME_TAG_W = 16;
+
+  typedef struct packed {
+    fault_e       code;
+    logic [7:0]   index;
+  } fault_t;
+
+  typedef struct packed {
+    fault_e                   code;
+    logic [7:0]               index;
+    logic [FRAME_TAG_W-1:0]   frame;
+  } fault_rec_t;
+
+  localparam int unsigned N_FAULT_SRC = 9;
+
+  typedef enum int unsigned {
+    FSRC_REGS     = 0,
+    FSRC_SEQ      = 1,
+    FSRC_JUNCTION = 2,
+    FSRC_TRAJ     = 3,
+    FSRC_LOCATE   = 4,
+    FSRC_POST     = 5,
+    FSRC_DACOUT   = 6,
+    FSRC_READOUT  = 7,
+    FSRC_TTL      = 8
+  } fault_src_e;
+
+  // ==========================================================================
+  // Register map (byte addresses)
+  // ==========================================================================
+
+  localparam int unsigned REG_ADDR_W       = 16;
+  localparam logic [15:0] REG_ID           = 16'h0000;
+  localparam logic [15:0] REG_CTRL         = 16'h0004;
+  localparam logic [15:0] REG_STATUS       = 16'h0008;
+  localparam logic [15:0] REG_IRQ_STATUS   = 16'h000c;
+  localparam logic [15:0] REG_IRQ_ENABLE   = 16'h0010;
+  localparam logic [15:0] REG_SEQ_START    = 16'h0014;
+  localparam logic [15:0] REG_SEQ_PC       = 16'h0018;
+  localparam logic [15:0] REG_TICK_LO      = 16'h001c;
+  localparam logic [15:0] REG_TICK_HI      = 16'h0020;
+  localparam logic [15:0] REG_DMA_ADDR_LO  = 16'h0030;
+  localparam logic [15:0] REG_DMA_ADDR_HI  = 16'h0034;
+  localparam logic [15:0] REG_DMA_LENGTH   = 16'h0038;
+  localparam logic [15:0] REG_DMA_DEST     = 16'h003c;
+  localparam logic [15:0] REG_DMA_PUSH     = 16'h0040;
+  localparam logic [15:0] REG_DMA_STATUS   = 16'h0044;
+  localparam logic [15:0] REG_FAULT_POP    = 16'h0050;
+  localparam logic [15:0] REG_FAULT_INFO   = 16'h0054;
+  localparam logic [15:0] REG_RESULT_POP   = 16'h0058;
+  localparam logic [15:0] REG_RESULT_INFO  = 16'h005c;
+  localparam logic [15:0] REG_ABORT_ENABLE = 16'h0060;
+  localparam logic [15:0] REG_CLAMP_COUNT  = 16'h0064;
+  localparam logic [15:0] REG_LATE_COUNT   = 16'h0068;
+  localparam logic [15:0] REG_RESULT_WMARK = 16'h006c;
+  localparam logic [15:0] REG_ACQ_TIMEOUT  = 16'h0070;
+  localparam logic [15:0] REG_LANE_STATE   = 16'h0080;
+  localparam logic [15:0] REG_CLAMP_STICKY = 16'h00c0;
+  localparam logic [15:0] REG_ZONE_BASE    = 16'h1000;
+  localparam logic [15:0] REG_TTL_BASE     = 16'h2000;
+
+endpackage

@@ -1,0 +1,2 @@
+-f rtl/bcy.f
+rtl/sim/fakeram7_256x256.sv
