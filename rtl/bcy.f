@@ -1,15 +1,33 @@
 rtl/bcy_pkg.sv
+rtl/bcy_junction_pkg.sv
 rtl/bcy_ram_1rw.sv
 rtl/bcy_ram_1r1w.sv
 rtl/bcy_sync.sv
+rtl/bcy_fifo.sv
+rtl/bcy_lane_fault.sv
+rtl/bcy_regs_axil.sv
+rtl/bcy_regs_dma.sv
 rtl/bcy_regs.sv
+rtl/bcy_seq_timebase.sv
+rtl/bcy_seq_fetch.sv
+rtl/bcy_seq_cmdq.sv
+rtl/bcy_seq_fault.sv
 rtl/bcy_seq.sv
+rtl/bcy_junction_fetch.sv
+rtl/bcy_junction_lane.sv
+rtl/bcy_junction_arbiter.sv
+rtl/bcy_junction_owner.sv
 rtl/bcy_junction.sv
+rtl/bcy_traj_lane.sv
 rtl/bcy_traj.sv
+rtl/bcy_locate_lane.sv
 rtl/bcy_locate.sv
+rtl/bcy_horner_pipe.sv
 rtl/bcy_horner.sv
+rtl/bcy_post_pipe.sv
 rtl/bcy_post.sv
 rtl/bcy_dacout.sv
+rtl/bcy_readout_chan.sv
 rtl/bcy_readout.sv
 rtl/bcy_fb.sv
 rtl/bcy_ttl.sv

@@ -1,0 +1,2651 @@
+/* ============================================================================
+ * bcy_model.c : frame-level reference model of Boracay-ISS
+ * ============================================================================
+ */
+
+#include "bcy_model.h"
+
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* ============================================================================
+ * Sizes and formats
+ * ============================================================================
+ */
+
+#define N_LANES        8
+#define N_PIPES        16
+#define N_SLOTS        12
+#define N_ELEC         192
+#define N_JUNC         8
+#define N_DET          32
+#define N_TTL          64
+#define N_LOOPS        4
+#define IMEM_DEPTH     16384
+#define COEF_ROWS      1024
+#define SEG_DEPTH      1024
+#define DESC_DEPTH     256
+#define CAL_WORDS      96
+#define U_ONE          (1 << 20)
+#define ISSUE_LATENCY  12
+#define LLR_MAX        ((1 << 23) - 1)
+#define LLR_MIN        (-(1 << 23))
+
+/* Frame-level timing assumptions of the model, in ticks */
+#define STAGE_TICKS    40   /* command taken to request ready            */
+#define ARRIVE_TICKS   1    /* sequencer issue to lane or unit queue     */
+#define DEC_SLACK      4    /* decision after its interval ends          */
+#define SEE_MIN        1    /* decision to sequencer condition, earliest */
+#define SEE_MAX        4    /* decision to sequencer condition, latest   */
+#define TRIG_MIN       2    /* trigger rise to pending flag, earliest    */
+#define TRIG_MAX       5    /* trigger rise to pending flag, latest      */
+#define ARM_TICKS      2    /* decision to armed lane selection          */
+#define BRANCH_TICKS   3    /* taken branch or jump                      */
+
+enum {
+  KIND_LINEAR, KIND_APPROACH, KIND_PASS, KIND_EXIT, KIND_SPLIT, KIND_MERGE
+};
+
+enum {
+  LANE_IDLE, LANE_HOLD, LANE_MOVE, LANE_APPROACH, LANE_PASS, LANE_EXIT,
+  LANE_SPLIT, LANE_MERGE, LANE_ABORT
+};
+
+enum {
+  OP_NOP = 0x00, OP_DELAY = 0x01, OP_WAIT_TIME = 0x02, OP_WAIT_TRIG = 0x03,
+  OP_WAIT_RESULT = 0x04, OP_BRANCH = 0x05, OP_JUMP = 0x06,
+  OP_LOOP_SET = 0x07, OP_LOOP = 0x08, OP_LANE_START = 0x10,
+  OP_LANE_ARM = 0x11, OP_LANE_RELEASE = 0x12, OP_SPLIT = 0x13,
+  OP_MERGE = 0x14, OP_WINDOW = 0x18, OP_TTL = 0x19, OP_IRQ = 0x1a,
+  OP_ABORT = 0x1b, OP_HALT = 0x1f
+};
+
+enum {
+  LCMD_START, LCMD_ARM, LCMD_RELEASE, LCMD_SPLIT, LCMD_MERGE
+};
+
+enum {
+  RES_NONE, RES_PENDING, RES_BRIGHT, RES_DARK, RES_UNDECIDED, RES_TIMEOUT,
+  RES_ABORTED
+};
+
+enum {
+  FLT_DMA_ERROR = 1, FLT_DMA_REFUSED, FLT_SWAP_CANCELLED, FLT_ILLEGAL_INSTR,
+  FLT_LATE_CMD, FLT_RESULT_LOST, FLT_ILLEGAL_LANE, FLT_ARM_NO_DECISION,
+  FLT_ACQUIRE_TIMEOUT, FLT_DEADLOCK, FLT_OUTSIDE_GRID, FLT_ENDPOINT,
+  FLT_WINDOW_CLAMP, FLT_STEP_CLAMP, FLT_UNDERRUN, FLT_READOUT_TIMEOUT,
+  FLT_LATE_TTL
+};
+
+enum {
+  TBL_IMEM, TBL_COEF, TBL_SEG, TBL_DESC, TBL_CAL
+};
+
+/* Register offsets */
+#define REG_CTRL          0x0004
+#define REG_IRQ_ENABLE    0x0010
+#define REG_SEQ_START     0x0014
+#define REG_DMA_ADDR_LO   0x0030
+#define REG_DMA_ADDR_HI   0x0034
+#define REG_DMA_LENGTH    0x0038
+#define REG_DMA_DEST      0x003c
+#define REG_DMA_PUSH      0x0040
+#define REG_ABORT_ENABLE  0x0060
+#define REG_RESULT_WMARK  0x006c
+#define REG_ACQ_TIMEOUT   0x0070
+#define REG_ZONE_BASE     0x1000
+#define REG_TTL_BASE      0x2000
+
+#define CTRL_RUN          0x01
+#define CTRL_HALT         0x02
+#define CTRL_ABORT        0x04
+#define CTRL_ABORT_CLEAR  0x08
+#define CTRL_COMMIT       0x10
+#define CTRL_CLAMP_CLEAR  0x20
+
+/* ============================================================================
+ * Helpers
+ * ============================================================================
+ */
+
+typedef __int128 i128;
+typedef unsigned __int128 u128;
+
+static char model_error[512];
+
+static void set_error(const char *fmt, ...)
+{
+  va_list ap;
+  va_start(ap, fmt);
+  vsnprintf(model_error, sizeof model_error, fmt, ap);
+  va_end(ap);
+}
+
+/* Arithmetic shift right that floors on every compiler */
+static int64_t sra64(int64_t v, int sh)
+{
+  if (v >= 0) {
+    return v >> sh;
+  }
+  return -(int64_t)((((uint64_t)(-(v + 1))) >> sh) + 1);
+}
+
+static int64_t sext(uint64_t v, int width)
+{
+  uint64_t m = 1ull << (width - 1);
+  if (width >= 64) {
+    return (int64_t)v;
+  }
+  v &= (1ull << width) - 1;
+  return (int64_t)((v ^ m) - m);
+}
+
+/* Field of a little-endian multi-word bit vector */
+static uint64_t get_bits(const uint64_t *w, int lo, int width)
+{
+  uint64_t v = 0;
+  int i;
+  for (i = 0; i < width; i++) {
+    int b = lo + i;
+    v |= ((w[b >> 6] >> (b & 63)) & 1ull) << i;
+  }
+  return v;
+}
+
+static int64_t tick_frame_ceil(int64_t tick)
+{
+  if (tick <= 0) {
+    return 0;
+  }
+  return (tick + 15) / 16;
+}
+
+static int64_t imax64(int64_t a, int64_t b) { return a > b ? a : b; }
+static int64_t imin64(int64_t a, int64_t b) { return a < b ? a : b; }
+
+/* ============================================================================
+ * Unit functions
+ * ============================================================================
+ */
+
+int bcy_model_locate(int64_t x, int64_t origin, int64_t pitch,
+                     int64_t length, int64_t recip, int shift,
+                     int segments, int *k, int *u)
+{
+  i128 dx = (i128)x - (i128)origin;
+  u128 t;
+  u128 q;
+  i128 f;
+  i128 kk;
+  int64_t uu;
+
+  if (dx < 0) {
+    *k = 0;
+    *u = 0;
+    return 1;
+  }
+  if (dx > (i128)length) {
+    *k = segments;
+    *u = 0;
+    return 1;
+  }
+  t = (u128)dx * (u128)(uint32_t)recip;
+  q = t >> shift;
+  f = (i128)((t + ((u128)1 << (shift - 21))) >> (shift - 20)) -
+      (i128)(q << 20);
+  if (dx >= ((i128)q + 1) * (i128)pitch) {
+    kk = (i128)q + 1;
+    uu = 0;
+  } else {
+    kk = (i128)q;
+    uu = (f > U_ONE - 1) ? U_ONE - 1 : (int64_t)f;
+  }
+  if (kk >= segments) {
+    kk = segments;
+    uu = 0;
+  }
+  *k = (int)kk;
+  *u = (int)uu;
+  return 0;
+}
+
+int64_t bcy_model_horner(int a, int b, int c, int d, int u)
+{
+  int64_t uu = (int64_t)(uint32_t)u & (U_ONE - 1);
+  int64_t t3 = sra64((int64_t)d * uu, 16);
+  int64_t t2 = sra64((t3 + (int64_t)c * 16) * uu, 20);
+  int64_t t1 = sra64((t2 + (int64_t)b * 16) * uu, 20);
+  return t1 + (int64_t)a * 16;
+}
+
+int bcy_model_post(int64_t h, int64_t h_prev, int history_valid,
+                   int f0, int f1, int gain, int offset,
+                   int code_min, int code_max, int last, int step,
+                   int *clamp)
+{
+  int64_t hp = history_valid ? h_prev : h;
+  int64_t y = sra64((int64_t)f0 * h + (int64_t)f1 * hp, 15);
+  int64_t z = sra64((int64_t)(uint32_t)(gain & 0xffff) * y, 15) +
+              (int64_t)offset * 4096;
+  int64_t r = sra64(z + 2048, 12);
+  int64_t c1 = imin64(imax64(r, code_min), code_max);
+  int64_t c2 = imin64(imax64(c1, (int64_t)last - step),
+                      (int64_t)last + step);
+  *clamp = (c1 != r) ? 1 : ((c2 != c1) ? 2 : 0);
+  return (int)c2;
+}
+
+/* ============================================================================
+ * Case data
+ * ============================================================================
+ */
+
+typedef struct {
+  int     kind;
+  int     addr;
+  int     data;
+  int     mask;
+  int64_t value;
+  int64_t time;      /* tick the model applies it at, -1 during set-up */
+} reg_op_t;
+
+typedef struct {
+  int     channel;
+  int64_t rise;
+  int64_t fall;
+} pulse_t;
+
+typedef struct {
+  int     kind;
+  int     win_lo;
+  int     win_hi;
+  int     junctions;
+  int     segments;
+  int     shift;
+  int64_t recip;
+  int64_t origin;
+  int64_t pitch;
+  int64_t length;
+  int64_t start;
+  int64_t endpoint;
+  int     seg_first;
+  int     seg_count;
+  int     row_base[N_PIPES];
+  int64_t part_end;
+  int     part_lo;
+  int     part_hi;
+} desc_t;
+
+typedef struct {
+  int f0;
+  int f1;
+  int gain;
+  int offset;
+  int code_min;
+  int code_max;
+  int safe;
+  int step;
+} cal_t;
+
+typedef struct {
+  int32_t a;
+  int32_t b;
+  int32_t c;
+  int32_t d;
+} coef_t;
+
+typedef struct {
+  int64_t  d1;
+  int64_t  d2;
+  int64_t  d3;
+  uint32_t n;
+} seg_t;
+
+typedef struct {
+  int     lane;
+  int64_t x_lo;
+  int64_t x_hi;
+  int64_t v_max;
+  int     w1;
+  int     w0;
+  int     thr_bright;
+  int     thr_dark;
+  int     gate_delay;
+} zone_t;
+
+typedef struct {
+  int delay;
+  int safe;
+} ttl_cfg_t;
+
+typedef struct {
+  int     channel;
+  int     window;
+  int     result;
+  int64_t tick_lo;
+  int64_t tick_hi;
+} result_rec_t;
+
+typedef struct {
+  int     channel;
+  int     level;
+  int64_t tick_lo;
+  int64_t tick_hi;
+} ttl_edge_t;
+
+typedef struct {
+  int     code;
+  int     index;
+  int64_t frame_lo;
+  int64_t frame_hi;
+  int64_t order;
+} fault_rec_t;
+
+/* Lane command as it leaves the sequencer */
+typedef struct {
+  int     op;
+  int     desc_a;
+  int     desc_b;
+  int     partner;
+  int     arm_channel;
+  int     arm_window;
+  int64_t ts_lo;
+  int64_t ts_hi;
+  int64_t arrive;
+} lane_cmd_t;
+
+typedef struct {
+  int       valid;
+  lane_cmd_t cmd;
+  int       bank;
+  desc_t    cand[2];
+  int       ncand;
+  int64_t   ready_tick;     /* request ready for arbitration */
+  int       requesting;
+  int64_t   age_frame;
+  int64_t   wait_frames;
+  int       granted;
+  int       deadlock_reported;
+  uint64_t  req_elec[3];
+  int       req_junc;
+  int       arm_choice;     /* -1 waiting, 0 or 1 chosen candidate */
+  int64_t   arm_ready_tick;
+} staged_t;
+
+typedef struct {
+  int       state;
+  lane_cmd_t queue[2];
+  int       qcount;
+  staged_t  staged;
+  int       reserved_by;    /* split partner or merge donor, -1 free */
+  int64_t   reserved_until; /* frame after which a split reservation ends */
+
+  /* playing primitive */
+  int       playing;
+  desc_t    desc;
+  int       bank;
+  int64_t   f_start;
+  int64_t   steps_total;
+  int64_t   steps_done;
+  int       seg_index;
+  int       segs_left;
+  int64_t   seg_steps_left;
+  int       last_kind;
+  int       has_primitive;
+  int       outside_reported;
+  int       split_partner;
+
+  /* position registers */
+  int64_t   x;
+  int64_t   d1;
+  int64_t   d2;
+  int64_t   d3;
+  int64_t   vel;
+  int64_t   frame_x;        /* position and velocity of the current frame */
+  int64_t   frame_vel;
+  int       loc_k;
+  int       loc_u;
+  int       loc_outside;
+
+  int64_t   start_frames[4096];
+  int       n_starts;
+} lane_t;
+
+typedef struct {
+  int     open;            /* window in progress */
+  int     number;
+  int     length;
+  int64_t f_open;
+  int     gate_delay;
+  int64_t llr;
+  int     any_open;
+  int     decided;
+  int64_t prev_end;        /* end tick of the channel's last interval */
+  /* waiting window */
+  int     wait_valid;
+  int     wait_number;
+  int     wait_length;
+  int64_t wait_ts_lo;
+  int64_t wait_ts_hi;
+} chan_t;
+
+typedef struct {
+  int     window;
+  int     state;
+  int64_t tick_lo;          /* decision known from this tick (lo/hi) */
+  int64_t tick_hi;
+} rentry_t;
+
+typedef struct {
+  int     level;
+  int64_t tick;
+  int64_t width;
+} ttl_evt_t;
+
+typedef struct {
+  int64_t addr;
+  int     length;
+  int     table;
+  int     bank;
+  int     first;
+  int     swap;
+} dma_desc_t;
+
+/* ============================================================================
+ * Model state
+ * ============================================================================
+ */
+
+typedef struct {
+  /* case */
+  char      name[128];
+  char      dir[1024];
+  int64_t   host_base;
+  int64_t   run_ticks;
+  int64_t   frames;
+  char      param_key[32][32];
+  int64_t   param_val[32];
+  int       n_params;
+  uint64_t (*host)[4];
+  int64_t   host_words;
+  reg_op_t *regs;
+  int       n_regs;
+  pulse_t  *pulses;
+  int       n_pulses;
+
+  /* tables */
+  uint64_t  imem[IMEM_DEPTH][2];
+  coef_t    coef[2][N_PIPES][COEF_ROWS];
+  seg_t     seg[2][SEG_DEPTH];
+  uint64_t  desc_raw[2][DESC_DEPTH][16];
+  cal_t     cal[2][N_ELEC];
+  uint64_t  cal_loaded[2][2];
+  int       bank;
+  int       cal_valid;
+
+  /* registers */
+  int64_t   dma_addr;
+  int       dma_length;
+  int       dma_dest;
+  dma_desc_t dma_q[64];
+  int       dma_count;
+  int       dma_discard;
+  int       seq_start;
+  int       acq_timeout;
+  zone_t    zone_sh[N_DET];
+  zone_t    zone[N_DET];
+  ttl_cfg_t ttl_sh[N_TTL];
+  ttl_cfg_t ttl[N_TTL];
+  uint32_t  abort_en_sh;
+  uint32_t  abort_en;
+  int       commit_pending;
+  int       next_reg;
+
+  /* sequencer */
+  int       seq_running;
+  int       pc;
+  int64_t   exec_t;
+  int64_t   cursor_lo;
+  int64_t   cursor_hi;
+  uint32_t  loops[N_LOOPS];
+  int       win_num[N_DET];
+  int       trig_next;
+  int64_t   trig_pending_lo;
+  int       trig_pending;
+
+  /* lanes and ownership */
+  lane_t    lane[N_LANES];
+  int       elec_owner[N_ELEC];
+  int       junc_owner[N_JUNC];
+
+  /* datapath */
+  int       last[N_ELEC];
+  int64_t   hist[N_ELEC];
+  double    hist_d[N_ELEC];
+  int       hist_valid[N_ELEC];
+  int       sticky[N_ELEC];
+  int       clamp_count;
+
+  /* readout */
+  chan_t    chan[N_DET];
+  rentry_t  rfile[N_DET][4];
+
+  /* TTL */
+  int       ttl_level[N_TTL];
+  ttl_evt_t ttl_q[N_TTL][64];
+  int       ttl_qn[N_TTL];
+  int64_t   ttl_last_apply[N_TTL];
+  int64_t   evt_order;
+
+  /* abort */
+  int       abort_req;
+  int64_t   abort_req_tick;
+  int       aborted;
+  int64_t   abort_frame;
+  int       abort_done;
+
+  /* outputs */
+  int16_t  *out_code;
+  double   *out_value;
+  uint8_t  *out_flags;
+  uint8_t  *out_active;
+  result_rec_t *results;
+  int       n_results;
+  int       cap_results;
+  ttl_edge_t *edges;
+  int       n_edges;
+  int       cap_edges;
+  fault_rec_t *faults;
+  int       n_faults;
+  int       cap_faults;
+  int64_t   fault_order;
+  int       ambiguous;
+  int       warnings;
+  int64_t   cur_frame;
+} model_t;
+
+static model_t *M;
+
+static void warn(const char *fmt, ...)
+{
+  va_list ap;
+  M->warnings++;
+  if (M->warnings > 20) {
+    return;
+  }
+  va_start(ap, fmt);
+  fprintf(stderr, "bcy_model: ");
+  vfprintf(stderr, fmt, ap);
+  fprintf(stderr, "\n");
+  va_end(ap);
+}
+
+static void *grow(void *p, int *cap, int n, size_t size)
+{
+  if (n < *cap) {
+    return p;
+  }
+  *cap = *cap ? *cap * 2 : 256;
+  return realloc(p, (size_t)*cap * size);
+}
+
+static void post_fault(int code, int index, int64_t frame_lo,
+                       int64_t frame_hi)
+{
+  fault_rec_t *f;
+  M->faults = (fault_rec_t *)grow(M->faults, &M->cap_faults, M->n_faults,
+                                 sizeof *f);
+  f = &M->faults[M->n_faults++];
+  f->code = code;
+  f->index = index & 0xff;
+  f->frame_lo = frame_lo;
+  f->frame_hi = frame_hi;
+  f->order = M->fault_order++;
+  if (code == FLT_UNDERRUN || (M->abort_en >> code) & 1u) {
+    if (!M->abort_req && !M->aborted) {
+      M->abort_req = 1;
+      M->abort_req_tick = frame_lo * 16 + 15;
+    }
+  }
+}
+
+static void post_result(int channel, int window, int result,
+                        int64_t tick_lo, int64_t tick_hi)
+{
+  result_rec_t *r;
+  M->results = (result_rec_t *)grow(M->results, &M->cap_results,
+                                   M->n_results, sizeof *r);
+  r = &M->results[M->n_results++];
+  r->channel = channel;
+  r->window = window & 0xff;
+  r->result = result;
+  r->tick_lo = tick_lo;
+  r->tick_hi = tick_hi;
+}
+
+static void post_edge(int channel, int level, int64_t lo, int64_t hi)
+{
+  ttl_edge_t *e;
+  M->edges = (ttl_edge_t *)grow(M->edges, &M->cap_edges, M->n_edges,
+                               sizeof *e);
+  e = &M->edges[M->n_edges++];
+  e->channel = channel;
+  e->level = level;
+  e->tick_lo = lo;
+  e->tick_hi = hi;
+}
+
+/* ============================================================================
+ * Case files
+ * ============================================================================
+ */
+
+static FILE *open_case_file(const char *name)
+{
+  char path[1200];
+  snprintf(path, sizeof path, "%s/%s", M->dir, name);
+  return fopen(path, "r");
+}
+
+static int hexval(int c)
+{
+  if (c >= '0' && c <= '9') return c - '0';
+  if (c >= 'a' && c <= 'f') return c - 'a' + 10;
+  if (c >= 'A' && c <= 'F') return c - 'A' + 10;
+  return -1;
+}
+
+static int read_case_txt(void)
+{
+  FILE *fp = open_case_file("case.txt");
+  char line[512];
+  char key[128];
+  char val[128];
+  if (!fp) {
+    set_error("cannot open %s/case.txt", M->dir);
+    return -1;
+  }
+  while (fgets(line, sizeof line, fp)) {
+    if (line[0] == '#' || sscanf(line, "%127s %127s", key, val) != 2) {
+      continue;
+    }
+    if (!strcmp(key, "name")) {
+      snprintf(M->name, sizeof M->name, "%s", val);
+    } else if (!strcmp(key, "host_base")) {
+      M->host_base = (int64_t)strtoull(val, NULL, 16);
+    } else if (!strcmp(key, "run_ticks")) {
+      M->run_ticks = strtoll(val, NULL, 10);
+    } else if (!strcmp(key, "frames")) {
+      M->frames = strtoll(val, NULL, 10);
+    }
+    if (M->n_params < 32) {
+      snprintf(M->param_key[M->n_params], 32, "%.31s", key);
+      M->param_val[M->n_params++] = strtoll(val, NULL, 0);
+    }
+  }
+  fclose(fp);
+  if (M->frames <= 0) {
+    set_error("case.txt gives no frame count");
+    return -1;
+  }
+  return 0;
+}
+
+static int read_host(void)
+{
+  FILE *fp = open_case_file("host.hex");
+  char line[256];
+  int64_t cap = 0;
+  if (!fp) {
+    set_error("cannot open %s/host.hex", M->dir);
+    return -1;
+  }
+  while (fgets(line, sizeof line, fp)) {
+    uint64_t w[4] = {0, 0, 0, 0};
+    int n = 0;
+    int i;
+    for (i = 0; line[i] && n < 64; i++) {
+      int h = hexval(line[i]);
+      if (h < 0) {
+        continue;
+      }
+      {
+        int bit = (63 - n) * 4;
+        w[bit >> 6] |= (uint64_t)h << (bit & 63);
+      }
+      n++;
+    }
+    if (n == 0) {
+      continue;
+    }
+    if (n != 64) {
+      set_error("host.hex: short line %lld", (long long)M->host_words);
+      fclose(fp);
+      return -1;
+    }
+    if (M->host_words == cap) {
+      cap = cap ? cap * 2 : 4096;
+      M->host = (uint64_t(*)[4])realloc(M->host,
+                                         (size_t)cap * sizeof *M->host);
+    }
+    memcpy(M->host[M->host_words++], w, sizeof w);
+  }
+  fclose(fp);
+  return 0;
+}
+
+static int read_regs(void)
+{
+  FILE *fp = open_case_file("regs.txt");
+  char line[256];
+  int cap = 0;
+  int64_t time = -1;
+  if (!fp) {
+    set_error("cannot open %s/regs.txt", M->dir);
+    return -1;
+  }
+  while (fgets(line, sizeof line, fp)) {
+    char op;
+    unsigned a = 0, b = 0, c = 0;
+    long long v = 0;
+    reg_op_t r;
+    char *hash = strchr(line, '#');
+    if (hash) {
+      *hash = 0;
+    }
+    if (sscanf(line, " %c", &op) != 1) {
+      continue;
+    }
+    memset(&r, 0, sizeof r);
+    switch (op) {
+      case 'W':
+        if (sscanf(line, " W %x %x", &a, &b) != 2) goto bad;
+        r.kind = BCY_OP_WRITE;
+        r.addr = (int)a;
+        r.data = (int)b;
+        break;
+      case 'R':
+      case 'P':
+        if (sscanf(line + 1, " %x %x %x", &a, &b, &c) != 3) goto bad;
+        r.kind = op == 'R' ? BCY_OP_READ : BCY_OP_POLL;
+        r.addr = (int)a;
+        r.mask = (int)b;
+        r.data = (int)c;
+        break;
+      case 'I':
+        if (sscanf(line, " I %lld", &v) != 1) goto bad;
+        r.kind = BCY_OP_IDLE;
+        r.value = v;
+        break;
+      case 'T':
+        if (sscanf(line, " T %lld", &v) != 1) goto bad;
+        r.kind = BCY_OP_TIME;
+        r.value = v;
+        time = v;
+        break;
+      default:
+        goto bad;
+    }
+    r.time = time;
+    M->regs = (reg_op_t *)grow(M->regs, &cap, M->n_regs, sizeof r);
+    M->regs[M->n_regs++] = r;
+  }
+  fclose(fp);
+  return 0;
+bad:
+  set_error("regs.txt: cannot parse '%s'", line);
+  fclose(fp);
+  return -1;
+}
+
+static int read_pulses(void)
+{
+  FILE *fp = open_case_file("pulses.txt");
+  char line[256];
+  int cap = 0;
+  if (!fp) {
+    return 0;
+  }
+  while (fgets(line, sizeof line, fp)) {
+    int ch;
+    long long r, f;
+    if (line[0] == '#' || sscanf(line, "%d %lld %lld", &ch, &r, &f) != 3) {
+      continue;
+    }
+    M->pulses = (pulse_t *)grow(M->pulses, &cap, M->n_pulses,
+                                sizeof(pulse_t));
+    M->pulses[M->n_pulses].channel = ch;
+    M->pulses[M->n_pulses].rise = r;
+    M->pulses[M->n_pulses].fall = f;
+    M->n_pulses++;
+  }
+  fclose(fp);
+  return 0;
+}
+
+/* ============================================================================
+ * Tables and DMA
+ * ============================================================================
+ */
+
+static void decode_desc(const uint64_t *w, desc_t *d)
+{
+  int p;
+  d->kind = (int)get_bits(w, 0, 4);
+  d->win_lo = (int)get_bits(w, 8, 8);
+  d->win_hi = (int)get_bits(w, 16, 8);
+  d->junctions = (int)get_bits(w, 24, 8);
+  d->segments = (int)get_bits(w, 32, 10);
+  d->shift = (int)get_bits(w, 48, 7);
+  d->recip = (int64_t)get_bits(w, 64, 32);
+  d->origin = (int64_t)get_bits(w, 128, 64);
+  d->pitch = (int64_t)get_bits(w, 192, 64);
+  d->length = (int64_t)get_bits(w, 256, 64);
+  d->start = (int64_t)get_bits(w, 320, 64);
+  d->endpoint = (int64_t)get_bits(w, 384, 64);
+  d->seg_first = (int)get_bits(w, 448, 10);
+  d->seg_count = (int)get_bits(w, 464, 10);
+  for (p = 0; p < N_PIPES; p++) {
+    d->row_base[p] = (int)get_bits(w, 512 + 16 * p, 10);
+  }
+  d->part_end = (int64_t)get_bits(w, 768, 64);
+  d->part_lo = (int)get_bits(w, 832, 8);
+  d->part_hi = (int)get_bits(w, 840, 8);
+}
+
+static void get_desc(int bank, int index, desc_t *d)
+{
+  decode_desc(M->desc_raw[bank][index & (DESC_DEPTH - 1)], d);
+}
+
+static void write_table(int table, int bank, int addr, const uint64_t *w)
+{
+  int i;
+  switch (table) {
+    case TBL_IMEM:
+      if (addr < IMEM_DEPTH / 2) {
+        M->imem[2 * addr][0] = w[0];
+        M->imem[2 * addr][1] = w[1];
+        M->imem[2 * addr + 1][0] = w[2];
+        M->imem[2 * addr + 1][1] = w[3];
+      }
+      break;
+    case TBL_COEF: {
+      int p = (addr >> 9) & 15;
+      int row = (addr & 511) * 2;
+      for (i = 0; i < 2; i++) {
+        coef_t *c = &M->coef[bank][p][row + i];
+        c->a = (int32_t)sext(get_bits(w, 96 * i + 0, 24), 24);
+        c->b = (int32_t)sext(get_bits(w, 96 * i + 24, 24), 24);
+        c->c = (int32_t)sext(get_bits(w, 96 * i + 48, 24), 24);
+        c->d = (int32_t)sext(get_bits(w, 96 * i + 72, 24), 24);
+      }
+      break;
+    }
+    case TBL_SEG:
+      if (addr < SEG_DEPTH) {
+        seg_t *s = &M->seg[bank][addr];
+        s->d1 = (int64_t)w[0];
+        s->d2 = (int64_t)w[1];
+        s->d3 = (int64_t)w[2];
+        s->n = (uint32_t)w[3];
+      }
+      break;
+    case TBL_DESC:
+      if (addr < DESC_DEPTH * 4) {
+        memcpy(&M->desc_raw[bank][addr >> 2][(addr & 3) * 4], w,
+               4 * sizeof(uint64_t));
+      }
+      break;
+    case TBL_CAL:
+      if (addr < CAL_WORDS) {
+        for (i = 0; i < 2; i++) {
+          cal_t *c = &M->cal[bank][2 * addr + i];
+          int o = 128 * i;
+          c->f0 = (int)sext(get_bits(w, o + 0, 18), 18);
+          c->f1 = (int)sext(get_bits(w, o + 18, 18), 18);
+          c->gain = (int)get_bits(w, o + 36, 16);
+          c->offset = (int)sext(get_bits(w, o + 52, 16), 16);
+          c->code_min = (int)sext(get_bits(w, o + 68, 16), 16);
+          c->code_max = (int)sext(get_bits(w, o + 84, 16), 16);
+          c->safe = (int)sext(get_bits(w, o + 100, 16), 16);
+          c->step = (int)get_bits(w, o + 116, 12);
+        }
+        M->cal_loaded[bank][addr >> 6] |= 1ull << (addr & 63);
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+static int bank_referenced(int bank)
+{
+  int l;
+  for (l = 0; l < N_LANES; l++) {
+    lane_t *ln = &M->lane[l];
+    if (ln->staged.valid && ln->staged.bank == bank &&
+        ln->staged.cmd.op != LCMD_RELEASE) {
+      return 1;
+    }
+    if (ln->playing && ln->bank == bank) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static int cal_complete(int bank)
+{
+  return M->cal_loaded[bank][0] == ~0ull &&
+         (M->cal_loaded[bank][1] & 0xffffffffull) == 0xffffffffull;
+}
+
+/* Runs the DMA queue head as far as it can go at this sample point */
+static void dma_service(int64_t frame, int setup)
+{
+  while (M->dma_count > 0) {
+    dma_desc_t *d = &M->dma_q[0];
+    int64_t flo = setup ? 0 : frame;
+    int64_t fhi = setup ? M->frames : frame + 2;
+    if (d->swap) {
+      if (M->dma_discard) {
+        post_fault(FLT_SWAP_CANCELLED, 0, flo, fhi);
+        M->dma_discard = 0;
+      } else {
+        if (bank_referenced(M->bank ^ 1)) {
+          return;
+        }
+        M->bank ^= 1;
+        if (cal_complete(M->bank)) {
+          M->cal_valid = 1;
+        }
+      }
+    } else if (M->dma_discard) {
+      /* dropped until the next swap */
+    } else if (d->table != TBL_IMEM && d->bank == M->bank) {
+      post_fault(FLT_DMA_REFUSED, d->table, flo, fhi);
+      M->dma_discard = 1;
+    } else if (d->table == TBL_IMEM && M->seq_running) {
+      post_fault(FLT_DMA_REFUSED, d->table, flo, fhi);
+      M->dma_discard = 1;
+    } else {
+      int i;
+      if (d->table != TBL_IMEM && bank_referenced(d->bank)) {
+        return;
+      }
+      for (i = 0; i < d->length; i++) {
+        int64_t off = (d->addr - M->host_base) / 32 + i;
+        static const uint64_t zero[4] = {0, 0, 0, 0};
+        const uint64_t *w = zero;
+        if (off >= 0 && off < M->host_words) {
+          w = M->host[off];
+        } else {
+          warn("DMA reads outside the host image at word %lld",
+               (long long)off);
+        }
+        write_table(d->table, d->bank, d->first + i, w);
+      }
+    }
+    memmove(&M->dma_q[0], &M->dma_q[1],
+            (size_t)(M->dma_count - 1) * sizeof(dma_desc_t));
+    M->dma_count--;
+  }
+}
+
+/* ============================================================================
+ * Registers
+ * ============================================================================
+ */
+
+static void seq_run(int64_t tick);
+static void abort_clear(void);
+
+static void zone_write(int ch, int off, uint32_t v)
+{
+  zone_t *z = &M->zone_sh[ch];
+  uint64_t lo;
+  switch (off) {
+    case 0x00: z->lane = v & 7; break;
+    case 0x04: lo = (uint64_t)v; z->x_lo = (int64_t)(((uint64_t)z->x_lo & ~0xffffffffull) | lo); break;
+    case 0x08: z->x_lo = (int64_t)(((uint64_t)z->x_lo & 0xffffffffull) | ((uint64_t)v << 32)); break;
+    case 0x0c: lo = (uint64_t)v; z->x_hi = (int64_t)(((uint64_t)z->x_hi & ~0xffffffffull) | lo); break;
+    case 0x10: z->x_hi = (int64_t)(((uint64_t)z->x_hi & 0xffffffffull) | ((uint64_t)v << 32)); break;
+    case 0x14: lo = (uint64_t)v; z->v_max = (int64_t)(((uint64_t)z->v_max & ~0xffffffffull) | lo); break;
+    case 0x18: z->v_max = (int64_t)(((uint64_t)z->v_max & 0xffffffffull) | ((uint64_t)v << 32)); break;
+    case 0x1c: z->w1 = (int)(v & 0xffff); break;
+    case 0x20: z->w0 = (int)(v & 0xffff); break;
+    case 0x24: z->thr_bright = (int)sext(v, 24); break;
+    case 0x28: z->thr_dark = (int)sext(v, 24); break;
+    case 0x2c: z->gate_delay = (int)(v & 0xff); break;
+    default: break;
+  }
+}
+
+static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
+{
+  int64_t frame = setup ? 0 : tick / 16;
+  if (addr >= REG_ZONE_BASE && addr < REG_ZONE_BASE + 64 * N_DET) {
+    zone_write((addr - REG_ZONE_BASE) / 64, (addr - REG_ZONE_BASE) % 64, v);
+    return;
+  }
+  if (addr >= REG_TTL_BASE && addr < REG_TTL_BASE + 8 * N_TTL) {
+    int ch = (addr - REG_TTL_BASE) / 8;
+    if ((addr & 7) == 0) {
+      M->ttl_sh[ch].delay = (int)(v & 0xffff);
+    } else if ((addr & 7) == 4) {
+      M->ttl_sh[ch].safe = (int)(v & 1);
+    }
+    return;
+  }
+  switch (addr) {
+    case REG_CTRL:
+      if (v & CTRL_COMMIT) {
+        M->commit_pending = 1;
+      }
+      if (v & CTRL_CLAMP_CLEAR) {
+        memset(M->sticky, 0, sizeof M->sticky);
+      }
+      if ((v & CTRL_ABORT) && !M->aborted && !M->abort_req) {
+        M->abort_req = 1;
+        M->abort_req_tick = tick;
+      }
+      if ((v & CTRL_ABORT_CLEAR) && M->aborted && M->abort_done) {
+        abort_clear();
+      }
+      if ((v & CTRL_HALT) && M->seq_running) {
+        M->seq_running = 0;
+      }
+      if ((v & CTRL_RUN) && !M->seq_running) {
+        seq_run(tick);
+      }
+      break;
+    case REG_SEQ_START:
+      M->seq_start = (int)(v & (IMEM_DEPTH - 1));
+      break;
+    case REG_DMA_ADDR_LO:
+      M->dma_addr = (int64_t)(((uint64_t)M->dma_addr & ~0xffffffffull) |
+                              (v & ~0x1fu));
+      break;
+    case REG_DMA_ADDR_HI:
+      M->dma_addr = (int64_t)(((uint64_t)M->dma_addr & 0xffffffffull) |
+                              ((uint64_t)v << 32));
+      break;
+    case REG_DMA_LENGTH:
+      M->dma_length = (int)(v & 0x3fff);
+      break;
+    case REG_DMA_DEST:
+      M->dma_dest = (int)v;
+      break;
+    case REG_DMA_PUSH:
+      if (M->dma_count < 64) {
+        dma_desc_t *d = &M->dma_q[M->dma_count++];
+        d->swap = (int)(v & 1);
+        d->addr = M->dma_addr;
+        d->length = M->dma_length;
+        d->table = M->dma_dest & 7;
+        d->bank = (M->dma_dest >> 4) & 1;
+        d->first = (M->dma_dest >> 16) & 0x1fff;
+      }
+      dma_service(frame, setup);
+      break;
+    case REG_ABORT_ENABLE:
+      M->abort_en_sh = v;
+      break;
+    case REG_ACQ_TIMEOUT:
+      M->acq_timeout = (int)(v & 0xffff);
+      break;
+    default:
+      break;
+  }
+}
+
+/* Applies every script operation whose time has come */
+static void script_advance(int64_t tick, int setup)
+{
+  while (M->next_reg < M->n_regs) {
+    reg_op_t *r = &M->regs[M->next_reg];
+    if (setup ? r->time >= 0 : r->time >= tick) {
+      return;
+    }
+    if (r->kind == BCY_OP_WRITE) {
+      reg_write(r->addr, (uint32_t)r->data,
+                setup ? 0 : imax64(r->time, 0) + 2, setup);
+    }
+    M->next_reg++;
+  }
+}
+
+/* ============================================================================
+ * Sequencer
+ * ============================================================================
+ */
+
+static void seq_run(int64_t tick)
+{
+  int ch;
+  M->seq_running = 1;
+  M->pc = M->seq_start;
+  M->exec_t = tick + 1;
+  M->cursor_lo = tick + ISSUE_LATENCY;
+  M->cursor_hi = tick + ISSUE_LATENCY;
+  memset(M->loops, 0, sizeof M->loops);
+  for (ch = 0; ch < N_DET; ch++) {
+    M->win_num[ch] = 0;
+  }
+}
+
+static int instr_field(int pc, int lo, int width)
+{
+  return (int)get_bits(M->imem[pc & (IMEM_DEPTH - 1)], lo, width);
+}
+
+static uint64_t instr_imm(int pc)
+{
+  return M->imem[pc & (IMEM_DEPTH - 1)][0];
+}
+
+static void lane_push(int l, const lane_cmd_t *c);
+static int chan_can_accept(int ch);
+static void chan_push(int ch, int number, int length, int64_t ts_lo,
+                      int64_t ts_hi);
+static void ttl_push(int ch, int level, int64_t ts, int64_t ts_hi,
+                     int64_t queued);
+
+static void late_check(int unit, int64_t ts)
+{
+  if (M->exec_t > ts) {
+    post_fault(FLT_LATE_CMD, unit, M->exec_t / 16, M->exec_t / 16 + 1);
+  }
+}
+
+/* Resolves a named window: 1 decided, 0 pending, -1 overwritten */
+static int named_result(int ch, int window, int64_t at, int *result,
+                        int64_t *when_lo, int64_t *when_hi)
+{
+  rentry_t *e = &M->rfile[ch][window & 3];
+  if (e->window != window) {
+    return -1;
+  }
+  if (e->state == RES_PENDING || e->state == RES_NONE) {
+    return 0;
+  }
+  if (e->tick_lo > at) {
+    return 0;
+  }
+  *result = e->state;
+  *when_lo = e->tick_lo;
+  *when_hi = e->tick_hi;
+  return 1;
+}
+
+/* Runs instructions until the sequencer reaches tick limit or blocks */
+static void seq_advance(int64_t limit)
+{
+  int guard = 0;
+  while (M->seq_running && M->exec_t < limit && guard < 100000) {
+    int pc = M->pc;
+    int op = instr_field(pc, 120, 8);
+    int fa = instr_field(pc, 112, 8);
+    int fb = instr_field(pc, 104, 8);
+    int fc = instr_field(pc, 96, 8);
+    int fd = instr_field(pc, 88, 8);
+    int fe = instr_field(pc, 80, 8);
+    int target = instr_field(pc, 64, 14);
+    uint64_t imm = instr_imm(pc);
+    int next = (pc + 1) & (IMEM_DEPTH - 1);
+    int64_t cost = 1;
+    guard++;
+
+    switch (op) {
+      case OP_NOP:
+      case OP_IRQ:
+        break;
+      case OP_DELAY:
+        M->cursor_lo += (int64_t)imm;
+        M->cursor_hi += (int64_t)imm;
+        break;
+      case OP_WAIT_TIME: {
+        int64_t t = (int64_t)imm;
+        int64_t r = imax64(M->exec_t, t);
+        if (r >= limit) {
+          M->exec_t = imax64(M->exec_t, imin64(r, limit));
+          return;
+        }
+        M->cursor_lo = r + ISSUE_LATENCY;
+        M->cursor_hi = r + ISSUE_LATENCY;
+        M->exec_t = r;
+        break;
+      }
+      case OP_WAIT_TRIG: {
+        int64_t lo;
+        int64_t hi;
+        while (M->trig_next < M->n_pulses &&
+               M->pulses[M->trig_next].channel != BCY_MODEL_TRIGGER) {
+          M->trig_next++;
+        }
+        if (M->trig_next >= M->n_pulses) {
+          M->exec_t = limit;
+          return;
+        }
+        lo = M->pulses[M->trig_next].rise + TRIG_MIN;
+        hi = M->pulses[M->trig_next].rise + TRIG_MAX;
+        if (imax64(lo, M->exec_t) >= limit) {
+          M->exec_t = imax64(M->exec_t, imin64(lo, limit));
+          return;
+        }
+        M->trig_next++;
+        M->cursor_lo = imax64(M->exec_t, lo) + ISSUE_LATENCY;
+        M->cursor_hi = imax64(M->exec_t, hi) + ISSUE_LATENCY;
+        M->exec_t = imax64(M->exec_t, lo);
+        break;
+      }
+      case OP_WAIT_RESULT:
+      case OP_BRANCH: {
+        int ch = fa & 31;
+        int window = (M->win_num[ch] - fc) & 0xff;
+        int result = 0;
+        int64_t lo = 0;
+        int64_t hi = 0;
+        int st = named_result(ch, window, limit, &result, &lo, &hi);
+        if (st < 0) {
+          post_fault(FLT_RESULT_LOST, ch, M->exec_t / 16,
+                     M->exec_t / 16 + 1);
+          M->seq_running = 0;
+          return;
+        }
+        if (st == 0) {
+          M->exec_t = limit;
+          return;
+        }
+        lo += SEE_MIN;
+        hi += SEE_MAX;
+        if (lo >= limit) {
+          M->exec_t = imax64(M->exec_t, limit);
+          return;
+        }
+        M->cursor_lo = imax64(M->exec_t, lo) + ISSUE_LATENCY;
+        M->cursor_hi = imax64(M->exec_t, hi) + ISSUE_LATENCY;
+        M->exec_t = imax64(M->exec_t, lo);
+        if (op == OP_BRANCH && ((fd >> result) & 1)) {
+          next = target;
+          cost = BRANCH_TICKS;
+        }
+        break;
+      }
+      case OP_JUMP:
+        next = target;
+        cost = BRANCH_TICKS;
+        break;
+      case OP_LOOP_SET:
+        M->loops[fa & 3] = (uint32_t)imm;
+        break;
+      case OP_LOOP:
+        M->loops[fa & 3]--;
+        if (M->loops[fa & 3] != 0) {
+          next = target;
+          cost = BRANCH_TICKS;
+        }
+        break;
+      case OP_LANE_START:
+      case OP_LANE_ARM:
+      case OP_LANE_RELEASE:
+      case OP_SPLIT:
+      case OP_MERGE: {
+        lane_cmd_t c;
+        int l = fa & 7;
+        memset(&c, 0, sizeof c);
+        if (M->lane[l].qcount >= 2) {
+          M->exec_t = limit;
+          return;
+        }
+        c.op = op == OP_LANE_START ? LCMD_START
+             : op == OP_LANE_ARM ? LCMD_ARM
+             : op == OP_LANE_RELEASE ? LCMD_RELEASE
+             : op == OP_SPLIT ? LCMD_SPLIT : LCMD_MERGE;
+        c.desc_a = fb;
+        c.desc_b = fc;
+        c.partner = fc & 7;
+        if (op == OP_LANE_ARM) {
+          c.arm_channel = fd & 31;
+          c.arm_window = (M->win_num[fd & 31] - fe) & 0xff;
+        }
+        c.ts_lo = M->cursor_lo;
+        c.ts_hi = M->cursor_hi;
+        c.arrive = M->exec_t + ARRIVE_TICKS;
+        late_check(0, c.ts_hi);
+        lane_push(l, &c);
+        break;
+      }
+      case OP_WINDOW: {
+        int ch = fa & 31;
+        int len = (int)(imm & 0xffff);
+        int number;
+        if (!chan_can_accept(ch)) {
+          M->exec_t = limit;
+          return;
+        }
+        number = (M->win_num[ch] + 1) & 0xff;
+        M->win_num[ch] = number;
+        M->rfile[ch][number & 3].window = number;
+        M->rfile[ch][number & 3].state = RES_PENDING;
+        late_check(1, M->cursor_hi);
+        chan_push(ch, number, len, M->cursor_lo, M->cursor_hi);
+        break;
+      }
+      case OP_TTL: {
+        int ch = fa & 63;
+        if (M->ttl_qn[ch] >= 4) {
+          M->exec_t = limit;
+          return;
+        }
+        late_check(2, M->cursor_hi);
+        ttl_push(ch, fb & 1, M->cursor_lo, M->cursor_hi,
+                 M->exec_t + ARRIVE_TICKS);
+        break;
+      }
+      case OP_ABORT:
+        if (!M->aborted && !M->abort_req) {
+          M->abort_req = 1;
+          M->abort_req_tick = M->exec_t;
+        }
+        M->seq_running = 0;
+        return;
+      case OP_HALT:
+        M->seq_running = 0;
+        return;
+      default:
+        post_fault(FLT_ILLEGAL_INSTR, pc & 0xff, M->exec_t / 16,
+                   M->exec_t / 16 + 1);
+        M->seq_running = 0;
+        return;
+    }
+    M->pc = next;
+    M->exec_t += cost;
+  }
+}
+
+/* ============================================================================
+ * TTL
+ * ============================================================================
+ */
+
+static void ttl_push(int ch, int level, int64_t ts, int64_t ts_hi,
+                     int64_t queued)
+{
+  int64_t due = ts + M->ttl[ch].delay;
+  ttl_evt_t *e;
+  if (due < queued) {
+    post_fault(FLT_LATE_TTL, ch, queued / 16, queued / 16 + 1);
+    due = queued;
+  }
+  if (due < M->ttl_last_apply[ch]) {
+    due = M->ttl_last_apply[ch];
+  }
+  M->ttl_last_apply[ch] = due;
+  e = &M->ttl_q[ch][M->ttl_qn[ch]++];
+  e->level = level;
+  e->tick = due;
+  e->width = ts_hi - ts;
+}
+
+/* Applies TTL events due before tick limit */
+static void ttl_advance(int64_t limit)
+{
+  int ch;
+  for (ch = 0; ch < N_TTL; ch++) {
+    while (M->ttl_qn[ch] > 0 && M->ttl_q[ch][0].tick < limit) {
+      ttl_evt_t *e = &M->ttl_q[ch][0];
+      if (e->level != M->ttl_level[ch]) {
+        post_edge(ch, e->level, e->tick, e->tick + e->width);
+        M->ttl_level[ch] = e->level;
+      }
+      memmove(&M->ttl_q[ch][0], &M->ttl_q[ch][1],
+              (size_t)(M->ttl_qn[ch] - 1) * sizeof(ttl_evt_t));
+      M->ttl_qn[ch]--;
+    }
+  }
+}
+
+/* ============================================================================
+ * Readout
+ * ============================================================================
+ */
+
+static int chan_can_accept(int ch)
+{
+  return !M->chan[ch].wait_valid;
+}
+
+static void chan_push(int ch, int number, int length, int64_t ts_lo,
+                      int64_t ts_hi)
+{
+  chan_t *c = &M->chan[ch];
+  c->wait_valid = 1;
+  c->wait_number = number;
+  c->wait_length = length < 1 ? 1 : length;
+  c->wait_ts_lo = ts_lo;
+  c->wait_ts_hi = ts_hi;
+}
+
+static void decide(int ch, int result, int64_t end_tick)
+{
+  chan_t *c = &M->chan[ch];
+  rentry_t *e = &M->rfile[ch][c->number & 3];
+  int64_t lo = end_tick;
+  int64_t hi = end_tick + DEC_SLACK;
+  c->decided = 1;
+  if (e->window == c->number) {
+    e->state = result;
+    e->tick_lo = lo;
+    e->tick_hi = hi;
+  }
+  post_result(ch, c->number, result, lo, hi);
+  if (result == RES_TIMEOUT) {
+    post_fault(FLT_READOUT_TIMEOUT, ch, lo / 16, (hi + 2) / 16);
+  }
+}
+
+static int count_pulses(int ch, int64_t lo, int64_t hi)
+{
+  int i;
+  int n = 0;
+  for (i = 0; i < M->n_pulses; i++) {
+    int64_t t = M->pulses[i].rise + 3;
+    if (M->pulses[i].channel == ch && t >= lo && t < hi) {
+      n++;
+    }
+  }
+  return n;
+}
+
+static void readout_frame(int64_t f)
+{
+  int ch;
+  for (ch = 0; ch < N_DET; ch++) {
+    chan_t *c = &M->chan[ch];
+    zone_t *z = &M->zone[ch];
+    lane_t *ln;
+    int64_t start;
+    int64_t end;
+    int gate;
+    int n;
+    uint64_t av;
+
+    if (c->open && f >= c->f_open + c->length) {
+      c->open = 0;
+    }
+    if (!c->open && c->wait_valid) {
+      int64_t fo = tick_frame_ceil(c->wait_ts_lo);
+      if (tick_frame_ceil(c->wait_ts_hi) != fo) {
+        M->ambiguous++;
+      }
+      if (fo <= f) {
+        c->open = 1;
+        c->number = c->wait_number;
+        c->length = c->wait_length;
+        c->f_open = f;
+        c->gate_delay = z->gate_delay;
+        c->llr = 0;
+        c->any_open = 0;
+        c->decided = 0;
+        c->wait_valid = 0;
+      }
+    }
+    if (!c->open) {
+      continue;
+    }
+
+    ln = &M->lane[z->lane & 7];
+    av = ln->frame_vel < 0 ? (uint64_t)0 - (uint64_t)ln->frame_vel
+                           : (uint64_t)ln->frame_vel;
+    gate = ln->frame_x >= z->x_lo && ln->frame_x <= z->x_hi &&
+           (z->v_max > 0 && av < (uint64_t)z->v_max);
+    start = 16 * f + 41 + c->gate_delay;
+    end = 16 * f + 57 + c->gate_delay;
+    if (start < c->prev_end) {
+      start = c->prev_end;
+    }
+    c->prev_end = end;
+
+    if (!c->decided && gate) {
+      int64_t llr;
+      n = count_pulses(ch, start, end);
+      if (n > 255) {
+        n = 255;
+      }
+      llr = c->llr + (int64_t)n * z->w1 - z->w0;
+      if (llr > LLR_MAX) llr = LLR_MAX;
+      if (llr < LLR_MIN) llr = LLR_MIN;
+      c->llr = llr;
+      c->any_open = 1;
+      if (llr >= z->thr_bright) {
+        decide(ch, RES_BRIGHT, end);
+      } else if (llr <= z->thr_dark) {
+        decide(ch, RES_DARK, end);
+      }
+    }
+    if (!c->decided && f == c->f_open + c->length - 1) {
+      decide(ch, c->any_open ? RES_UNDECIDED : RES_TIMEOUT, end);
+    }
+  }
+}
+
+/* ============================================================================
+ * Lanes and ownership
+ * ============================================================================
+ */
+
+static int kind_state(int kind)
+{
+  switch (kind) {
+    case KIND_LINEAR: return LANE_MOVE;
+    case KIND_APPROACH: return LANE_APPROACH;
+    case KIND_PASS: return LANE_PASS;
+    case KIND_EXIT: return LANE_EXIT;
+    case KIND_SPLIT: return LANE_SPLIT;
+    case KIND_MERGE: return LANE_MERGE;
+    default: return LANE_MOVE;
+  }
+}
+
+static void set_bit(uint64_t *m, int b) { m[b >> 6] |= 1ull << (b & 63); }
+static int get_bit(const uint64_t *m, int b) { return (int)((m[b >> 6] >> (b & 63)) & 1); }
+
+static void window_mask(const desc_t *d, uint64_t *m)
+{
+  int e;
+  for (e = d->win_lo; e <= d->win_hi && e < N_ELEC; e++) {
+    set_bit(m, e);
+  }
+}
+
+static void lane_push(int l, const lane_cmd_t *c)
+{
+  lane_t *ln = &M->lane[l];
+  ln->queue[ln->qcount++] = *c;
+}
+
+static void stage_drop(lane_t *ln)
+{
+  memset(&ln->staged, 0, sizeof ln->staged);
+}
+
+/* Takes the next queued command into staging, or refuses it */
+static void lane_take(int l, int64_t tick)
+{
+  lane_t *ln = &M->lane[l];
+  while (!ln->staged.valid && ln->qcount > 0 && !M->aborted) {
+    lane_cmd_t c = ln->queue[0];
+    staged_t *s = &ln->staged;
+    int64_t at = imax64(c.arrive, tick);
+    int64_t frame = at / 16;
+    int refuse = 0;
+    int i;
+    memmove(&ln->queue[0], &ln->queue[1], sizeof(lane_cmd_t));
+    ln->qcount--;
+
+    if (ln->reserved_by >= 0) {
+      refuse = 1;
+    }
+    memset(s, 0, sizeof *s);
+    s->cmd = c;
+    s->bank = M->bank;
+    s->arm_choice = -1;
+    if (!refuse && c.op != LCMD_RELEASE) {
+      get_desc(s->bank, c.desc_a, &s->cand[0]);
+      s->ncand = 1;
+      if (c.op == LCMD_ARM) {
+        get_desc(s->bank, c.desc_b, &s->cand[1]);
+        s->ncand = 2;
+      }
+      for (i = 0; i < s->ncand; i++) {
+        desc_t *d = &s->cand[i];
+        if (d->kind == KIND_PASS) {
+          int j;
+          for (j = 0; j < N_JUNC; j++) {
+            if (((d->junctions >> j) & 1) && M->junc_owner[j] != l) {
+              refuse = 1;
+            }
+          }
+        }
+        if (d->kind == KIND_EXIT &&
+            (!ln->has_primitive || ln->last_kind != KIND_PASS)) {
+          refuse = 1;
+        }
+        window_mask(d, s->req_elec);
+        if (d->kind == KIND_APPROACH) {
+          s->req_junc |= d->junctions;
+        }
+      }
+      if (c.op == LCMD_SPLIT) {
+        lane_t *p = &M->lane[c.partner];
+        if (c.partner == l || p->state != LANE_IDLE || p->qcount != 0 ||
+            p->staged.valid || p->reserved_by >= 0) {
+          refuse = 1;
+        }
+      }
+      if (c.op == LCMD_MERGE) {
+        lane_t *p = &M->lane[c.partner];
+        if (c.partner == l || p->state != LANE_HOLD || p->qcount != 0 ||
+            p->staged.valid || p->reserved_by >= 0) {
+          refuse = 1;
+        }
+      }
+    }
+    if (refuse) {
+      post_fault(FLT_ILLEGAL_LANE, l, frame, frame + 2);
+      stage_drop(ln);
+      continue;
+    }
+    s->valid = 1;
+    s->ready_tick = at + STAGE_TICKS;
+    if (c.op == LCMD_SPLIT || c.op == LCMD_MERGE) {
+      M->lane[c.partner].reserved_by = l;
+      M->lane[c.partner].reserved_until = -1;
+    }
+  }
+}
+
+static void release_all(int l)
+{
+  int e;
+  for (e = 0; e < N_ELEC; e++) {
+    if (M->elec_owner[e] == l) {
+      M->elec_owner[e] = -1;
+    }
+  }
+  for (e = 0; e < N_JUNC; e++) {
+    if (M->junc_owner[e] == l) {
+      M->junc_owner[e] = -1;
+    }
+  }
+}
+
+/* Wait-for relation and grants at a sample point */
+static void arbitrate(int64_t frame)
+{
+  int wait[N_LANES][N_LANES];
+  int req[N_LANES];
+  int hold[N_LANES][N_LANES];
+  int reach[N_LANES][N_LANES];
+  int i, j, k, e;
+  int any = 0;
+
+  for (i = 0; i < N_LANES; i++) {
+    staged_t *s = &M->lane[i].staged;
+    req[i] = s->valid && s->cmd.op != LCMD_RELEASE && !s->granted &&
+             s->ready_tick <= 16 * frame;
+    if (req[i] && !s->requesting) {
+      s->requesting = 1;
+      s->age_frame = frame;
+      s->wait_frames = 0;
+    }
+    any |= req[i];
+  }
+  if (!any) {
+    return;
+  }
+
+  /* hold edges */
+  for (i = 0; i < N_LANES; i++) {
+    staged_t *s = &M->lane[i].staged;
+    int donor = (s->cmd.op == LCMD_MERGE) ? s->cmd.partner : -1;
+    for (j = 0; j < N_LANES; j++) {
+      hold[i][j] = 0;
+    }
+    if (!req[i]) {
+      continue;
+    }
+    for (e = 0; e < N_ELEC; e++) {
+      int o = M->elec_owner[e];
+      if (get_bit(s->req_elec, e) && o >= 0 && o != i && o != donor) {
+        hold[i][o] = 1;
+      }
+    }
+    for (e = 0; e < N_JUNC; e++) {
+      int o = M->junc_owner[e];
+      if (((s->req_junc >> e) & 1) && o >= 0 && o != i && o != donor) {
+        hold[i][o] = 1;
+      }
+    }
+  }
+
+  /* reachability over hold edges */
+  for (i = 0; i < N_LANES; i++) {
+    for (j = 0; j < N_LANES; j++) {
+      reach[i][j] = hold[i][j];
+    }
+  }
+  for (k = 0; k < N_LANES; k++) {
+    for (i = 0; i < N_LANES; i++) {
+      for (j = 0; j < N_LANES; j++) {
+        if (reach[i][k] && reach[k][j]) {
+          reach[i][j] = 1;
+        }
+      }
+    }
+  }
+
+  /* age edges on free resources */
+  for (i = 0; i < N_LANES; i++) {
+    for (j = 0; j < N_LANES; j++) {
+      int older;
+      int shared = 0;
+      staged_t *si = &M->lane[i].staged;
+      staged_t *sj = &M->lane[j].staged;
+      wait[i][j] = hold[i][j];
+      if (i == j || !req[i] || !req[j]) {
+        continue;
+      }
+      older = sj->age_frame < si->age_frame ||
+              (sj->age_frame == si->age_frame && j < i);
+      if (!older || reach[j][i]) {
+        continue;
+      }
+      for (e = 0; e < N_ELEC && !shared; e++) {
+        if (get_bit(si->req_elec, e) && get_bit(sj->req_elec, e) &&
+            M->elec_owner[e] < 0) {
+          shared = 1;
+        }
+      }
+      for (e = 0; e < N_JUNC && !shared; e++) {
+        if (((si->req_junc & sj->req_junc) >> e & 1) &&
+            M->junc_owner[e] < 0) {
+          shared = 1;
+        }
+      }
+      if (shared) {
+        wait[i][j] = 1;
+      }
+    }
+  }
+
+  /* cycles */
+  for (i = 0; i < N_LANES; i++) {
+    for (j = 0; j < N_LANES; j++) {
+      reach[i][j] = wait[i][j];
+    }
+  }
+  for (k = 0; k < N_LANES; k++) {
+    for (i = 0; i < N_LANES; i++) {
+      for (j = 0; j < N_LANES; j++) {
+        if (reach[i][k] && reach[k][j]) {
+          reach[i][j] = 1;
+        }
+      }
+    }
+  }
+  {
+    int mask = 0;
+    int report = 0;
+    for (i = 0; i < N_LANES; i++) {
+      if (req[i] && reach[i][i]) {
+        mask |= 1 << i;
+        if (!M->lane[i].staged.deadlock_reported) {
+          report = 1;
+        }
+      }
+    }
+    if (mask && report) {
+      post_fault(FLT_DEADLOCK, mask, frame, frame + 1);
+      for (i = 0; i < N_LANES; i++) {
+        if ((mask >> i) & 1) {
+          M->lane[i].staged.deadlock_reported = 1;
+        }
+      }
+    }
+  }
+
+  /* grants */
+  for (i = 0; i < N_LANES; i++) {
+    int blocked = 0;
+    staged_t *s = &M->lane[i].staged;
+    if (!req[i]) {
+      continue;
+    }
+    for (j = 0; j < N_LANES; j++) {
+      blocked |= wait[i][j];
+    }
+    if (blocked) {
+      s->wait_frames++;
+      if (M->acq_timeout && s->wait_frames >= M->acq_timeout) {
+        post_fault(FLT_ACQUIRE_TIMEOUT, i, frame, frame + 1);
+        if (s->cmd.op == LCMD_SPLIT || s->cmd.op == LCMD_MERGE) {
+          M->lane[s->cmd.partner].reserved_by = -1;
+        }
+        stage_drop(&M->lane[i]);
+      }
+      continue;
+    }
+    s->granted = 1;
+    for (e = 0; e < N_ELEC; e++) {
+      if (get_bit(s->req_elec, e)) {
+        M->elec_owner[e] = i;
+      }
+    }
+    for (e = 0; e < N_JUNC; e++) {
+      if ((s->req_junc >> e) & 1) {
+        M->junc_owner[e] = i;
+      }
+    }
+    if (s->cmd.op == LCMD_MERGE) {
+      int donor = s->cmd.partner;
+      lane_t *dl = &M->lane[donor];
+      for (e = 0; e < N_ELEC; e++) {
+        if (M->elec_owner[e] == donor) {
+          M->elec_owner[e] = i;
+        }
+      }
+      dl->state = LANE_IDLE;
+      dl->reserved_by = -1;
+    }
+  }
+}
+
+/* Makes a staged candidate the lane's playing primitive */
+static void lane_go(int l, int cand, int64_t frame)
+{
+  lane_t *ln = &M->lane[l];
+  staged_t *s = &ln->staged;
+  desc_t *d = &s->cand[cand];
+  int e;
+  int i;
+  int64_t total = 0;
+  uint64_t keep[3] = {0, 0, 0};
+
+  window_mask(d, keep);
+  for (e = 0; e < N_ELEC; e++) {
+    if (M->elec_owner[e] == l && !get_bit(keep, e)) {
+      M->elec_owner[e] = -1;
+    }
+  }
+  if (s->ncand == 2) {
+    int other = s->cand[cand ^ 1].junctions & ~d->junctions;
+    if (s->cand[cand ^ 1].kind == KIND_APPROACH) {
+      for (e = 0; e < N_JUNC; e++) {
+        if (((other >> e) & 1) && M->junc_owner[e] == l &&
+            !((d->kind == KIND_APPROACH) && ((d->junctions >> e) & 1))) {
+          M->junc_owner[e] = -1;
+        }
+      }
+    }
+  }
+
+  ln->playing = 1;
+  ln->desc = *d;
+  ln->bank = s->bank;
+  ln->f_start = frame;
+  ln->state = kind_state(d->kind);
+  ln->last_kind = d->kind;
+  ln->has_primitive = 1;
+  ln->outside_reported = 0;
+  ln->split_partner = s->cmd.op == LCMD_SPLIT ? s->cmd.partner : -1;
+  ln->x = d->start;
+  ln->d1 = 0;
+  ln->d2 = 0;
+  ln->d3 = 0;
+  ln->seg_index = d->seg_first;
+  ln->segs_left = d->seg_count;
+  ln->seg_steps_left = 0;
+  for (i = 0; i < d->seg_count; i++) {
+    total += M->seg[ln->bank][(d->seg_first + i) & (SEG_DEPTH - 1)].n;
+  }
+  ln->steps_total = total;
+  ln->steps_done = 0;
+  if (ln->n_starts < 4096) {
+    ln->start_frames[ln->n_starts++] = frame;
+  }
+  if (s->cmd.op == LCMD_SPLIT) {
+    lane_t *p = &M->lane[s->cmd.partner];
+    p->reserved_by = l;
+    p->reserved_until = frame + total + 1;
+  }
+  stage_drop(ln);
+}
+
+/* Loads the next segment when the current one has no steps left */
+static void traj_prepare(lane_t *ln)
+{
+  while (ln->seg_steps_left == 0 && ln->segs_left > 0) {
+    seg_t *sg = &M->seg[ln->bank][ln->seg_index & (SEG_DEPTH - 1)];
+    ln->d1 = sg->d1;
+    ln->d2 = sg->d2;
+    ln->d3 = sg->d3;
+    ln->seg_steps_left = sg->n;
+    ln->seg_index++;
+    ln->segs_left--;
+  }
+}
+
+static int lane_eval(const lane_t *ln, int64_t frame)
+{
+  return ln->playing && frame >= ln->f_start &&
+         frame <= ln->f_start + ln->steps_total + 1;
+}
+
+/* Ends of settle frames at the sample point of a frame */
+static void lanes_settle(int64_t frame)
+{
+  int l;
+
+  for (l = 0; l < N_LANES; l++) {
+    lane_t *ln = &M->lane[l];
+
+    /* end of the settle frame */
+    if (ln->playing && frame == ln->f_start + ln->steps_total + 2) {
+      ln->playing = 0;
+      ln->state = LANE_HOLD;
+      if (ln->desc.kind == KIND_EXIT) {
+        int j;
+        for (j = 0; j < N_JUNC; j++) {
+          if (M->junc_owner[j] == l) {
+            M->junc_owner[j] = -1;
+          }
+        }
+      }
+      if (ln->split_partner >= 0) {
+        lane_t *p = &M->lane[ln->split_partner];
+        int e;
+        for (e = ln->desc.part_lo; e <= ln->desc.part_hi && e < N_ELEC;
+             e++) {
+          if (M->elec_owner[e] == l) {
+            M->elec_owner[e] = ln->split_partner;
+          }
+        }
+        p->state = LANE_HOLD;
+        p->x = ln->desc.part_end;
+        p->vel = 0;
+        p->reserved_by = -1;
+        ln->split_partner = -1;
+      }
+    }
+  }
+}
+
+/* Grants and starts at the sample point of a frame */
+static void lanes_sample(int64_t frame)
+{
+  int l;
+  int64_t tick = 16 * frame;
+
+  arbitrate(frame);
+
+  for (l = 0; l < N_LANES; l++) {
+    lane_t *ln = &M->lane[l];
+    staged_t *s = &ln->staged;
+    int64_t ts_frame;
+    if (!s->valid) {
+      continue;
+    }
+    ts_frame = tick_frame_ceil(s->cmd.ts_lo);
+    if (tick_frame_ceil(s->cmd.ts_hi) != ts_frame && frame == ts_frame) {
+      M->ambiguous++;
+    }
+    if (frame < ts_frame || ln->playing) {
+      continue;
+    }
+    if (s->cmd.op == LCMD_RELEASE) {
+      release_all(l);
+      ln->state = LANE_IDLE;
+      ln->has_primitive = 0;
+      stage_drop(ln);
+      lane_take(l, tick);
+      continue;
+    }
+    if (!s->granted) {
+      continue;
+    }
+    if (s->cmd.op == LCMD_ARM) {
+      if (s->arm_choice < 0) {
+        int ch = s->cmd.arm_channel;
+        rentry_t *e = &M->rfile[ch][s->cmd.arm_window & 3];
+        if (e->window != s->cmd.arm_window) {
+          post_fault(FLT_RESULT_LOST, ch, frame, frame + 1);
+          stage_drop(ln);
+          lane_take(l, tick);
+          continue;
+        }
+        if (e->state == RES_PENDING || e->state == RES_NONE ||
+            e->tick_lo + ARM_TICKS > tick) {
+          continue;
+        }
+        if ((e->tick_lo + ARM_TICKS) / 16 != (e->tick_hi + ARM_TICKS) / 16) {
+          M->ambiguous++;
+        }
+        if (e->state == RES_BRIGHT) {
+          s->arm_choice = 0;
+        } else if (e->state == RES_DARK) {
+          s->arm_choice = 1;
+        } else {
+          post_fault(FLT_ARM_NO_DECISION, l, frame, frame + 1);
+          stage_drop(ln);
+          lane_take(l, tick);
+          continue;
+        }
+      }
+      lane_go(l, s->arm_choice, frame);
+    } else {
+      lane_go(l, 0, frame);
+    }
+    lane_take(l, tick);
+  }
+}
+
+/* ============================================================================
+ * Frame datapath
+ * ============================================================================
+ */
+
+static void locate_lane(int l, int64_t frame)
+{
+  lane_t *ln = &M->lane[l];
+  desc_t *d = &ln->desc;
+  int outside = bcy_model_locate(ln->x, d->origin, d->pitch, d->length,
+                                 d->recip, d->shift, d->segments,
+                                 &ln->loc_k, &ln->loc_u);
+  ln->loc_outside = outside;
+  if (outside && !ln->outside_reported) {
+    ln->outside_reported = 1;
+    post_fault(FLT_OUTSIDE_GRID, l, frame - 2, frame + 1);
+  }
+}
+
+/* Double-precision spline value at the exact position, in codes */
+static double eval_double(const lane_t *ln, const coef_t *row)
+{
+  const desc_t *d = &ln->desc;
+  i128 dx = (i128)ln->x - (i128)d->origin;
+  double t = 0.0;
+  if (dx >= 0 && dx <= (i128)d->length) {
+    i128 k = dx / (i128)d->pitch;
+    if (k >= d->segments) {
+      t = 0.0;
+    } else {
+      i128 rem = dx - k * (i128)d->pitch;
+      t = (double)(int64_t)rem / (double)d->pitch;
+    }
+  }
+  return ((double)row->a + t * ((double)row->b +
+          t * ((double)row->c + t * (double)row->d))) / 256.0;
+}
+
+static void frame_datapath(int64_t frame)
+{
+  int l;
+  int e;
+  int16_t *code = &M->out_code[frame * N_ELEC];
+  double *value = &M->out_value[frame * N_ELEC];
+  uint8_t *flags = &M->out_flags[frame * N_ELEC];
+  int active = 0;
+
+  for (e = 0; e < N_ELEC; e++) {
+    value[e] = NAN;
+    flags[e] = 0;
+  }
+
+  if (M->aborted) {
+    int done = 1;
+    for (e = 0; e < N_ELEC; e++) {
+      cal_t *c = &M->cal[M->bank][e];
+      int v = M->last[e];
+      if (v < c->safe) {
+        v = (int)imin64((int64_t)v + c->step, c->safe);
+      } else if (v > c->safe) {
+        v = (int)imax64((int64_t)v - c->step, c->safe);
+      }
+      M->last[e] = v;
+      code[e] = (int16_t)v;
+      if (v != c->safe) {
+        done = 0;
+      }
+    }
+    if (done) {
+      M->abort_done = 1;
+    }
+    M->out_active[frame] = 0;
+    return;
+  }
+
+  for (l = 0; l < N_LANES; l++) {
+    lane_t *ln = &M->lane[l];
+    if (ln->playing && frame >= ln->f_start &&
+        frame <= ln->f_start + ln->steps_total) {
+      traj_prepare(ln);
+      ln->vel = (ln->steps_done < ln->steps_total) ? ln->d1 : 0;
+      locate_lane(l, frame);
+    } else {
+      ln->vel = 0;
+    }
+    ln->frame_x = ln->x;
+    ln->frame_vel = ln->vel;
+  }
+
+  for (e = 0; e < N_ELEC; e++) {
+    int o = M->elec_owner[e];
+    lane_t *ln;
+    desc_t *d;
+    int p = e % N_PIPES;
+    int s = e / N_PIPES;
+    int rank;
+    int row;
+    coef_t *cf;
+    cal_t *cal;
+    int64_t h;
+    int clamp = 0;
+    int c2;
+    double hd;
+    double hpd;
+    double y;
+
+    if (o < 0 || !lane_eval(&M->lane[o], frame)) {
+      code[e] = (int16_t)M->last[e];
+      continue;
+    }
+    ln = &M->lane[o];
+    d = &ln->desc;
+    active = 1;
+    if (e < d->win_lo || e > d->win_hi) {
+      warn("frame %lld: lane %d evaluates electrode %d outside its window",
+           (long long)frame, o, e);
+    }
+    rank = s - ((d->win_lo + 15 - p) >> 4);
+    row = (d->row_base[p] + rank * (d->segments + 1) + ln->loc_k) &
+          (COEF_ROWS - 1);
+    cf = &M->coef[ln->bank][p][row];
+    cal = &M->cal[ln->bank][e];
+    h = bcy_model_horner(cf->a, cf->b, cf->c, cf->d, ln->loc_u);
+    c2 = bcy_model_post(h, M->hist[e], M->hist_valid[e], cal->f0, cal->f1,
+                        cal->gain, cal->offset, cal->code_min,
+                        cal->code_max, M->last[e], cal->step, &clamp);
+
+    /* double path */
+    hd = eval_double(ln, cf);
+    hpd = M->hist_valid[e] ? M->hist_d[e] : hd;
+    y = ((double)cal->f0 * hd + (double)cal->f1 * hpd) / 32768.0;
+    value[e] = (double)cal->gain * y / 32768.0 + (double)cal->offset;
+
+    if (clamp) {
+      M->clamp_count++;
+      if (!M->sticky[e]) {
+        post_fault(clamp == 1 ? FLT_WINDOW_CLAMP : FLT_STEP_CLAMP, e,
+                   frame, frame + 2);
+      }
+      M->sticky[e] = 1;
+    }
+    flags[e] = (uint8_t)(1 | (clamp << 1));
+    M->last[e] = c2;
+    M->hist[e] = h;
+    M->hist_d[e] = hd;
+    M->hist_valid[e] = 1;
+    code[e] = (int16_t)c2;
+  }
+  M->out_active[frame] = (uint8_t)active;
+
+  /* step to the next frame */
+  for (l = 0; l < N_LANES; l++) {
+    lane_t *ln = &M->lane[l];
+    if (!ln->playing || frame < ln->f_start ||
+        frame > ln->f_start + ln->steps_total) {
+      continue;
+    }
+    if (ln->steps_done < ln->steps_total) {
+      traj_prepare(ln);
+      ln->x += ln->d1;
+      ln->d1 += ln->d2;
+      ln->d2 += ln->d3;
+      ln->seg_steps_left--;
+      ln->steps_done++;
+    }
+    if (frame == ln->f_start + ln->steps_total && ln->x != ln->desc.endpoint) {
+      post_fault(FLT_ENDPOINT, l, frame, frame + 1);
+    }
+  }
+}
+
+/* ============================================================================
+ * Abort
+ * ============================================================================
+ */
+
+static void abort_start(int64_t frame)
+{
+  int l;
+  int ch;
+  int e;
+  M->abort_req = 0;
+  M->aborted = 1;
+  M->abort_done = 0;
+  M->abort_frame = frame;
+  M->seq_running = 0;
+  for (l = 0; l < N_LANES; l++) {
+    lane_t *ln = &M->lane[l];
+    ln->qcount = 0;
+    stage_drop(ln);
+    ln->playing = 0;
+    ln->state = LANE_ABORT;
+    ln->vel = 0;
+  }
+  for (ch = 0; ch < N_DET; ch++) {
+    chan_t *c = &M->chan[ch];
+    if (c->open && !c->decided) {
+      rentry_t *r = &M->rfile[ch][c->number & 3];
+      if (r->window == c->number) {
+        r->state = RES_ABORTED;
+        r->tick_lo = 16 * frame;
+        r->tick_hi = 16 * frame + 4;
+      }
+      post_result(ch, c->number, RES_ABORTED, 16 * frame, 16 * frame + 4);
+    }
+    c->open = 0;
+    if (c->wait_valid) {
+      rentry_t *r = &M->rfile[ch][c->wait_number & 3];
+      if (r->window == c->wait_number) {
+        r->state = RES_ABORTED;
+        r->tick_lo = 16 * frame;
+        r->tick_hi = 16 * frame + 4;
+      }
+      post_result(ch, c->wait_number, RES_ABORTED, 16 * frame,
+                  16 * frame + 4);
+    }
+    c->wait_valid = 0;
+  }
+  for (ch = 0; ch < N_TTL; ch++) {
+    M->ttl_qn[ch] = 0;
+    if (M->ttl_level[ch] != M->ttl[ch].safe) {
+      M->ttl_level[ch] = M->ttl[ch].safe;
+      post_edge(ch, M->ttl[ch].safe, 16 * frame, 16 * frame + 4);
+    }
+  }
+  for (e = 0; e < N_ELEC; e++) {
+    M->hist_valid[e] = 0;
+  }
+}
+
+static void abort_clear(void)
+{
+  int l;
+  for (l = 0; l < N_LANES; l++) {
+    lane_t *ln = &M->lane[l];
+    release_all(l);
+    ln->state = LANE_IDLE;
+    ln->qcount = 0;
+    ln->has_primitive = 0;
+    ln->reserved_by = -1;
+    stage_drop(ln);
+  }
+  M->aborted = 0;
+  M->abort_done = 0;
+}
+
+/* ============================================================================
+ * Frame loop
+ * ============================================================================
+ */
+
+static void commit_copy(void)
+{
+  memcpy(M->zone, M->zone_sh, sizeof M->zone);
+  memcpy(M->ttl, M->ttl_sh, sizeof M->ttl);
+  M->abort_en = M->abort_en_sh;
+  M->commit_pending = 0;
+}
+
+static void run_model(void)
+{
+  int64_t f;
+  int l;
+
+  /* set-up before the first timed operation */
+  script_advance(0, 1);
+  if (M->commit_pending) {
+    commit_copy();
+  }
+
+  for (f = 0; f < M->frames; f++) {
+    int64_t tick = 16 * f;
+    M->cur_frame = f;
+
+    script_advance(tick, 0);
+    seq_advance(tick);
+    ttl_advance(tick);
+
+    if (!M->aborted) {
+      lanes_settle(f);
+      for (l = 0; l < N_LANES; l++) {
+        lane_take(l, 0);
+      }
+    }
+    if (M->commit_pending) {
+      commit_copy();
+    }
+    if (M->abort_req && M->abort_req_tick < tick) {
+      abort_start(f);
+    }
+    dma_service(f, 0);
+    if (!M->aborted) {
+      lanes_sample(f);
+    }
+    for (l = 0; l < N_LANES; l++) {
+      if (M->lane[l].reserved_by >= 0 && M->lane[l].reserved_until >= 0 &&
+          f > M->lane[l].reserved_until) {
+        M->lane[l].reserved_by = -1;
+      }
+    }
+    frame_datapath(f);
+    if (!M->aborted) {
+      readout_frame(f);
+    }
+  }
+  seq_advance(16 * M->frames);
+  ttl_advance(16 * M->frames + 1000000);
+}
+
+/* ============================================================================
+ * Sorting of the output lists
+ * ============================================================================
+ */
+
+static int cmp_result(const void *pa, const void *pb)
+{
+  const result_rec_t *a = (const result_rec_t *)pa;
+  const result_rec_t *b = (const result_rec_t *)pb;
+  if (a->tick_lo != b->tick_lo) return a->tick_lo < b->tick_lo ? -1 : 1;
+  return a->channel - b->channel;
+}
+
+static int cmp_edge(const void *pa, const void *pb)
+{
+  const ttl_edge_t *a = (const ttl_edge_t *)pa;
+  const ttl_edge_t *b = (const ttl_edge_t *)pb;
+  if (a->tick_lo != b->tick_lo) return a->tick_lo < b->tick_lo ? -1 : 1;
+  return a->channel - b->channel;
+}
+
+static int cmp_fault(const void *pa, const void *pb)
+{
+  const fault_rec_t *a = (const fault_rec_t *)pa;
+  const fault_rec_t *b = (const fault_rec_t *)pb;
+  if (a->frame_lo != b->frame_lo) return a->frame_lo < b->frame_lo ? -1 : 1;
+  return a->order < b->order ? -1 : 1;
+}
+
+/* ============================================================================
+ * DPI-C entry points
+ * ============================================================================
+ */
+
+void bcy_model_close(void)
+{
+  if (!M) {
+    return;
+  }
+  free(M->host);
+  free(M->regs);
+  free(M->pulses);
+  free(M->out_code);
+  free(M->out_value);
+  free(M->out_flags);
+  free(M->out_active);
+  free(M->results);
+  free(M->edges);
+  free(M->faults);
+  free(M);
+  M = NULL;
+}
+
+int bcy_model_open(const char *case_dir)
+{
+  int l;
+  int e;
+  bcy_model_close();
+  model_error[0] = 0;
+  M = (model_t *)calloc(1, sizeof *M);
+  if (!M) {
+    set_error("out of memory");
+    return -1;
+  }
+  snprintf(M->dir, sizeof M->dir, "%s", case_dir);
+  if (read_case_txt() || read_host() || read_regs() || read_pulses()) {
+    fprintf(stderr, "bcy_model: %s\n", model_error);
+    return -1;
+  }
+  M->out_code = (int16_t *)calloc((size_t)M->frames * N_ELEC, sizeof(int16_t));
+  M->out_value = (double *)calloc((size_t)M->frames * N_ELEC, sizeof(double));
+  M->out_flags = (uint8_t *)calloc((size_t)M->frames * N_ELEC, 1);
+  M->out_active = (uint8_t *)calloc((size_t)M->frames, 1);
+  if (!M->out_code || !M->out_value || !M->out_flags || !M->out_active) {
+    set_error("out of memory for %lld frames", (long long)M->frames);
+    return -1;
+  }
+  for (l = 0; l < N_LANES; l++) {
+    M->lane[l].reserved_by = -1;
+    M->lane[l].split_partner = -1;
+  }
+  for (e = 0; e < N_ELEC; e++) {
+    M->elec_owner[e] = -1;
+  }
+  for (e = 0; e < N_JUNC; e++) {
+    M->junc_owner[e] = -1;
+  }
+
+  run_model();
+
+  qsort(M->results, (size_t)M->n_results, sizeof *M->results, cmp_result);
+  qsort(M->edges, (size_t)M->n_edges, sizeof *M->edges, cmp_edge);
+  qsort(M->faults, (size_t)M->n_faults, sizeof *M->faults, cmp_fault);
+  return 0;
+}
+
+const char *bcy_model_error(void) { return model_error; }
+
+const char *bcy_model_name(void) { return M ? M->name : ""; }
+
+int64_t bcy_model_run_ticks(void)
+{
+  if (!M) return 0;
+  return M->run_ticks > 0 ? M->run_ticks : 16 * M->frames + 64;
+}
+
+int bcy_model_frames(void) { return M ? (int)M->frames : 0; }
+
+int64_t bcy_model_param(const char *key)
+{
+  int i;
+  if (!M) return -1;
+  for (i = 0; i < M->n_params; i++) {
+    if (!strcmp(M->param_key[i], key)) {
+      return M->param_val[i];
+    }
+  }
+  return -1;
+}
+
+int bcy_model_host_word(int64_t addr, int part)
+{
+  int64_t off;
+  if (!M || part < 0 || part > 7) return 0;
+  off = (addr - M->host_base) / 32;
+  if (addr < M->host_base || off >= M->host_words) return 0;
+  return (int)(uint32_t)(M->host[off][part >> 1] >> (32 * (part & 1)));
+}
+
+int bcy_model_reg_count(void) { return M ? M->n_regs : 0; }
+
+int bcy_model_reg_op(int index, int *kind, int *addr, int *data, int *mask,
+                     int64_t *value)
+{
+  reg_op_t *r;
+  if (!M || index < 0 || index >= M->n_regs) return -1;
+  r = &M->regs[index];
+  *kind = r->kind;
+  *addr = r->addr;
+  *data = r->data;
+  *mask = r->mask;
+  *value = r->value;
+  return 0;
+}
+
+int bcy_model_pulse_count(void) { return M ? M->n_pulses : 0; }
+
+int bcy_model_pulse(int index, int *channel, int64_t *rise_tick,
+                    int64_t *fall_tick)
+{
+  if (!M || index < 0 || index >= M->n_pulses) return -1;
+  *channel = M->pulses[index].channel;
+  *rise_tick = M->pulses[index].rise;
+  *fall_tick = M->pulses[index].fall;
+  return 0;
+}
+
+int bcy_model_code(int frame, int elec)
+{
+  if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
+    return BCY_MODEL_NO_CODE;
+  return M->out_code[(int64_t)frame * N_ELEC + elec];
+}
+
+int bcy_model_evaluated(int frame, int elec)
+{
+  if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
+    return 0;
+  return M->out_flags[(int64_t)frame * N_ELEC + elec] & 1;
+}
+
+int bcy_model_clamped(int frame, int elec)
+{
+  if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
+    return 0;
+  return M->out_flags[(int64_t)frame * N_ELEC + elec] >> 1;
+}
+
+double bcy_model_value(int frame, int elec)
+{
+  if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
+    return NAN;
+  return M->out_value[(int64_t)frame * N_ELEC + elec];
+}
+
+int bcy_model_frame_active(int frame)
+{
+  if (!M || frame < 0 || frame >= M->frames) return 0;
+  return M->out_active[frame];
+}
+
+int bcy_model_result_count(void) { return M ? M->n_results : 0; }
+
+int bcy_model_result(int index, int *channel, int *window, int *result,
+                     int64_t *tick_lo, int64_t *tick_hi)
+{
+  result_rec_t *r;
+  if (!M || index < 0 || index >= M->n_results) return -1;
+  r = &M->results[index];
+  *channel = r->channel;
+  *window = r->window;
+  *result = r->result;
+  *tick_lo = r->tick_lo;
+  *tick_hi = r->tick_hi;
+  return 0;
+}
+
+int bcy_model_ttl_count(void) { return M ? M->n_edges : 0; }
+
+int bcy_model_ttl_edge(int index, int *channel, int *level,
+                       int64_t *tick_lo, int64_t *tick_hi)
+{
+  ttl_edge_t *e;
+  if (!M || index < 0 || index >= M->n_edges) return -1;
+  e = &M->edges[index];
+  *channel = e->channel;
+  *level = e->level;
+  *tick_lo = e->tick_lo;
+  *tick_hi = e->tick_hi;
+  return 0;
+}
+
+int bcy_model_ttl_final(int channel)
+{
+  if (!M || channel < 0 || channel >= N_TTL) return 0;
+  return M->ttl_level[channel];
+}
+
+int bcy_model_fault_count(void) { return M ? M->n_faults : 0; }
+
+int bcy_model_fault(int index, int *code, int *fault_index, int *frame_lo,
+                    int *frame_hi)
+{
+  fault_rec_t *f;
+  if (!M || index < 0 || index >= M->n_faults) return -1;
+  f = &M->faults[index];
+  *code = f->code;
+  *fault_index = f->index;
+  *frame_lo = (int)f->frame_lo;
+  *frame_hi = (int)f->frame_hi;
+  return 0;
+}
+
+int64_t bcy_model_end_pos(int lane)
+{
+  if (!M || lane < 0 || lane >= N_LANES) return 0;
+  return M->lane[lane].x;
+}
+
+int bcy_model_end_state(int lane)
+{
+  if (!M || lane < 0 || lane >= N_LANES) return 0;
+  return M->lane[lane].state;
+}
+
+int bcy_model_lane_start_count(int lane)
+{
+  if (!M || lane < 0 || lane >= N_LANES) return 0;
+  return M->lane[lane].n_starts;
+}
+
+int bcy_model_lane_start_frame(int lane, int index)
+{
+  if (!M || lane < 0 || lane >= N_LANES || index < 0 ||
+      index >= M->lane[lane].n_starts)
+    return -1;
+  return (int)M->lane[lane].start_frames[index];
+}
+
+int bcy_model_clamp_count(void) { return M ? M->clamp_count : 0; }
+
+int bcy_model_aborted(void) { return M ? M->aborted : 0; }
+
+void bcy_model_summary(void)
+{
+  int l;
+  int64_t evaluated = 0;
+  int64_t f;
+  int e;
+  if (!M) {
+    printf("bcy_model: no case open\n");
+    return;
+  }
+  for (f = 0; f < M->frames; f++) {
+    for (e = 0; e < N_ELEC; e++) {
+      evaluated += M->out_flags[f * N_ELEC + e] & 1;
+    }
+  }
+  printf("bcy_model: case %s, %lld frames, %lld evaluated codes, "
+         "%d results, %d TTL edges, %d faults, %d clamps\n",
+         M->name, (long long)M->frames, (long long)evaluated, M->n_results,
+         M->n_edges, M->n_faults, M->clamp_count);
+  for (l = 0; l < N_LANES; l++) {
+    if (M->lane[l].n_starts) {
+      printf("bcy_model:   lane %d: %d starts, first at frame %lld, "
+             "end state %d\n",
+             l, M->lane[l].n_starts, (long long)M->lane[l].start_frames[0],
+             M->lane[l].state);
+    }
+  }
+  if (M->ambiguous || M->warnings) {
+    printf("bcy_model: %d timing ambiguities, %d warnings\n", M->ambiguous,
+           M->warnings);
+  }
+}

@@ -1,0 +1,123 @@
+/* ============================================================================
+ * bcy_model.h : reference model DPI-C interface
+ * ============================================================================
+ */
+
+#ifndef BCY_MODEL_H
+#define BCY_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ============================================================================
+ * Constants
+ * ============================================================================
+ */
+
+#define BCY_MODEL_NO_CODE    (-1000000)   /* frame outside the model's run  */
+#define BCY_MODEL_TRIGGER    32           /* pulse channel of i_trigger     */
+
+/* Register script operations */
+#define BCY_OP_WRITE         0            /* W addr data                    */
+#define BCY_OP_READ          1            /* R addr mask expect             */
+#define BCY_OP_POLL          2            /* P addr mask expect             */
+#define BCY_OP_IDLE          3            /* I cycles                       */
+#define BCY_OP_TIME          4            /* T tick                         */
+
+/* ============================================================================
+ * Case
+ * ============================================================================
+ *
+ * Every call below returns its value from the case opened last. Functions
+ * that take an index return 0 on success and -1 when the index is out of
+ * range.
+ */
+
+int         bcy_model_open(const char *case_dir);
+void        bcy_model_close(void);
+const char *bcy_model_error(void);
+const char *bcy_model_name(void);
+void        bcy_model_summary(void);
+
+/* Last tick the testbench needs to run to, and the model's frame range */
+int64_t     bcy_model_run_ticks(void);
+int         bcy_model_frames(void);
+
+/* Integer value of a case.txt key, -1 when absent */
+int64_t     bcy_model_param(const char *key);
+
+/* Host memory, 32-bit part (0 to 7) of the 256-bit word at a byte address */
+int         bcy_model_host_word(int64_t addr, int part);
+
+/* Register script */
+int         bcy_model_reg_count(void);
+int         bcy_model_reg_op(int index, int *kind, int *addr, int *data,
+                             int *mask, int64_t *value);
+
+/* Detector and trigger pulses, rising and falling edge mid-cycle of a tick */
+int         bcy_model_pulse_count(void);
+int         bcy_model_pulse(int index, int *channel, int64_t *rise_tick,
+                            int64_t *fall_tick);
+
+/* ============================================================================
+ * Expected outputs
+ * ============================================================================
+ */
+
+/* Code of electrode e applied by the strobe of frame F (tick 16F + 41) */
+int         bcy_model_code(int frame, int elec);
+int         bcy_model_evaluated(int frame, int elec);
+double      bcy_model_value(int frame, int elec);
+int         bcy_model_frame_active(int frame);
+int         bcy_model_clamped(int frame, int elec);
+
+/* Readout decisions in queue order, with the tick window of the decision */
+int         bcy_model_result_count(void);
+int         bcy_model_result(int index, int *channel, int *window,
+                             int *result, int64_t *tick_lo,
+                             int64_t *tick_hi);
+
+/* TTL pin changes in tick order, first tick at the new level */
+int         bcy_model_ttl_count(void);
+int         bcy_model_ttl_edge(int index, int *channel, int *level,
+                               int64_t *tick_lo, int64_t *tick_hi);
+int         bcy_model_ttl_final(int channel);
+
+/* Faults in the order the model raised them, with a frame window */
+int         bcy_model_fault_count(void);
+int         bcy_model_fault(int index, int *code, int *fault_index,
+                            int *frame_lo, int *frame_hi);
+
+/* State after the last frame */
+int64_t     bcy_model_end_pos(int lane);
+int         bcy_model_end_state(int lane);
+int         bcy_model_lane_start_count(int lane);
+int         bcy_model_lane_start_frame(int lane, int index);
+int         bcy_model_clamp_count(void);
+int         bcy_model_aborted(void);
+
+/* ============================================================================
+ * Unit functions
+ * ============================================================================
+ *
+ * Exact arithmetic of the interface specification, section 4. recip is
+ * passed as a 64-bit value holding the unsigned 32-bit reciprocal.
+ */
+
+int         bcy_model_locate(int64_t x, int64_t origin, int64_t pitch,
+                             int64_t length, int64_t recip, int shift,
+                             int segments, int *k, int *u);
+int64_t     bcy_model_horner(int a, int b, int c, int d, int u);
+int         bcy_model_post(int64_t h, int64_t h_prev, int history_valid,
+                           int f0, int f1, int gain, int offset,
+                           int code_min, int code_max, int last, int step,
+                           int *clamp);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,314 @@
+#!/usr/bin/env python3
+# ============================================================================
+# bcy_model_check.py : reference model checks against independent code
+# ============================================================================
+
+import argparse
+import ctypes
+import os
+import random
+import subprocess
+import sys
+from fractions import Fraction
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+U_ONE = 1 << 20
+N_ELEC = 192
+FLT_ENDPOINT = 12
+
+
+class Checks:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, ok, what):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+            if self.failed <= 30:
+                print("FAIL: %s" % what)
+
+
+def build_model(build):
+    lib = os.path.join(build, "libbcy_model.so")
+    subprocess.check_call(["gcc", "-std=c11", "-O2", "-Wall", "-Wextra",
+                           "-Werror", "-shared", "-fPIC",
+                           os.path.join(HERE, "bcy_model.c"), "-o", lib])
+    model = ctypes.CDLL(lib)
+    model.bcy_model_value.restype = ctypes.c_double
+    model.bcy_model_end_pos.restype = ctypes.c_int64
+    model.bcy_model_horner.restype = ctypes.c_int64
+    model.bcy_model_horner.argtypes = [ctypes.c_int] * 5
+    model.bcy_model_locate.argtypes = [ctypes.c_int64] * 5 + [
+        ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_int),
+        ctypes.POINTER(ctypes.c_int)]
+    model.bcy_model_post.argtypes = [ctypes.c_int64, ctypes.c_int64] + \
+        [ctypes.c_int] * 9 + [ctypes.POINTER(ctypes.c_int)]
+    return model
+
+
+# ============================================================================
+# Unit arithmetic
+# ============================================================================
+
+def grid(pitch):
+    for sh in range(128):
+        recip = (1 << sh) // pitch
+        if (1 << 31) <= recip < (1 << 32):
+            return sh, recip
+    raise ValueError(pitch)
+
+
+def locate_spec(x, x0, pitch, length, recip, sh, n):
+    """The specification's locate, written again in Python integers."""
+    dx = x - x0
+    if dx < 0:
+        return 0, 0, 1
+    if dx > length:
+        return n, 0, 1
+    t = dx * recip
+    q = t >> sh
+    f = ((t + (1 << (sh - 21))) >> (sh - 20)) - q * U_ONE
+    if dx >= (q + 1) * pitch:
+        k, u = q + 1, 0
+    else:
+        k, u = q, min(f, U_ONE - 1)
+    if k >= n:
+        k, u = n, 0
+    return k, u, 0
+
+
+def check_locate(model, checks, rng, count):
+    for i in range(count):
+        bits = rng.randint(1, 50)
+        pitch = rng.randint(1 << (bits - 1), (1 << bits) - 1) if bits > 1 \
+            else rng.randint(1, 3)
+        n = rng.choice([1, 1023, rng.randint(2, 1022)])
+        while pitch * n > (1 << 60):
+            pitch >>= 1
+        pitch = max(pitch, 1)
+        x0 = rng.randint(-(1 << 61), 1 << 61)
+        length = pitch * n
+        sh, recip = grid(pitch)
+        kind = rng.randint(0, 6)
+        kn = rng.randint(0, n)
+        x = {0: x0 + kn * pitch, 1: x0 + max(kn, 1) * pitch - 1,
+             2: x0, 3: x0 + length, 4: x0 - 1, 5: x0 + length + 1}.get(
+                 kind, x0 + rng.randint(0, length))
+        k = ctypes.c_int()
+        u = ctypes.c_int()
+        out = model.bcy_model_locate(x, x0, pitch, length, recip, sh, n,
+                                     ctypes.byref(k), ctypes.byref(u))
+        want = locate_spec(x, x0, pitch, length, recip, sh, n)
+        checks.check((k.value, u.value, out) == want,
+                      "locate x=%d x0=%d P=%d N=%d: %s, spec %s" %
+                      (x, x0, pitch, n, (k.value, u.value, out), want))
+
+        # against the exact segment and fraction
+        dx = x - x0
+        if 0 <= dx <= length:
+            kk = min(dx // pitch, n)
+            frac = Fraction(dx - kk * pitch, pitch) if kk < n else Fraction(0)
+            checks.check(k.value == kk and abs(u.value - frac * U_ONE) <= 1,
+                         "locate x=%d: k=%d u=%d, exact k=%d u=%.3f" %
+                         (x, k.value, u.value, kk, float(frac * U_ONE)))
+            if kind == 0:
+                checks.check(u.value == 0 and k.value == kn,
+                             "on knot %d gives k=%d u=%d" %
+                             (kn, k.value, u.value))
+            if kind == 1 and pitch > 1 << 21:
+                checks.check(k.value == max(kn, 1) - 1 and
+                             u.value == U_ONE - 1,
+                             "below knot %d gives k=%d u=%d" %
+                             (max(kn, 1), k.value, u.value))
+
+
+def floor_shift(v, sh):
+    return v >> sh
+
+
+def check_horner(model, checks, rng, count):
+    lo = -(1 << 23)
+    hi = (1 << 23) - 1
+    for i in range(count):
+        a, b, c, d = [rng.choice([lo, hi, 0, rng.randint(lo, hi)])
+                      for _ in range(4)]
+        u = rng.choice([0, U_ONE - 1, rng.randint(0, U_ONE - 1)])
+        t3 = floor_shift(d * u, 16)
+        t2 = floor_shift((t3 + (c << 4)) * u, 20)
+        t1 = floor_shift((t2 + (b << 4)) * u, 20)
+        h = t1 + (a << 4)
+        got = model.bcy_model_horner(a, b, c, d, u)
+        checks.check(got == h, "horner %d %d %d %d u=%d: %d, spec %d" %
+                     (a, b, c, d, u, got, h))
+        tt = Fraction(u, U_ONE)
+        exact = (Fraction(a) + tt * (b + tt * (c + tt * d))) / 256
+        checks.check(abs(Fraction(got, 4096) - exact) < Fraction(3, 4096),
+                     "horner truncation error %f codes" %
+                     float(Fraction(got, 4096) - exact))
+
+
+def check_post(model, checks, rng, count):
+    for i in range(count):
+        h = rng.randint(-(1 << 29), 1 << 29)
+        hp = rng.randint(-(1 << 29), 1 << 29)
+        valid = rng.randint(0, 1)
+        f0 = rng.randint(-(1 << 17), (1 << 17) - 1)
+        f1 = rng.randint(-(1 << 17), (1 << 17) - 1)
+        gain = rng.randint(0, 65535)
+        offset = rng.randint(-32768, 32767)
+        lo = rng.randint(-32768, 32767)
+        hi = rng.randint(lo, 32767)
+        last = rng.randint(-32768, 32767)
+        step = rng.randint(0, 4095)
+        hq = hp if valid else h
+        y = (f0 * h + f1 * hq) >> 15
+        z = ((gain * y) >> 15) + (offset << 12)
+        r = (z + 2048) >> 12
+        c1 = min(max(r, lo), hi)
+        c2 = min(max(c1, last - step), last + step)
+        flag = 1 if c1 != r else (2 if c2 != c1 else 0)
+        clamp = ctypes.c_int()
+        got = model.bcy_model_post(h, hp, valid, f0, f1, gain, offset, lo,
+                                   hi, last, step, ctypes.byref(clamp))
+        checks.check((got, clamp.value) == (c2, flag),
+                     "post: %s, spec %s" % ((got, clamp.value), (c2, flag)))
+
+
+# ============================================================================
+# Cases
+# ============================================================================
+
+def plan(case_dir):
+    starts = []
+    expect = []
+    with open(os.path.join(case_dir, "plan.txt")) as fp:
+        for line in fp:
+            f = line.split()
+            if f[0] == "start":
+                starts.append(dict(lane=int(f[2]), frame=int(f[8]),
+                                   end=int(f[16], 16)))
+            elif f[0] == "expect":
+                expect.append((f[1], [int(v) for v in f[2:]]))
+    return starts, expect
+
+
+def model_list(model, count, get, ints, longs):
+    out = []
+    for i in range(getattr(model, count)()):
+        v = [ctypes.c_int() for _ in range(ints)] + \
+            [ctypes.c_int64() for _ in range(longs)]
+        getattr(model, get)(i, *[ctypes.byref(x) for x in v])
+        out.append([x.value for x in v])
+    return out
+
+
+def check_case(model, checks, case_dir):
+    name = os.path.basename(case_dir)
+    checks.check(model.bcy_model_open(case_dir.encode()) == 0,
+                 "%s: model opens the case" % name)
+    frames = model.bcy_model_frames()
+    wave = np.fromfile(os.path.join(case_dir, "wave.bin"),
+                       "<f8").reshape(frames, N_ELEC)
+    value = np.empty((frames, N_ELEC))
+    code = np.empty((frames, N_ELEC), dtype=np.int64)
+    clamp = np.empty((frames, N_ELEC), dtype=np.int64)
+    for f in range(frames):
+        for e in range(N_ELEC):
+            value[f, e] = model.bcy_model_value(f, e)
+            code[f, e] = model.bcy_model_code(f, e)
+            clamp[f, e] = model.bcy_model_clamped(f, e)
+    evaluated = ~np.isnan(value)
+    checks.check((evaluated == ~np.isnan(wave)).all(),
+                 "%s: model evaluates the planned frames and electrodes" %
+                 name)
+    both = evaluated & ~np.isnan(wave)
+    diff = np.abs(value[both] - wave[both]).max() if both.any() else 0.0
+    checks.check(diff < 0.05, "%s: model double path within %.4f codes of "
+                 "the SciPy waveform" % (name, diff))
+    plain = evaluated & (clamp == 0)
+    err = np.abs(code[plain] - value[plain])
+    worst = err.max() if err.size else 0.0
+    checks.check(worst <= 1.0, "%s: every code within 1 LSB (worst %.4f)" %
+                 (name, worst))
+    nearest = np.floor(value[plain] + 0.5)
+    share = (nearest == code[plain]).mean() if err.size else 1.0
+    checks.check(share >= 0.995, "%s: %.4f%% of codes round to nearest" %
+                 (name, 100 * share))
+    print("%s: %d codes, worst %.4f LSB, %.3f%% round to nearest, SciPy "
+          "difference %.4f codes" % (name, plain.sum(), worst, 100 * share,
+                                     diff))
+
+    starts, expect = plan(case_dir)
+    results = model_list(model, "bcy_model_result_count", "bcy_model_result",
+                         3, 2)
+    edges = model_list(model, "bcy_model_ttl_count", "bcy_model_ttl_edge",
+                       2, 2)
+    for kind, v in expect:
+        if kind == "result":
+            ch, window, result, tick = v
+            checks.check([ch, window, result, tick, tick + 4] in results,
+                         "%s: result %s expected, model has %s" %
+                         (name, v, results))
+        elif kind == "ttl":
+            checks.check(v in edges, "%s: TTL edge %s expected, model has %s"
+                         % (name, v, edges))
+    last = {}
+    for st in starts:
+        last[st["lane"]] = st
+    for lane, st in last.items():
+        got = model.bcy_model_end_pos(lane) & ((1 << 64) - 1)
+        checks.check(got == st["end"], "%s: lane %d ends at %x, planned %x" %
+                     (name, lane, got, st["end"]))
+    frames_seen = {}
+    for lane in range(8):
+        frames_seen[lane] = [model.bcy_model_lane_start_frame(lane, i)
+                             for i in range(
+                                 model.bcy_model_lane_start_count(lane))]
+    for lane in range(8):
+        want = [st["frame"] for st in starts if st["lane"] == lane]
+        checks.check(frames_seen[lane] == want,
+                     "%s: lane %d starts %s, planned %s" %
+                     (name, lane, frames_seen[lane], want))
+    codes = []
+    for i in range(model.bcy_model_fault_count()):
+        v = [ctypes.c_int() for _ in range(4)]
+        model.bcy_model_fault(i, *[ctypes.byref(x) for x in v])
+        codes.append(v[0].value)
+    checks.check(FLT_ENDPOINT not in codes, "%s: no endpoint fault" % name)
+    checks.check(not codes, "%s: no fault at all (%s)" % (name, codes))
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", default=os.path.join(ROOT, "build", "model"))
+    ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--cases", nargs="*",
+                    default=["smoke", "knots", "lanes8", "accuracy"])
+    args = ap.parse_args()
+    os.makedirs(args.build, exist_ok=True)
+    model = build_model(args.build)
+    checks = Checks()
+    rng = random.Random(args.seed)
+    check_locate(model, checks, rng, 20000)
+    check_horner(model, checks, rng, 20000)
+    check_post(model, checks, rng, 20000)
+    for name in args.cases:
+        out = os.path.join(args.build, "cases", name)
+        subprocess.check_call([sys.executable,
+                               os.path.join(ROOT, "dv", "gen", "bcy_gen.py"),
+                               "--case", name, "--out", out,
+                               "--seed", str(args.seed)])
+        check_case(model, checks, out)
+    print("bcy_model_check: %d passed, %d failed" % (checks.passed,
+                                                     checks.failed))
+    return 1 if checks.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
