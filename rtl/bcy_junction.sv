@@ -1,0 +1,427 @@
+// ============================================================================
+// bcy_junction.sv : lane control, ownership and arbitration
+// ============================================================================
+
+module bcy_junction
+  import bcy_pkg::*;
+  import bcy_junction_pkg::*;
+(
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  frame_time_t       i_time,
+    input  tbl_wr_t           i_tbl_wr,
+    input  logic              i_bank,
+    output logic        [1:0] o_bank_ref,
+
+    // lane commands
+    input  logic             i_lane_cmd_valid,
+    input  lane_cmd_t        i_lane_cmd,
+    output logic             o_lane_cmd_ready,
+    input  logic      [15:0] i_acquire_timeout,
+
+    // readout decisions
+    input result_t [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
+    input logic    [N_DET-1:0]                     i_bcast_valid,
+    input result_t [N_DET-1:0]                     i_bcast,
+
+    // staging
+    output logic        [N_LANES-1:0] o_traj_stage_valid,
+    output logic        [N_LANES-1:0] o_traj_stage_cand,
+    output traj_start_t [N_LANES-1:0] o_traj_stage,
+    input  logic        [N_LANES-1:0] i_traj_stage_done,
+    output logic        [N_LANES-1:0] o_loc_stage_valid,
+    output logic        [N_LANES-1:0] o_loc_stage_cand,
+    output grid_t       [N_LANES-1:0] o_loc_stage_grid,
+    output pos_t        [N_LANES-1:0] o_loc_stage_pos,
+    input  logic        [N_LANES-1:0] i_loc_stage_done,
+    input  logic        [N_LANES-1:0] i_loc_stage_outside,
+
+    // starts and per-frame lane data
+    output logic        [N_LANES-1:0] o_go,
+    output logic        [N_LANES-1:0] o_go_cand,
+    output logic        [N_LANES-1:0] o_traj_set_valid,
+    output pos_t        [N_LANES-1:0] o_traj_set_pos,
+    input  logic        [N_LANES-1:0] i_traj_done,
+    output lane_ctx_t   [N_LANES-1:0] o_lane_ctx,
+    output owner_t      [ N_ELEC-1:0] o_owner,
+    output lane_state_e [N_LANES-1:0] o_lane_state,
+
+    // abort
+    input logic i_abort,
+    input logic i_abort_clear,
+
+    // faults
+    output logic   o_fault_valid,
+    output fault_t o_fault,
+    input  logic   i_fault_ready
+);
+
+  localparam int unsigned HALF_W = 32;
+
+  // bcy_locate posts OUTSIDE_GRID itself, so the flag is not needed here.
+  // The phase bits of the tick are carried by i_time.phase.
+  logic unused_inputs;
+  assign unused_inputs = ^{i_loc_stage_outside, i_time.tick[PHASE_W-1:0]};
+
+  // ==========================================================================
+  // Tick of the next sample point, two-stage add
+  // ==========================================================================
+
+  logic  [  HALF_W:0] next_lo_r;
+  logic  [HALF_W-1:0] next_hi_r;
+  tick_t              next_sample_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_lo_r     <= '0;
+      next_hi_r     <= '0;
+      next_sample_r <= '0;
+    end else begin
+      next_lo_r <= {1'b0, i_time.tick[HALF_W-1:PHASE_W], PHASE_W'(0)} + (HALF_W + 1)'(FRAME_CYCLES);
+      next_hi_r <= i_time.tick[63:HALF_W];
+      next_sample_r <= {next_hi_r + HALF_W'(next_lo_r[HALF_W]), next_lo_r[HALF_W-1:0]};
+    end
+  end
+
+  // ==========================================================================
+  // Interconnect
+  // ==========================================================================
+
+  logic       [N_LANES-1:0]              lane_full;
+  logic       [N_LANES-1:0]              push;
+  logic       [N_LANES-1:0]              free_idle;
+  logic       [N_LANES-1:0]              free_hold;
+  logic       [N_LANES-1:0][N_LANES-1:0] reserve;
+  logic       [N_LANES-1:0]              reserved;
+  junc_mask_t [N_LANES-1:0]              own_junc;
+
+  logic       [N_LANES-1:0]              fetch_req;
+  fetch_req_t [N_LANES-1:0]              fetch_info;
+  logic       [N_LANES-1:0]              fetch_take;
+  logic                                  rd_valid;
+  lane_t                                 rd_lane;
+  logic                                  rd_cand;
+  logic       [        1:0]              rd_word;
+  logic       [ WORD_W-1:0]              rd_data;
+  logic                                  rd_last;
+
+  lane_req_t  [N_LANES-1:0]              req;
+  logic       [N_LANES-1:0]              grant;
+  logic       [N_LANES-1:0]              drop;
+  owner_t     [ N_ELEC-1:0]              gmap;
+  owner_t     [ N_JUNC-1:0]              gjmap;
+  owner_t     [ N_ELEC-1:0]              view;
+  owner_t     [ N_JUNC-1:0]              jview;
+  owner_t     [ N_JUNC-1:0]              jowner;
+
+  lane_act_t  [N_LANES-1:0]              act;
+  logic       [N_LANES-1:0]              donor_idle;
+  logic       [N_LANES-1:0]              split_in;
+  logic       [N_LANES-1:0][        1:0] bank_ref;
+
+  logic       [N_LANES-1:0]              lane_fault_valid;
+  fault_e     [N_LANES-1:0]              lane_fault_code;
+  logic       [N_LANES-1:0]              lane_fault_take;
+  logic       [N_LANES-1:0]              timeout_pend;
+  logic       [N_LANES-1:0]              timeout_take;
+  logic                                  deadlock_pend;
+  logic       [N_LANES-1:0]              deadlock_mask;
+  logic                                  deadlock_take;
+
+  // ==========================================================================
+  // Command queues
+  // ==========================================================================
+
+  assign o_lane_cmd_ready = !lane_full[i_lane_cmd.lane];
+
+  always_comb begin
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      push[l] = i_lane_cmd_valid && o_lane_cmd_ready && (i_lane_cmd.lane == LANE_W'(l))
+             && !i_abort_clear;
+    end
+  end
+
+  // ==========================================================================
+  // Lane-to-lane signals
+  // ==========================================================================
+
+  always_comb begin
+    reserved = '0;
+    donor_idle = '0;
+    split_in = '0;
+    o_traj_set_pos = '0;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      reserved = reserved | reserve[l];
+      if (act[l].land && act[l].donor_valid) begin
+        donor_idle[act[l].donor] = 1'b1;
+      end
+      if (act[l].settle && act[l].split) begin
+        split_in[act[l].partner]       = 1'b1;
+        o_traj_set_pos[act[l].partner] = act[l].part_end;
+      end
+    end
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned k = 0; k < N_JUNC; k++) begin
+        own_junc[l][k] = jowner[k].valid && (jowner[k].lane == LANE_W'(l));
+      end
+    end
+  end
+
+  assign o_traj_set_valid = i_time.sample ? split_in : '0;
+
+  always_comb begin
+    o_bank_ref = '0;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      o_bank_ref = o_bank_ref | bank_ref[l];
+    end
+  end
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+
+  for (genvar l = 0; l < N_LANES; l++) begin : g_lane
+    bcy_junction_lane #(
+        .LANE(l)
+    ) u_lane (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_phase          (i_time.phase),
+        .i_sample         (i_time.sample),
+        .i_fanout         (i_time.fanout),
+        .i_next_sample    (next_sample_r),
+        .i_bank           (i_bank),
+        .i_abort          (i_abort),
+        .i_abort_clear    (i_abort_clear),
+        .i_push           (push[l]),
+        .i_cmd            (i_lane_cmd),
+        .o_full           (lane_full[l]),
+        .i_free_idle      (free_idle),
+        .i_free_hold      (free_hold),
+        .i_reserved       (reserved[l]),
+        .i_own_junc       (own_junc[l]),
+        .o_free_idle      (free_idle[l]),
+        .o_free_hold      (free_hold[l]),
+        .o_reserve        (reserve[l]),
+        .o_fetch_req      (fetch_req[l]),
+        .o_fetch          (fetch_info[l]),
+        .i_fetch_take     (fetch_take[l]),
+        .i_rd_valid       (rd_valid && (rd_lane == LANE_W'(l))),
+        .i_rd_cand        (rd_cand),
+        .i_rd_word        (rd_word),
+        .i_rd_data        (rd_data),
+        .i_rd_last        (rd_last),
+        .i_traj_stage_sent(o_traj_stage_valid[l]),
+        .i_traj_stage_done(i_traj_stage_done[l]),
+        .i_loc_stage_sent (o_loc_stage_valid[l]),
+        .i_loc_stage_done (i_loc_stage_done[l]),
+        .i_results        (i_results),
+        .i_bcast_valid    (i_bcast_valid),
+        .i_bcast          (i_bcast),
+        .o_req            (req[l]),
+        .i_grant          (grant[l]),
+        .i_drop           (drop[l]),
+        .i_traj_done      (i_traj_done[l]),
+        .i_donor_idle     (donor_idle[l]),
+        .i_split_in       (split_in[l]),
+        .o_act            (act[l]),
+        .o_go_cand        (o_go_cand[l]),
+        .o_ctx            (o_lane_ctx[l]),
+        .o_state          (o_lane_state[l]),
+        .o_bank_ref       (bank_ref[l]),
+        .o_fault_valid    (lane_fault_valid[l]),
+        .o_fault_code     (lane_fault_code[l]),
+        .i_fault_take     (lane_fault_take[l])
+    );
+
+    assign o_go[l] = act[l].go;
+  end
+
+  // ==========================================================================
+  // Descriptor fetch
+  // ==========================================================================
+
+  bcy_junction_fetch u_fetch (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_tbl_wr          (i_tbl_wr),
+      .i_abort           (i_abort),
+      .i_req             (fetch_req),
+      .i_req_info        (fetch_info),
+      .o_take            (fetch_take),
+      .o_rd_valid        (rd_valid),
+      .o_rd_lane         (rd_lane),
+      .o_rd_cand         (rd_cand),
+      .o_rd_word         (rd_word),
+      .o_rd_data         (rd_data),
+      .o_rd_last         (rd_last),
+      .o_traj_stage_valid(o_traj_stage_valid),
+      .o_traj_stage_cand (o_traj_stage_cand),
+      .o_traj_stage      (o_traj_stage),
+      .o_loc_stage_valid (o_loc_stage_valid),
+      .o_loc_stage_cand  (o_loc_stage_cand),
+      .o_loc_stage_grid  (o_loc_stage_grid),
+      .o_loc_stage_pos   (o_loc_stage_pos)
+  );
+
+  // ==========================================================================
+  // Arbiter and owner maps
+  // ==========================================================================
+
+  bcy_junction_arbiter u_arbiter (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_phase          (i_time.phase),
+      .i_sample         (i_time.sample),
+      .i_abort          (i_abort),
+      .i_abort_clear    (i_abort_clear),
+      .i_acquire_timeout(i_acquire_timeout),
+      .i_req            (req),
+      .i_view           (view),
+      .i_jview          (jview),
+      .o_grant          (grant),
+      .o_drop           (drop),
+      .o_gmap           (gmap),
+      .o_gjmap          (gjmap),
+      .o_timeout_pend   (timeout_pend),
+      .i_timeout_take   (timeout_take),
+      .o_deadlock_pend  (deadlock_pend),
+      .o_deadlock_mask  (deadlock_mask),
+      .i_deadlock_take  (deadlock_take)
+  );
+
+  bcy_junction_owner u_owner (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_phase      (i_time.phase),
+      .i_sample     (i_time.sample),
+      .i_abort_clear(i_abort_clear),
+      .i_act        (act),
+      .i_gmap       (gmap),
+      .i_gjmap      (gjmap),
+      .o_owner      (o_owner),
+      .o_jowner     (jowner),
+      .o_view       (view),
+      .o_jview      (jview)
+  );
+
+  // ==========================================================================
+  // Fault port
+  // ==========================================================================
+
+  // Deadlock first, then timeouts, then lane faults, lowest lane first.
+  // Every source holds its fault until taken, so nothing is lost.
+  logic   fault_valid_r;
+  fault_t fault_r;
+  logic   fault_load;
+  logic   pick_valid;
+  fault_t pick;
+
+  assign fault_load = !fault_valid_r || i_fault_ready;
+
+  always_comb begin
+    pick_valid      = 1'b0;
+    pick            = '{code: FLT_DEADLOCK, index: '0};
+    deadlock_take   = 1'b0;
+    timeout_take    = '0;
+    lane_fault_take = '0;
+    if (deadlock_pend) begin
+      pick_valid    = 1'b1;
+      pick          = '{code: FLT_DEADLOCK, index: 8'(deadlock_mask)};
+      deadlock_take = fault_load;
+    end else begin
+      for (int unsigned l = 0; l < N_LANES; l++) begin
+        if (!pick_valid && timeout_pend[l]) begin
+          pick_valid      = 1'b1;
+          pick            = '{code: FLT_ACQUIRE_TIMEOUT, index: 8'(l)};
+          timeout_take[l] = fault_load;
+        end
+      end
+      for (int unsigned l = 0; l < N_LANES; l++) begin
+        if (!pick_valid && lane_fault_valid[l]) begin
+          pick_valid         = 1'b1;
+          pick               = '{code: lane_fault_code[l], index: 8'(l)};
+          lane_fault_take[l] = fault_load;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_valid_r <= 1'b0;
+      fault_r       <= '{code: FLT_DEADLOCK, index: '0};
+    end else if (fault_load) begin
+      fault_valid_r <= pick_valid;
+      fault_r       <= pick;
+    end
+  end
+
+  assign o_fault_valid = fault_valid_r;
+  assign o_fault       = fault_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  property p_fault_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(
+        o_fault
+    );
+  endproperty
+  a_fault_held :
+  assert property (p_fault_held);
+
+  property p_go_at_sample;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_go != '0) |-> i_time.sample;
+  endproperty
+  a_go_at_sample :
+  assert property (p_go_at_sample);
+
+  property p_go_not_in_abort;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_go != '0) |-> !i_abort;
+  endproperty
+  a_go_not_in_abort :
+  assert property (p_go_not_in_abort);
+
+  property p_owner_at_sample;
+    @(posedge i_clk) disable iff (!i_rst_n) !$past(
+        i_time.sample
+    ) && !$past(
+        i_abort_clear
+    ) |-> $stable(
+        o_owner
+    );
+  endproperty
+  a_owner_at_sample :
+  assert property (p_owner_at_sample);
+
+  logic reserve_twice;
+
+  always_comb begin
+    automatic logic [N_LANES-1:0] seen = '0;
+    reserve_twice = 1'b0;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      reserve_twice = reserve_twice || ((seen & reserve[l]) != '0) || reserve[l][l];
+      seen          = seen | reserve[l];
+    end
+  end
+
+  property p_reserved_once;
+    @(posedge i_clk) disable iff (!i_rst_n) !reserve_twice;
+  endproperty
+  a_reserved_once :
+  assert property (p_reserved_once);
+
+  property p_stage_request_queued;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        o_traj_stage_valid
+    );
+  endproperty
+  a_stage_request_queued :
+  assert property (p_stage_request_queued);
+`endif
+
+endmodule

@@ -1,0 +1,502 @@
+// ============================================================================
+// bcy_junction_arbiter.sv : wait-for relation, grants, deadlock and timeouts
+// ============================================================================
+
+module bcy_junction_arbiter
+  import bcy_pkg::*;
+  import bcy_junction_pkg::*;
+(
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic [      PHASE_W-1:0] i_phase,
+    input logic                     i_sample,
+    input logic                     i_abort,
+    input logic                     i_abort_clear,
+    input logic [ACQ_TIMEOUT_W-1:0] i_acquire_timeout,
+
+    // requests and the owner maps as they stand at the coming boundary
+    input lane_req_t [N_LANES-1:0] i_req,
+    input owner_t    [ N_ELEC-1:0] i_view,
+    input owner_t    [ N_JUNC-1:0] i_jview,
+
+    // grants and drops of this frame
+    output logic   [N_LANES-1:0] o_grant,
+    output logic   [N_LANES-1:0] o_drop,
+    output owner_t [ N_ELEC-1:0] o_gmap,
+    output owner_t [ N_JUNC-1:0] o_gjmap,
+
+    // faults
+    output logic [N_LANES-1:0] o_timeout_pend,
+    input  logic [N_LANES-1:0] i_timeout_take,
+    output logic               o_deadlock_pend,
+    output logic [N_LANES-1:0] o_deadlock_mask,
+    input  logic               i_deadlock_take
+);
+
+  // One register stage per cycle, starting at PH_SNAP. Grants leave in
+  // phase PH_SNAP + 9 and the grant map is ready one cycle later.
+  localparam int unsigned ST_CAPTURE = 0;
+  localparam int unsigned ST_MASK = 1;
+  localparam int unsigned ST_EDGE = 2;
+  localparam int unsigned ST_REACH2 = 3;
+  localparam int unsigned ST_REACH4 = 4;
+  localparam int unsigned ST_REACH8 = 5;
+  localparam int unsigned ST_WAIT = 6;
+  localparam int unsigned ST_FREE = 7;
+  localparam int unsigned ST_GRANT = 8;
+  localparam int unsigned ST_MAP = 9;
+  localparam int unsigned N_STAGES = 10;
+
+  logic                start;
+  logic [N_STAGES-1:0] stage_r;
+  logic                flush;
+
+  assign flush = i_abort || i_abort_clear;
+  assign start = (i_phase == PHASE_W'(PH_SNAP)) && !flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      stage_r <= '0;
+    end else begin
+      stage_r <= {stage_r[N_STAGES-2:0], start};
+    end
+  end
+
+  // ==========================================================================
+  // Relation helpers
+  // ==========================================================================
+
+  function automatic lane_rel_t rel_compose(lane_rel_t a, lane_rel_t b);
+    lane_rel_t c;
+    for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned j = 0; j < N_LANES; j++) begin
+        c[i][j] = 1'b0;
+        for (int unsigned k = 0; k < N_LANES; k++) begin
+          c[i][j] = c[i][j] | (a[i][k] & b[k][j]);
+        end
+      end
+    end
+    return c;
+  endfunction
+
+  function automatic lane_rel_t rel_close_step(lane_rel_t a);
+    return a | rel_compose(a, a);
+  endfunction
+
+  // ==========================================================================
+  // Capture and age order
+  // ==========================================================================
+
+  lane_req_t [N_LANES-1:0] req_r;
+  owner_t    [ N_ELEC-1:0] view_r;
+  owner_t    [ N_JUNC-1:0] jview_r;
+  lane_rel_t               older_r;
+  logic      [N_LANES-1:0] queued_r;
+  logic      [N_LANES-1:0] queued_tag_r;
+  logic      [N_LANES-1:0] fresh;
+  logic      [N_LANES-1:0] kept;
+  lane_rel_t               older_nxt;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N_LANES; i++) begin
+      fresh[i] = i_req[i].valid && (!queued_r[i] || (i_req[i].tag != queued_tag_r[i]));
+      kept[i]  = i_req[i].valid && !fresh[i];
+    end
+    // older_nxt[i][j]: lane j's request is older than lane i's
+    for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned j = 0; j < N_LANES; j++) begin
+        if (fresh[i]) begin
+          older_nxt[i][j] = kept[j] || (fresh[j] && (j < i));
+        end else begin
+          older_nxt[i][j] = older_r[i][j] && kept[j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      queued_r     <= '0;
+      queued_tag_r <= '0;
+      older_r      <= '0;
+    end else if (start) begin
+      for (int unsigned i = 0; i < N_LANES; i++) begin
+        queued_r[i]     <= i_req[i].valid;
+        queued_tag_r[i] <= i_req[i].tag;
+      end
+      older_r <= older_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      req_r   <= i_req;
+      view_r  <= i_view;
+      jview_r <= i_jview;
+    end
+  end
+
+  // ==========================================================================
+  // Requested electrodes
+  // ==========================================================================
+
+  elec_mask_t [N_LANES-1:0] mask_r;
+  junc_mask_t [N_LANES-1:0] jmask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[ST_CAPTURE]) begin
+      for (int unsigned i = 0; i < N_LANES; i++) begin
+        if (req_r[i].valid) begin
+          mask_r[i]  <= span_mask(req_r[i].win0) | (req_r[i].two ? span_mask(req_r[i].win1) : '0);
+          jmask_r[i] <= req_r[i].junc;
+        end else begin
+          mask_r[i]  <= '0;
+          jmask_r[i] <= '0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Hold and shared-free relations
+  // ==========================================================================
+
+  elec_mask_t [N_LANES-1:0] held;
+  junc_mask_t [N_LANES-1:0] jheld;
+  elec_mask_t               free_elec;
+  junc_mask_t               free_junc;
+  lane_rel_t                hold_nxt;
+  lane_rel_t                share_nxt;
+  lane_rel_t                hold_r;
+  lane_rel_t                share_r;
+
+  always_comb begin
+    for (int unsigned j = 0; j < N_LANES; j++) begin
+      for (int unsigned e = 0; e < N_ELEC; e++) begin
+        held[j][e] = view_r[e].valid && (view_r[e].lane == LANE_W'(j));
+      end
+      for (int unsigned k = 0; k < N_JUNC; k++) begin
+        jheld[j][k] = jview_r[k].valid && (jview_r[k].lane == LANE_W'(j));
+      end
+    end
+    for (int unsigned e = 0; e < N_ELEC; e++) begin
+      free_elec[e] = !view_r[e].valid;
+    end
+    for (int unsigned k = 0; k < N_JUNC; k++) begin
+      free_junc[k] = !jview_r[k].valid;
+    end
+  end
+
+  // A merge survivor treats its donor's electrodes as its own
+  always_comb begin
+    for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned j = 0; j < N_LANES; j++) begin
+        if ((i == j) || (req_r[i].donor_valid && (req_r[i].donor == LANE_W'(j)))) begin
+          hold_nxt[i][j] = 1'b0;
+        end else begin
+          hold_nxt[i][j] = |(mask_r[i] & held[j]) || |(jmask_r[i] & jheld[j]);
+        end
+        if (i == j) begin
+          share_nxt[i][j] = 1'b0;
+        end else begin
+          share_nxt[i][j] = |(mask_r[i] & mask_r[j] & free_elec)
+                         || |(jmask_r[i] & jmask_r[j] & free_junc);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[ST_MASK]) begin
+      hold_r  <= hold_nxt;
+      share_r <= share_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Reach over hold edges
+  // ==========================================================================
+
+  lane_rel_t reach2_r;
+  lane_rel_t reach4_r;
+  lane_rel_t reach_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[ST_EDGE]) begin
+      reach2_r <= rel_close_step(hold_r);
+    end
+    if (stage_r[ST_REACH2]) begin
+      reach4_r <= rel_close_step(reach2_r);
+    end
+    if (stage_r[ST_REACH4]) begin
+      reach_r <= rel_close_step(reach4_r);
+    end
+  end
+
+  // ==========================================================================
+  // Wait-for relation
+  // ==========================================================================
+
+  // An age edge i -> j is dropped when the older lane j already reaches i
+  // over hold edges, because i would then wait for a lane that waits for i.
+  lane_rel_t waitfor_nxt;
+  lane_rel_t waitfor_r;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned j = 0; j < N_LANES; j++) begin
+        waitfor_nxt[i][j] = hold_r[i][j] || (older_r[i][j] && share_r[i][j] && !reach_r[j][i]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[ST_REACH8]) begin
+      waitfor_r <= waitfor_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Grant candidates and wait counts
+  // ==========================================================================
+
+  logic [N_LANES-1:0]                    no_edge;
+  logic [N_LANES-1:0]                    cand_r;
+  logic [N_LANES-1:0][ACQ_TIMEOUT_W-1:0] count_r;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N_LANES; i++) begin
+      no_edge[i] = (waitfor_r[i] == '0);
+    end
+  end
+
+  // A lane that still evaluates its last primitive in the coming frame is not
+  // granted yet. Electrodes outside its window would otherwise be evaluated
+  // with that primitive's rows.
+  always_ff @(posedge i_clk) begin
+    if (stage_r[ST_WAIT]) begin
+      for (int unsigned i = 0; i < N_LANES; i++) begin
+        cand_r[i] <= req_r[i].valid && req_r[i].eligible && no_edge[i];
+      end
+    end
+  end
+
+  // A request counts the frames in which it could have been granted but was not
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N_LANES; i++) begin
+        if (start && fresh[i]) begin
+          count_r[i] <= '0;
+        end else if (stage_r[ST_WAIT] && req_r[i].valid && req_r[i].eligible && !no_edge[i]
+                     && (count_r[i] != '1)) begin
+          count_r[i] <= count_r[i] + ACQ_TIMEOUT_W'(1);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Grants and drops
+  // ==========================================================================
+
+  logic [N_LANES-1:0] grant_r;
+  logic [N_LANES-1:0] drop_r;
+  logic [N_LANES-1:0] timeout_pend_r;
+  logic [N_LANES-1:0] same_req;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N_LANES; i++) begin
+      same_req[i] = i_req[i].valid && (i_req[i].tag == req_r[i].tag);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      grant_r <= '0;
+      drop_r  <= '0;
+    end else if (stage_r[ST_FREE]) begin
+      for (int unsigned i = 0; i < N_LANES; i++) begin
+        grant_r[i] <= cand_r[i] && same_req[i];
+        drop_r[i]  <= !cand_r[i] && same_req[i] && req_r[i].valid && req_r[i].eligible
+                   && (i_acquire_timeout != '0) && (count_r[i] >= i_acquire_timeout)
+                   && !timeout_pend_r[i];
+      end
+    end
+  end
+
+  assign o_grant = stage_r[ST_GRANT] ? grant_r : '0;
+  assign o_drop  = stage_r[ST_GRANT] ? drop_r : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timeout_pend_r <= '0;
+    end else begin
+      timeout_pend_r <= (timeout_pend_r & ~i_timeout_take) | o_drop;
+    end
+  end
+
+  assign o_timeout_pend = timeout_pend_r;
+
+  // ==========================================================================
+  // Grant map
+  // ==========================================================================
+
+  owner_t [N_ELEC-1:0] gmap_r;
+  owner_t [N_JUNC-1:0] gjmap_r;
+  owner_t [N_ELEC-1:0] gmap_nxt;
+  owner_t [N_JUNC-1:0] gjmap_nxt;
+  logic                gmap_clash;
+
+  // A grant also takes the electrodes and junctions of a merge donor
+  always_comb begin
+    gmap_clash = 1'b0;
+    for (int unsigned e = 0; e < N_ELEC; e++) begin
+      gmap_nxt[e] = '0;
+      for (int unsigned g = 0; g < N_LANES; g++) begin
+        if (grant_r[g] && (mask_r[g][e] || (req_r[g].donor_valid && view_r[e].valid
+                                          && (view_r[e].lane == req_r[g].donor)))) begin
+          gmap_clash  = gmap_clash || gmap_nxt[e].valid;
+          gmap_nxt[e] = '{valid: 1'b1, lane: LANE_W'(g)};
+        end
+      end
+    end
+    for (int unsigned k = 0; k < N_JUNC; k++) begin
+      gjmap_nxt[k] = '0;
+      for (int unsigned g = 0; g < N_LANES; g++) begin
+        if (grant_r[g] && (jmask_r[g][k] || (req_r[g].donor_valid && jview_r[k].valid
+                                           && (jview_r[k].lane == req_r[g].donor)))) begin
+          gmap_clash   = gmap_clash || gjmap_nxt[k].valid;
+          gjmap_nxt[k] = '{valid: 1'b1, lane: LANE_W'(g)};
+        end
+      end
+    end
+  end
+
+  // Valid for the boundary that follows this evaluation only
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush || i_sample) begin
+      gmap_r  <= '0;
+      gjmap_r <= '0;
+    end else if (stage_r[ST_GRANT]) begin
+      gmap_r  <= gmap_nxt;
+      gjmap_r <= gjmap_nxt;
+    end
+  end
+
+  assign o_gmap  = gmap_r;
+  assign o_gjmap = gjmap_r;
+
+  // ==========================================================================
+  // Deadlock detection
+  // ==========================================================================
+
+  lane_rel_t               wait2_r;
+  lane_rel_t               wait4_r;
+  lane_rel_t               wait8_r;
+  logic      [N_LANES-1:0] on_cycle;
+  logic      [N_LANES-1:0] cycle_seen_r;
+  logic                    deadlock_pend_r;
+  logic      [N_LANES-1:0] deadlock_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[ST_WAIT]) begin
+      wait2_r <= rel_close_step(waitfor_r);
+    end
+    if (stage_r[ST_FREE]) begin
+      wait4_r <= rel_close_step(wait2_r);
+    end
+    if (stage_r[ST_GRANT]) begin
+      wait8_r <= rel_close_step(wait4_r);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < N_LANES; i++) begin
+      on_cycle[i] = wait8_r[i][i];
+    end
+  end
+
+  // One fault per new set of lanes on a cycle. A set found while the last
+  // fault is still waiting to leave is reported in a later frame.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort_clear) begin
+      cycle_seen_r    <= '0;
+      deadlock_pend_r <= 1'b0;
+      deadlock_mask_r <= '0;
+    end else begin
+      if (i_deadlock_take) begin
+        deadlock_pend_r <= 1'b0;
+      end
+      if (stage_r[ST_MAP]) begin
+        if ((on_cycle & ~cycle_seen_r) == '0) begin
+          cycle_seen_r <= on_cycle;
+        end else if (!deadlock_pend_r) begin
+          cycle_seen_r    <= on_cycle;
+          deadlock_pend_r <= 1'b1;
+          deadlock_mask_r <= on_cycle;
+        end
+      end
+    end
+  end
+
+  assign o_deadlock_pend = deadlock_pend_r;
+  assign o_deadlock_mask = deadlock_mask_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic grant_share;
+
+  always_comb begin
+    grant_share = 1'b0;
+    for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned j = 0; j < N_LANES; j++) begin
+        if (grant_r[i] && grant_r[j] && (share_r[i][j] || hold_r[i][j])) begin
+          grant_share = 1'b1;
+        end
+      end
+    end
+  end
+
+  property p_grant_disjoint;
+    @(posedge i_clk) disable iff (!i_rst_n) stage_r[ST_GRANT] |-> !grant_share;
+  endproperty
+  a_grant_disjoint :
+  assert property (p_grant_disjoint);
+
+  property p_grant_map_single;
+    @(posedge i_clk) disable iff (!i_rst_n) stage_r[ST_GRANT] |-> !gmap_clash;
+  endproperty
+  a_grant_map_single :
+  assert property (p_grant_map_single);
+
+  property p_grant_without_edges;
+    @(posedge i_clk) disable iff (!i_rst_n) stage_r[ST_GRANT] |-> ((grant_r & ~no_edge) == '0);
+  endproperty
+  a_grant_without_edges :
+  assert property (p_grant_without_edges);
+
+  property p_cycle_not_granted;
+    @(posedge i_clk) disable iff (!i_rst_n) stage_r[ST_MAP] |-> ((on_cycle & grant_r) == '0);
+  endproperty
+  a_cycle_not_granted :
+  assert property (p_cycle_not_granted);
+
+  property p_grant_drop_exclusive;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_grant & o_drop) == '0;
+  endproperty
+  a_grant_drop_exclusive :
+  assert property (p_grant_drop_exclusive);
+
+  property p_grant_before_prep;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_grant != '0) |-> (i_phase < PHASE_W'(PH_PREP));
+  endproperty
+  a_grant_before_prep :
+  assert property (p_grant_before_prep);
+`endif
+
+endmodule

@@ -1,0 +1,322 @@
+// ============================================================================
+// bcy_junction_fetch.sv : descriptor table, reads and stage requests
+// ============================================================================
+
+module bcy_junction_fetch
+  import bcy_pkg::*;
+  import bcy_junction_pkg::*;
+(
+    input logic    i_clk,
+    input logic    i_rst_n,
+    input tbl_wr_t i_tbl_wr,
+    input logic    i_abort,
+
+    // descriptor reads asked for by the lanes
+    input  logic       [N_LANES-1:0] i_req,
+    input  fetch_req_t [N_LANES-1:0] i_req_info,
+    output logic       [N_LANES-1:0] o_take,
+
+    // words returned, one per cycle
+    output logic               o_rd_valid,
+    output lane_t              o_rd_lane,
+    output logic               o_rd_cand,
+    output logic  [       1:0] o_rd_word,
+    output logic  [WORD_W-1:0] o_rd_data,
+    output logic               o_rd_last,
+
+    // stage requests to bcy_traj and bcy_locate
+    output logic        [N_LANES-1:0] o_traj_stage_valid,
+    output logic        [N_LANES-1:0] o_traj_stage_cand,
+    output traj_start_t [N_LANES-1:0] o_traj_stage,
+    output logic        [N_LANES-1:0] o_loc_stage_valid,
+    output logic        [N_LANES-1:0] o_loc_stage_cand,
+    output grid_t       [N_LANES-1:0] o_loc_stage_grid,
+    output pos_t        [N_LANES-1:0] o_loc_stage_pos
+);
+
+  localparam int unsigned TBL_WORDS = DESC_DEPTH * DESC_WORDS;
+  localparam int unsigned DESC_ADDR_W = $clog2(TBL_WORDS);
+  localparam int unsigned N_BANKS = 2;
+  localparam int unsigned WORD_IDX_W = 2;
+  localparam logic [1:0] WORD_GRID = 2'd0;
+  localparam logic [1:0] WORD_TRAJ = 2'd1;
+  localparam logic [1:0] WORD_ROWS = 2'd2;
+  localparam logic [1:0] WORD_SPLIT = 2'd3;
+
+  // ==========================================================================
+  // Table write port
+  // ==========================================================================
+
+  logic                   wr_hit;
+  logic                   wr_bank;
+  logic [DESC_ADDR_W-1:0] wr_addr;
+
+  assign wr_hit  = i_tbl_wr.valid && (i_tbl_wr.table_id == TBL_DESC)
+                && (i_tbl_wr.addr < TBL_ADDR_W'(TBL_WORDS));
+  assign wr_bank = i_tbl_wr.bank;
+  assign wr_addr = i_tbl_wr.addr[DESC_ADDR_W-1:0];
+
+  // ==========================================================================
+  // Lane selection, round robin
+  // ==========================================================================
+
+  logic                        busy_r;
+  lane_t                       lane_r;
+  fetch_req_t                  info_r;
+  logic                        cand_r;
+  logic       [WORD_IDX_W-1:0] word_r;
+  lane_t                       rr_r;
+
+  logic                        issue;
+  logic                        stall;
+  logic                        last_word;
+  logic                        last_issue;
+  logic                        pick;
+  logic                        pick_found;
+  lane_t                       pick_lane;
+  logic       [   N_LANES-1:0] eligible;
+
+  always_comb begin
+    eligible = i_req;
+    if (busy_r) begin
+      eligible[lane_r] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_lane  = '0;
+    for (int unsigned k = 0; k < N_LANES; k++) begin
+      automatic lane_t cand_lane = rr_r + LANE_W'(k);
+      if (!pick_found && eligible[cand_lane]) begin
+        pick_found = 1'b1;
+        pick_lane  = cand_lane;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read sequencer
+  // ==========================================================================
+
+  // Candidate 0 reads words 0 to 2, and word 3 as well for a split.
+  // Candidate 1 of an arm reads words 0 to 2.
+  always_comb begin
+    if (!cand_r && info_r.split) begin
+      last_word = (word_r == WORD_SPLIT);
+    end else begin
+      last_word = (word_r == WORD_ROWS);
+    end
+  end
+
+  // A table write to the bank being read takes the port for that cycle
+  assign stall      = wr_hit && (wr_bank == info_r.bank);
+  assign issue      = busy_r && !stall && !i_abort;
+  assign last_issue = issue && last_word && (cand_r || !info_r.two);
+  assign pick       = pick_found && !i_abort && (!busy_r || last_issue);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      lane_r <= '0;
+      info_r <= '0;
+      cand_r <= 1'b0;
+      word_r <= '0;
+      rr_r   <= '0;
+    end else if (i_abort) begin
+      busy_r <= 1'b0;
+    end else if (pick) begin
+      busy_r <= 1'b1;
+      lane_r <= pick_lane;
+      info_r <= i_req_info[pick_lane];
+      cand_r <= 1'b0;
+      word_r <= '0;
+      rr_r   <= pick_lane + LANE_W'(1);
+    end else if (last_issue) begin
+      busy_r <= 1'b0;
+    end else if (issue) begin
+      if (last_word) begin
+        cand_r <= 1'b1;
+        word_r <= '0;
+      end else begin
+        word_r <= word_r + WORD_IDX_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    o_take = '0;
+    if (pick) begin
+      o_take[pick_lane] = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor banks
+  // ==========================================================================
+
+  logic [DESC_ADDR_W-1:0]             rd_addr;
+  logic [    N_BANKS-1:0][WORD_W-1:0] bank_rdata;
+
+  assign rd_addr = {(cand_r ? info_r.desc1 : info_r.desc0), word_r};
+
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
+    logic bank_we;
+    logic bank_re;
+
+    assign bank_we = wr_hit && (wr_bank == 1'(b));
+    assign bank_re = issue && (info_r.bank == 1'(b));
+
+    bcy_ram_1rw #(
+        .WIDTH(WORD_W),
+        .DEPTH(TBL_WORDS)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_we || bank_re),
+        .i_we   (bank_we),
+        .i_addr (bank_we ? wr_addr : rd_addr),
+        .i_wdata(i_tbl_wr.data),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  // ==========================================================================
+  // Returned words
+  // ==========================================================================
+
+  logic                   ret_valid_r;
+  lane_t                  ret_lane_r;
+  logic                   ret_cand_r;
+  logic  [WORD_IDX_W-1:0] ret_word_r;
+  logic                   ret_last_r;
+  logic                   ret_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_valid_r <= 1'b0;
+      ret_lane_r  <= '0;
+      ret_cand_r  <= 1'b0;
+      ret_word_r  <= '0;
+      ret_last_r  <= 1'b0;
+      ret_bank_r  <= 1'b0;
+    end else begin
+      ret_valid_r <= issue;
+      ret_lane_r  <= lane_r;
+      ret_cand_r  <= cand_r;
+      ret_word_r  <= word_r;
+      ret_last_r  <= last_issue;
+      ret_bank_r  <= info_r.bank;
+    end
+  end
+
+  assign o_rd_valid = ret_valid_r && !i_abort;
+  assign o_rd_lane  = ret_lane_r;
+  assign o_rd_cand  = ret_cand_r;
+  assign o_rd_word  = ret_word_r;
+  assign o_rd_data  = bank_rdata[ret_bank_r];
+  assign o_rd_last  = ret_last_r;
+
+  // ==========================================================================
+  // Stage requests
+  // ==========================================================================
+
+  // Words 0 and 1 are placed in an otherwise empty descriptor to pick their
+  // fields by name, so most bits of these are never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t       grid_word;
+  desc_t       traj_word;
+  desc_t       grid_hold_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        stage_fire;
+  logic        stage_valid_r;
+  lane_t       stage_lane_r;
+  logic        stage_cand_r;
+  traj_start_t stage_traj_r;
+  grid_t       stage_grid_r;
+  pos_t        stage_pos_r;
+
+  assign grid_word  = desc_t'({768'b0, o_rd_data});
+  assign traj_word  = desc_t'({512'b0, o_rd_data, 256'b0});
+  assign stage_fire = o_rd_valid && (o_rd_word == WORD_TRAJ);
+
+  always_ff @(posedge i_clk) begin
+    if (o_rd_valid && (o_rd_word == WORD_GRID)) begin
+      grid_hold_r <= grid_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r <= stage_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_fire) begin
+      stage_lane_r           <= o_rd_lane;
+      stage_cand_r           <= o_rd_cand;
+      stage_traj_r.bank      <= ret_bank_r;
+      stage_traj_r.start     <= traj_word.start;
+      stage_traj_r.endpoint  <= traj_word.endpoint;
+      stage_traj_r.seg_first <= traj_word.seg_first;
+      stage_traj_r.seg_count <= traj_word.seg_count;
+      stage_grid_r.origin    <= grid_hold_r.origin;
+      stage_grid_r.pitch     <= grid_hold_r.pitch;
+      stage_grid_r.length    <= traj_word.length;
+      stage_grid_r.recip     <= grid_hold_r.recip;
+      stage_grid_r.shift     <= grid_hold_r.shift;
+      stage_grid_r.segments  <= grid_hold_r.segments;
+      stage_pos_r            <= traj_word.start;
+    end
+  end
+
+  // One lane stages at a time, so the data is shared by every lane's port
+  always_comb begin
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      o_traj_stage_valid[l] = stage_valid_r && (stage_lane_r == LANE_W'(l));
+      o_traj_stage_cand[l]  = stage_cand_r;
+      o_traj_stage[l]       = stage_traj_r;
+      o_loc_stage_valid[l]  = stage_valid_r && (stage_lane_r == LANE_W'(l));
+      o_loc_stage_cand[l]   = stage_cand_r;
+      o_loc_stage_grid[l]   = stage_grid_r;
+      o_loc_stage_pos[l]    = stage_pos_r;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  property p_take_onehot;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        o_take
+    );
+  endproperty
+  a_take_onehot :
+  assert property (p_take_onehot);
+
+  property p_take_requested;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_take != '0) |-> ((o_take & i_req) == o_take);
+  endproperty
+  a_take_requested :
+  assert property (p_take_requested);
+
+  property p_stage_onehot;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        o_traj_stage_valid
+    );
+  endproperty
+  a_stage_onehot :
+  assert property (p_stage_onehot);
+
+  property p_no_read_under_write;
+    @(posedge i_clk) disable iff (!i_rst_n) issue |-> !(wr_hit && (wr_bank == info_r.bank));
+  endproperty
+  a_no_read_under_write :
+  assert property (p_no_read_under_write);
+`endif
+
+endmodule

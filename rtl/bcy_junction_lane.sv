@@ -1,0 +1,787 @@
+// ============================================================================
+// bcy_junction_lane.sv : one lane's queue, staging and start control
+// ============================================================================
+
+module bcy_junction_lane
+  import bcy_pkg::*;
+  import bcy_junction_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic  [PHASE_W-1:0] i_phase,
+    input logic                i_sample,
+    input logic                i_fanout,
+    input tick_t               i_next_sample,
+    input logic                i_bank,
+    input logic                i_abort,
+    input logic                i_abort_clear,
+
+    // command queue
+    input  logic      i_push,
+    input  lane_cmd_t i_cmd,
+    output logic      o_full,
+
+    // checks against the other lanes
+    input  logic       [N_LANES-1:0] i_free_idle,
+    input  logic       [N_LANES-1:0] i_free_hold,
+    input  logic                     i_reserved,
+    input  junc_mask_t               i_own_junc,
+    output logic                     o_free_idle,
+    output logic                     o_free_hold,
+    output logic       [N_LANES-1:0] o_reserve,
+
+    // descriptor fetch and staging
+    output logic                    o_fetch_req,
+    output fetch_req_t              o_fetch,
+    input  logic                    i_fetch_take,
+    input  logic                    i_rd_valid,
+    input  logic                    i_rd_cand,
+    input  logic       [       1:0] i_rd_word,
+    input  logic       [WORD_W-1:0] i_rd_data,
+    input  logic                    i_rd_last,
+    input  logic                    i_traj_stage_sent,
+    input  logic                    i_traj_stage_done,
+    input  logic                    i_loc_stage_sent,
+    input  logic                    i_loc_stage_done,
+
+    // readout decisions
+    input result_t [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
+    input logic    [N_DET-1:0]                     i_bcast_valid,
+    input result_t [N_DET-1:0]                     i_bcast,
+
+    // arbiter
+    output lane_req_t o_req,
+    input  logic      i_grant,
+    input  logic      i_drop,
+
+    // frame boundary
+    input  logic              i_traj_done,
+    input  logic              i_donor_idle,
+    input  logic              i_split_in,
+    output lane_act_t         o_act,
+    output logic              o_go_cand,
+    output lane_ctx_t         o_ctx,
+    output lane_state_e       o_state,
+    output logic        [1:0] o_bank_ref,
+
+    // faults
+    output logic   o_fault_valid,
+    output fault_e o_fault_code,
+    input  logic   i_fault_take
+);
+
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned OCC_W = 2;
+  localparam int unsigned N_CANDS = 2;
+  localparam int unsigned HALF_W = 32;
+  localparam lane_t SELF = LANE_W'(LANE);
+  localparam logic [1:0] WORD_GRID = 2'd0;
+  localparam logic [1:0] WORD_ROWS = 2'd2;
+  localparam logic [1:0] WORD_SPLIT = 2'd3;
+
+  typedef enum logic [2:0] {
+    CMD_EMPTY,
+    CMD_FETCH,
+    CMD_CHECK,
+    CMD_STAGE,
+    CMD_RELEASE
+  } cmd_state_e;
+
+  typedef enum logic [1:0] {
+    PLAY_IDLE,
+    PLAY_RUN,
+    PLAY_DONE,
+    PLAY_SETTLE
+  } play_e;
+
+  logic sample;
+  logic prep;
+
+  assign sample = i_sample;
+  assign prep   = (i_phase == PHASE_W'(PH_PREP));
+
+  // ==========================================================================
+  // Command queue
+  // ==========================================================================
+
+  lane_cmd_t [QUEUE_DEPTH-1:0] queue_r;
+  logic      [      OCC_W-1:0] count_r;
+  logic                        pop;
+
+  assign o_full = (count_r == OCC_W'(QUEUE_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort_clear) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_r + OCC_W'(i_push) - OCC_W'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      queue_r[0] <= queue_r[1];
+    end
+    if (i_push) begin
+      if (count_r == OCC_W'(pop)) begin
+        queue_r[0] <= i_cmd;
+      end else begin
+        queue_r[1] <= i_cmd;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  cmd_state_e                                       state_r;
+  lane_cmd_t                                        cmd_r;
+  logic                                             bank_r;
+  logic                                             fetch_taken_r;
+  logic                                             tag_r;
+  logic                                             granted_r;
+  logic                                             land_r;
+  logic                                             landed_r;
+  logic                                             dec_valid_r;
+  logic                                             dec_cand_r;
+  logic                                             go_base_r;
+  logic                                             rel_base_r;
+  logic       [  OCC_W-1:0]                         traj_out_r;
+  logic       [  OCC_W-1:0]                         loc_out_r;
+
+  prim_kind_e [N_CANDS-1:0]                         cand_kind_r;
+  span_t      [N_CANDS-1:0]                         cand_win_r;
+  junc_mask_t [N_CANDS-1:0]                         cand_junc_r;
+  logic       [N_CANDS-1:0][    ROW_W:0]            cand_stride_r;
+  logic       [N_CANDS-1:0][N_PIPES-1:0][ROW_W-1:0] cand_rows_r;
+  junc_mask_t [N_CANDS-1:0]                         jdrop_r;
+  span_t                                            part_r;
+  pos_t                                             part_end_r;
+
+  play_e                                            play_r;
+  prim_kind_e                                       act_kind_r;
+  span_t                                            act_part_r;
+  pos_t                                             act_part_end_r;
+  lane_t                                            act_partner_r;
+  logic                                             last_pass_r;
+  logic                                             idle_r;
+  logic                                             eval_r;
+  logic                                             ctx_bank_r;
+  elec_t                                            ctx_win_lo_r;
+  logic       [    ROW_W:0]                         ctx_stride_r;
+  logic       [N_PIPES-1:0][  ROW_W-1:0]            ctx_rows_r;
+  logic                                             fault_valid_r;
+  fault_e                                           fault_code_r;
+
+  logic                                             armed;
+  logic                                             settled;
+  logic                                             staged;
+
+  // The lane field of a command only steers it to this queue
+  logic                                             unused_cmd_lane;
+  assign unused_cmd_lane = ^cmd_r.lane;
+
+  assign armed = (cmd_r.op == LCMD_ARM);
+  assign settled = (play_r == PLAY_IDLE) || (play_r == PLAY_SETTLE);
+  assign staged = (traj_out_r == '0) && (loc_out_r == '0);
+
+  // ==========================================================================
+  // Timestamp compare against the next sample point
+  // ==========================================================================
+
+  logic             ts_hi_lt_r;
+  logic             ts_hi_eq_r;
+  logic             ts_lo_le_r;
+  logic             ts_ok_r;
+  logic [OCC_W-1:0] ts_age_r;
+  logic             ts_due;
+
+  always_ff @(posedge i_clk) begin
+    ts_hi_lt_r <= cmd_r.time_stamp[63:HALF_W] < i_next_sample[63:HALF_W];
+    ts_hi_eq_r <= cmd_r.time_stamp[63:HALF_W] == i_next_sample[63:HALF_W];
+    ts_lo_le_r <= cmd_r.time_stamp[HALF_W-1:0] <= i_next_sample[HALF_W-1:0];
+    ts_ok_r    <= ts_hi_lt_r || (ts_hi_eq_r && ts_lo_le_r);
+  end
+
+  // The compare takes two cycles after the command is loaded
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || pop) begin
+      ts_age_r <= '0;
+    end else if (ts_age_r != '1) begin
+      ts_age_r <= ts_age_r + OCC_W'(1);
+    end
+  end
+
+  assign ts_due = ts_ok_r && ts_age_r[1];
+
+  // ==========================================================================
+  // Arm decision
+  // ==========================================================================
+
+  result_t  level_r;
+  logic     bcast_hit;
+  logic     level_hit;
+  logic     level_newer;
+  win_num_t level_diff;
+  result_e  seen_result;
+  logic     seen;
+  logic     watch;
+  logic     decide;
+  logic     no_decision;
+
+  always_ff @(posedge i_clk) begin
+    level_r <= i_results[cmd_r.arm_channel][cmd_r.arm_window[1:0]];
+  end
+
+  assign bcast_hit   = i_bcast_valid[cmd_r.arm_channel]
+                    && (i_bcast[cmd_r.arm_channel].window == cmd_r.arm_window);
+  assign level_hit = (level_r.window == cmd_r.arm_window);
+  assign level_diff = level_r.window - cmd_r.arm_window;
+  assign level_newer = (level_diff != '0) && !level_diff[WIN_NUM_W-1];
+  assign seen_result = bcast_hit ? i_bcast[cmd_r.arm_channel].result : level_r.result;
+  assign seen = bcast_hit || level_hit;
+  assign watch = (state_r == CMD_STAGE) && armed && !dec_valid_r;
+
+  // An entry that already holds a newer window of the channel counts as no
+  // decision, because the named window can no longer be seen.
+  always_comb begin
+    decide      = 1'b0;
+    no_decision = 1'b0;
+    if (watch) begin
+      if (seen) begin
+        case (seen_result)
+          RES_NONE, RES_PENDING: ;
+          RES_BRIGHT, RES_DARK: decide = 1'b1;
+          default: no_decision = 1'b1;
+        endcase
+      end else if (level_newer) begin
+        no_decision = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pop and legality checks
+  // ==========================================================================
+
+  logic       refuse_pop;
+  logic       legal;
+  logic       check_fail;
+  junc_mask_t appr_junc0;
+  junc_mask_t appr_junc1;
+  junc_mask_t req_junc;
+
+  assign pop = (state_r == CMD_EMPTY) && (count_r != '0) && !i_abort && !i_abort_clear
+            && !fault_valid_r;
+  assign refuse_pop = i_reserved || (queue_r[0].op > LCMD_MERGE);
+
+  function automatic logic move_legal(prim_kind_e kind, junc_mask_t junc, junc_mask_t own,
+                                      logic last_pass);
+    case (kind)
+      KIND_LINEAR, KIND_APPROACH: move_legal = 1'b1;
+      KIND_PASS: move_legal = ((junc & ~own) == '0);
+      KIND_EXIT: move_legal = last_pass;
+      default: move_legal = 1'b0;
+    endcase
+  endfunction
+
+  always_comb begin
+    case (cmd_r.op)
+      LCMD_START: begin
+        legal = move_legal(cand_kind_r[0], cand_junc_r[0], i_own_junc, last_pass_r);
+      end
+      LCMD_ARM: begin
+        legal = move_legal(cand_kind_r[0], cand_junc_r[0], i_own_junc, last_pass_r) &&
+            move_legal(cand_kind_r[1], cand_junc_r[1], i_own_junc, last_pass_r);
+      end
+      LCMD_SPLIT: begin
+        legal = (cand_kind_r[0] == KIND_SPLIT) && (cmd_r.partner != SELF)
+             && i_free_idle[cmd_r.partner];
+      end
+      LCMD_MERGE: begin
+        legal = (cand_kind_r[0] == KIND_MERGE) && (cmd_r.partner != SELF)
+             && i_free_hold[cmd_r.partner];
+      end
+      default: legal = 1'b0;
+    endcase
+  end
+
+  assign check_fail = (state_r == CMD_CHECK) && !legal;
+  assign appr_junc0 = (cand_kind_r[0] == KIND_APPROACH) ? cand_junc_r[0] : '0;
+  assign appr_junc1 = (cand_kind_r[1] == KIND_APPROACH) ? cand_junc_r[1] : '0;
+  assign req_junc   = appr_junc0 | (armed ? appr_junc1 : '0);
+
+  // ==========================================================================
+  // Start and release at the sample point
+  // ==========================================================================
+
+  logic go;
+  logic go_cand;
+  logic release_now;
+  logic go_base_nxt;
+  logic rel_base_nxt;
+
+  assign go_base_nxt  = (state_r == CMD_STAGE) && staged && granted_r && ts_due && settled
+                     && !i_abort;
+  assign rel_base_nxt = (state_r == CMD_RELEASE) && ts_due && settled && !i_abort;
+
+  assign go = sample && go_base_r && (state_r == CMD_STAGE) && (!armed || dec_valid_r);
+  assign go_cand = armed && dec_cand_r;
+  assign release_now = rel_base_r && (state_r == CMD_RELEASE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_abort_clear || sample) begin
+      go_base_r  <= 1'b0;
+      rel_base_r <= 1'b0;
+    end else if (prep) begin
+      go_base_r  <= go_base_nxt;
+      rel_base_r <= rel_base_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Staged command
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort_clear) begin
+      state_r       <= CMD_EMPTY;
+      fetch_taken_r <= 1'b0;
+      tag_r         <= 1'b0;
+      granted_r     <= 1'b0;
+      land_r        <= 1'b0;
+      landed_r      <= 1'b0;
+      dec_valid_r   <= 1'b0;
+      dec_cand_r    <= 1'b0;
+    end else if (i_abort) begin
+      state_r       <= CMD_EMPTY;
+      fetch_taken_r <= 1'b0;
+      granted_r     <= 1'b0;
+      land_r        <= 1'b0;
+      landed_r      <= 1'b0;
+      dec_valid_r   <= 1'b0;
+    end else begin
+      if (sample) begin
+        land_r <= 1'b0;
+        if (land_r) begin
+          landed_r <= 1'b1;
+        end
+      end
+
+      case (state_r)
+        CMD_EMPTY: begin
+          if (pop) begin
+            fetch_taken_r <= 1'b0;
+            granted_r     <= 1'b0;
+            landed_r      <= 1'b0;
+            dec_valid_r   <= 1'b0;
+            if (refuse_pop) begin
+              state_r <= CMD_EMPTY;
+            end else if (queue_r[0].op == LCMD_RELEASE) begin
+              state_r <= CMD_RELEASE;
+            end else begin
+              state_r <= CMD_FETCH;
+            end
+          end
+        end
+
+        CMD_FETCH: begin
+          if (i_fetch_take) begin
+            fetch_taken_r <= 1'b1;
+          end
+          if (i_rd_valid && i_rd_last) begin
+            state_r <= CMD_CHECK;
+          end
+        end
+
+        CMD_CHECK: begin
+          if (legal) begin
+            state_r <= CMD_STAGE;
+            tag_r   <= !tag_r;
+          end else begin
+            state_r <= CMD_EMPTY;
+          end
+        end
+
+        CMD_STAGE: begin
+          if (go) begin
+            state_r     <= CMD_EMPTY;
+            granted_r   <= 1'b0;
+            dec_valid_r <= 1'b0;
+          end else if (i_drop || no_decision) begin
+            state_r <= CMD_EMPTY;
+          end else begin
+            if (i_grant && !granted_r) begin
+              granted_r <= 1'b1;
+              land_r    <= 1'b1;
+            end
+            if (decide) begin
+              dec_valid_r <= 1'b1;
+              dec_cand_r  <= (seen_result == RES_DARK);
+            end
+          end
+        end
+
+        CMD_RELEASE: begin
+          if (release_now && sample) begin
+            state_r <= CMD_EMPTY;
+          end
+        end
+
+        default: state_r <= CMD_EMPTY;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_r  <= '0;
+      bank_r <= 1'b0;
+    end else if (pop) begin
+      cmd_r  <= queue_r[0];
+      bank_r <= i_bank;
+    end
+  end
+
+  // ==========================================================================
+  // Descriptor fields
+  // ==========================================================================
+
+  // Each word is placed in an otherwise empty descriptor to pick its fields
+  // by name, so most bits of these are never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t rd_desc_grid;
+  desc_t rd_desc_rows;
+  desc_t rd_desc_split;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  rd_here;
+
+  assign rd_here       = i_rd_valid && (state_r == CMD_FETCH);
+  assign rd_desc_grid  = desc_t'({768'b0, i_rd_data});
+  assign rd_desc_rows  = desc_t'({256'b0, i_rd_data, 512'b0});
+  assign rd_desc_split = desc_t'({i_rd_data, 768'b0});
+
+  always_ff @(posedge i_clk) begin
+    if (rd_here && (i_rd_word == WORD_GRID)) begin
+      cand_kind_r[i_rd_cand]   <= rd_desc_grid.kind;
+      cand_win_r[i_rd_cand]    <= '{lo: rd_desc_grid.win_lo, hi: rd_desc_grid.win_hi};
+      cand_junc_r[i_rd_cand]   <= rd_desc_grid.junctions;
+      cand_stride_r[i_rd_cand] <= {1'b0, rd_desc_grid.segments} + (ROW_W + 1)'(1);
+    end
+    if (rd_here && (i_rd_word == WORD_ROWS)) begin
+      for (int unsigned p = 0; p < N_PIPES; p++) begin
+        cand_rows_r[i_rd_cand][p] <= rd_desc_rows.row_base[p][ROW_W-1:0];
+      end
+    end
+    if (rd_here && (i_rd_word == WORD_SPLIT)) begin
+      part_r     <= '{lo: rd_desc_split.part_lo, hi: rd_desc_split.part_hi};
+      part_end_r <= rd_desc_split.part_end;
+    end
+  end
+
+  // Junctions that only the candidate not taken would have brought in
+  always_ff @(posedge i_clk) begin
+    if (state_r == CMD_CHECK) begin
+      jdrop_r[0] <= req_junc & ~i_own_junc & ~appr_junc0;
+      jdrop_r[1] <= req_junc & ~i_own_junc & ~appr_junc1;
+    end
+  end
+
+  // ==========================================================================
+  // Stage requests in flight
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort_clear) begin
+      traj_out_r <= '0;
+      loc_out_r  <= '0;
+    end else begin
+      traj_out_r <= traj_out_r + OCC_W'(i_traj_stage_sent)
+                  - OCC_W'(i_traj_stage_done && (traj_out_r != '0));
+      loc_out_r  <= loc_out_r + OCC_W'(i_loc_stage_sent)
+                  - OCC_W'(i_loc_stage_done && (loc_out_r != '0));
+    end
+  end
+
+  assign o_fetch_req = (state_r == CMD_FETCH) && !fetch_taken_r && staged && !i_abort;
+
+  always_comb begin
+    o_fetch.bank  = bank_r;
+    o_fetch.desc0 = cmd_r.desc_a;
+    o_fetch.desc1 = cmd_r.desc_b;
+    o_fetch.two   = armed;
+    o_fetch.split = (cmd_r.op == LCMD_SPLIT);
+  end
+
+  // ==========================================================================
+  // Playing primitive and frame context
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort_clear) begin
+      play_r      <= PLAY_IDLE;
+      act_kind_r  <= KIND_LINEAR;
+      last_pass_r <= 1'b0;
+      idle_r      <= 1'b1;
+      eval_r      <= 1'b0;
+    end else if (i_abort) begin
+      play_r <= PLAY_IDLE;
+      if (sample) begin
+        eval_r <= 1'b0;
+      end
+    end else if (sample) begin
+      if (go) begin
+        play_r      <= PLAY_RUN;
+        act_kind_r  <= cand_kind_r[go_cand];
+        last_pass_r <= (cand_kind_r[go_cand] == KIND_PASS);
+        idle_r      <= 1'b0;
+        eval_r      <= 1'b1;
+      end else begin
+        eval_r <= (play_r == PLAY_RUN) || (play_r == PLAY_DONE);
+        case (play_r)
+          PLAY_DONE:   play_r <= PLAY_SETTLE;
+          PLAY_SETTLE: play_r <= PLAY_IDLE;
+          default:     play_r <= play_r;
+        endcase
+        if (release_now || i_donor_idle) begin
+          idle_r      <= 1'b1;
+          last_pass_r <= 1'b0;
+        end
+        if (i_split_in) begin
+          idle_r      <= 1'b0;
+          last_pass_r <= 1'b0;
+        end
+      end
+    end else if (i_traj_done && (play_r == PLAY_RUN)) begin
+      play_r <= PLAY_DONE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_bank_r     <= 1'b0;
+      ctx_win_lo_r   <= '0;
+      ctx_stride_r   <= '0;
+      ctx_rows_r     <= '0;
+      act_part_r     <= '0;
+      act_part_end_r <= '0;
+      act_partner_r  <= '0;
+    end else if (go) begin
+      ctx_bank_r     <= bank_r;
+      ctx_win_lo_r   <= cand_win_r[go_cand].lo;
+      ctx_stride_r   <= cand_stride_r[go_cand];
+      ctx_rows_r     <= cand_rows_r[go_cand];
+      act_part_r     <= part_r;
+      act_part_end_r <= part_end_r;
+      act_partner_r  <= cmd_r.partner;
+    end
+  end
+
+  always_comb begin
+    o_ctx.eval     = eval_r;
+    o_ctx.bank     = ctx_bank_r;
+    o_ctx.win_lo   = ctx_win_lo_r;
+    o_ctx.stride   = ctx_stride_r;
+    o_ctx.row_base = ctx_rows_r;
+  end
+
+  assign o_go_cand = go_cand;
+
+  // ==========================================================================
+  // Boundary actions
+  // ==========================================================================
+
+  always_comb begin
+    o_act.go          = go;
+    o_act.go_win      = cand_win_r[go_cand];
+    o_act.go_jdrop    = jdrop_r[go_cand];
+    o_act.drop_all    = release_now;
+    o_act.settle      = (play_r == PLAY_SETTLE);
+    o_act.split       = (act_kind_r == KIND_SPLIT);
+    o_act.exit        = (act_kind_r == KIND_EXIT);
+    o_act.part        = act_part_r;
+    o_act.partner     = act_partner_r;
+    o_act.part_end    = act_part_end_r;
+    o_act.land        = land_r;
+    o_act.donor_valid = (state_r == CMD_STAGE) && (cmd_r.op == LCMD_MERGE);
+    o_act.donor       = cmd_r.partner;
+  end
+
+  // ==========================================================================
+  // Request to the arbiter
+  // ==========================================================================
+
+  always_comb begin
+    o_req.valid       = (state_r == CMD_STAGE) && !granted_r && !i_abort;
+    o_req.tag         = tag_r;
+    o_req.eligible    = settled;
+    o_req.win0        = cand_win_r[0];
+    o_req.two         = armed;
+    o_req.win1        = cand_win_r[1];
+    o_req.junc        = req_junc;
+    o_req.donor_valid = (cmd_r.op == LCMD_MERGE);
+    o_req.donor       = cmd_r.partner;
+  end
+
+  // ==========================================================================
+  // Reservations and status seen by other lanes
+  // ==========================================================================
+
+  logic quiet;
+
+  always_comb begin
+    o_reserve = '0;
+    if ((state_r == CMD_STAGE) && (cmd_r.op == LCMD_SPLIT)) begin
+      o_reserve[cmd_r.partner] = 1'b1;
+    end
+    if ((state_r == CMD_STAGE) && (cmd_r.op == LCMD_MERGE) && !landed_r) begin
+      o_reserve[cmd_r.partner] = 1'b1;
+    end
+    if ((play_r != PLAY_IDLE) && (act_kind_r == KIND_SPLIT)) begin
+      o_reserve[act_partner_r] = 1'b1;
+    end
+  end
+
+  assign quiet = (state_r == CMD_EMPTY) && (count_r == '0) && (play_r == PLAY_IDLE)
+              && !i_reserved && !i_abort;
+  assign o_free_idle = quiet && idle_r;
+  assign o_free_hold = quiet && !idle_r;
+
+  always_comb begin
+    o_bank_ref = '0;
+    if ((state_r == CMD_FETCH) || (state_r == CMD_CHECK) || (state_r == CMD_STAGE)) begin
+      o_bank_ref[bank_r] = 1'b1;
+    end
+    if (play_r != PLAY_IDLE) begin
+      o_bank_ref[ctx_bank_r] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (i_abort) begin
+      o_state = LANE_ABORT;
+    end else if (play_r != PLAY_IDLE) begin
+      case (act_kind_r)
+        KIND_APPROACH: o_state = LANE_APPROACH;
+        KIND_PASS:     o_state = LANE_PASS;
+        KIND_EXIT:     o_state = LANE_EXIT;
+        KIND_SPLIT:    o_state = LANE_SPLIT;
+        KIND_MERGE:    o_state = LANE_MERGE;
+        default:       o_state = LANE_MOVE;
+      endcase
+    end else if (idle_r) begin
+      o_state = LANE_IDLE;
+    end else begin
+      o_state = LANE_HOLD;
+    end
+  end
+
+  // ==========================================================================
+  // Faults
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_valid_r <= 1'b0;
+      fault_code_r  <= FLT_ILLEGAL_LANE;
+    end else if (pop && refuse_pop) begin
+      fault_valid_r <= 1'b1;
+      fault_code_r  <= FLT_ILLEGAL_LANE;
+    end else if (check_fail && !i_abort && !i_abort_clear) begin
+      fault_valid_r <= 1'b1;
+      fault_code_r  <= FLT_ILLEGAL_LANE;
+    end else if (no_decision && !go && !i_abort && !i_abort_clear) begin
+      fault_valid_r <= 1'b1;
+      fault_code_r  <= FLT_ARM_NO_DECISION;
+    end else if (i_fault_take) begin
+      fault_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_fault_valid = fault_valid_r;
+  assign o_fault_code  = fault_code_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  property p_push_has_room;
+    @(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full;
+  endproperty
+  a_push_has_room :
+  assert property (p_push_has_room);
+
+  property p_queue_occupancy;
+    @(posedge i_clk) disable iff (!i_rst_n) count_r <= OCC_W'(QUEUE_DEPTH);
+  endproperty
+  a_queue_occupancy :
+  assert property (p_queue_occupancy);
+
+  property p_pop_nonempty;
+    @(posedge i_clk) disable iff (!i_rst_n) pop |-> (count_r != '0);
+  endproperty
+  a_pop_nonempty :
+  assert property (p_pop_nonempty);
+
+  property p_go_at_sample;
+    @(posedge i_clk) disable iff (!i_rst_n) go |-> sample;
+  endproperty
+  a_go_at_sample :
+  assert property (p_go_at_sample);
+
+  property p_go_staged_granted;
+    @(posedge i_clk) disable iff (!i_rst_n) go |-> (staged && granted_r && settled);
+  endproperty
+  a_go_staged_granted :
+  assert property (p_go_staged_granted);
+
+  property p_traj_done_paired;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort_clear)
+      i_traj_stage_done |-> (traj_out_r != '0);
+  endproperty
+  a_traj_done_paired :
+  assert property (p_traj_done_paired);
+
+  property p_loc_done_paired;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort_clear) i_loc_stage_done |-> (loc_out_r != '0);
+  endproperty
+  a_loc_done_paired :
+  assert property (p_loc_done_paired);
+
+  property p_stage_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (traj_out_r <= OCC_W'(N_CANDS)) && (loc_out_r <= OCC_W'(N_CANDS));
+  endproperty
+  a_stage_bounded :
+  assert property (p_stage_bounded);
+
+  property p_fetch_when_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) i_fetch_take |-> o_fetch_req;
+  endproperty
+  a_fetch_when_quiet :
+  assert property (p_fetch_when_quiet);
+
+  property p_traj_done_in_fanout;
+    @(posedge i_clk) disable iff (!i_rst_n) i_traj_done |-> i_fanout;
+  endproperty
+  a_traj_done_in_fanout :
+  assert property (p_traj_done_in_fanout);
+
+  property p_ctx_at_sample;
+    @(posedge i_clk) disable iff (!i_rst_n) !$past(
+        sample
+    ) && !$past(
+        i_abort_clear
+    ) |-> $stable(
+        o_ctx
+    );
+  endproperty
+  a_ctx_at_sample :
+  assert property (p_ctx_at_sample);
+`endif
+
+endmodule

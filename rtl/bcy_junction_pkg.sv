@@ -1,0 +1,88 @@
+// ============================================================================
+// bcy_junction_pkg.sv : lane control types shared inside bcy_junction
+// ============================================================================
+
+package bcy_junction_pkg;
+
+  import bcy_pkg::*;
+
+  // ==========================================================================
+  // Frame phases used by lane control
+  // ==========================================================================
+
+  // The arbiter samples requests here, after the done pulses of the fan-out
+  // cycle have been registered.
+  localparam int unsigned PH_SNAP = 2;
+  // Lanes decide their starts and releases for the next sample point
+  localparam int unsigned PH_PREP = 14;
+  // Owner map of the next frame is formed, all but the start trims
+  localparam int unsigned PH_PRE = 15;
+
+  // ==========================================================================
+  // Types
+  // ==========================================================================
+
+  localparam int unsigned ACQ_TIMEOUT_W = 16;
+
+  typedef logic [N_ELEC-1:0] elec_mask_t;
+  typedef logic [N_JUNC-1:0] junc_mask_t;
+  typedef logic [N_LANES-1:0][N_LANES-1:0] lane_rel_t;
+
+  // Inclusive electrode span
+  typedef struct packed {
+    elec_t lo;
+    elec_t hi;
+  } span_t;
+
+  // Descriptor read that a lane asks for
+  typedef struct packed {
+    logic                  bank;
+    logic [DESC_IDX_W-1:0] desc0;
+    logic [DESC_IDX_W-1:0] desc1;
+    logic                  two;
+    logic                  split;
+  } fetch_req_t;
+
+  // Resource request of one lane as the arbiter sees it
+  typedef struct packed {
+    logic       valid;
+    logic       tag;
+    logic       eligible;
+    span_t      win0;
+    logic       two;
+    span_t      win1;
+    junc_mask_t junc;
+    logic       donor_valid;
+    lane_t      donor;
+  } lane_req_t;
+
+  // What a lane does to the owner maps at the coming frame boundary
+  typedef struct packed {
+    logic       go;
+    span_t      go_win;
+    junc_mask_t go_jdrop;
+    logic       drop_all;
+    logic       settle;
+    logic       split;
+    logic       exit;
+    span_t      part;
+    lane_t      partner;
+    pos_t       part_end;
+    logic       land;
+    logic       donor_valid;
+    lane_t      donor;
+  } lane_act_t;
+
+  // ==========================================================================
+  // Electrode mask of a span
+  // ==========================================================================
+
+  function automatic elec_mask_t span_mask(span_t span);
+    elec_mask_t mask;
+    for (int unsigned e = 0; e < N_ELEC; e++) begin
+      mask[e] = (ELEC_W'(e) >= span.lo) && (ELEC_W'(e) <= span.hi);
+    end
+    return mask;
+  endfunction
+
+endpackage
