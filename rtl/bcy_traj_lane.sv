@@ -1,0 +1,500 @@
+// ============================================================================
+// bcy_traj_lane.sv : trajectory stepping and segment prefetch of one lane
+// ============================================================================
+
+module bcy_traj_lane
+  import bcy_pkg::*;
+(
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    // Only the phase and the sample flag of the frame time are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_time_t                        i_time,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               i_stage_valid,
+    input  logic                               i_stage_cand,
+    input  traj_start_t                        i_stage,
+    output logic                               o_stage_done,
+    input  logic                               i_go,
+    input  logic                               i_go_cand,
+    input  logic                               i_set_valid,
+    input  pos_t                               i_set_pos,
+    input  logic                               i_abort,
+    output logic                               o_fetch_req,
+    output logic                               o_fetch_bank,
+    output logic        [SEG_W-1:0]            o_fetch_addr,
+    input  logic                               i_fetch_grant,
+    input  logic                               i_fetch_load,
+    output logic        [      1:0]            o_cand_req,
+    output logic        [      1:0]            o_cand_bank,
+    output logic        [      1:0][SEG_W-1:0] o_cand_addr,
+    input  logic        [      1:0]            i_cand_grant,
+    input  logic        [      1:0]            i_cand_load,
+    input  seg_row_t    [      1:0]            i_rdata,
+    output logic                               o_pos_next_valid,
+    output pos_t                               o_pos_next,
+    output pos_t                               o_pos,
+    output pos_t                               o_vel,
+    output logic                               o_done,
+    output logic                               o_miss
+);
+
+  localparam int unsigned HALF_W = 32;
+  localparam int unsigned FRAMES_W = 32;
+  localparam int unsigned DONE_CNT_W = 2;
+
+  typedef struct packed {
+    logic [FRAMES_W-1:0] frames;
+    pos_t                d3;
+    pos_t                d2;
+    pos_t                d1;
+  } seg_t;
+
+  typedef enum logic [1:0] {
+    BUF_EMPTY = 2'd0,
+    BUF_REQ   = 2'd1,
+    BUF_READ  = 2'd2,
+    BUF_FULL  = 2'd3
+  } buf_state_e;
+
+  // The reserved bits of a segment word are not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic seg_t seg_of(input seg_row_t row);
+    seg_t seg;
+    seg.frames = row.frames;
+    seg.d3     = row.d3;
+    seg.d2     = row.d2;
+    seg.d1     = row.d1;
+    return seg;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Candidates and their first segments
+  // ==========================================================================
+
+  traj_start_t [           1:0] cand_r;
+  seg_t        [           1:0] cand_seg_r;
+  logic        [           1:0] cand_req_r;
+  logic        [           1:0] cand_req_nxt;
+  logic        [           1:0] cand_busy_r;
+  logic        [           1:0] cand_busy_nxt;
+  logic        [DONE_CNT_W-1:0] done_cnt_r;
+  logic        [DONE_CNT_W-1:0] done_cnt_nxt;
+  logic                         stage_done_r;
+  logic                         stage_done_nxt;
+  logic                         stage_empty;
+
+  assign stage_empty = i_stage.seg_count == '0;
+
+  // Completions of both candidates can meet, so done pulses are counted out
+  always_comb begin
+    logic [DONE_CNT_W-1:0] total;
+    cand_req_nxt  = cand_req_r & ~i_cand_grant;
+    cand_busy_nxt = cand_busy_r & ~i_cand_load;
+    total         = done_cnt_r + DONE_CNT_W'(i_cand_load[0]) + DONE_CNT_W'(i_cand_load[1]);
+    if (i_stage_valid) begin
+      cand_busy_nxt[i_stage_cand] = !stage_empty;
+      cand_req_nxt[i_stage_cand]  = !stage_empty;
+      if (stage_empty) begin
+        total = total + DONE_CNT_W'(1);
+      end
+    end
+    stage_done_nxt = total != '0;
+    done_cnt_nxt   = total - DONE_CNT_W'(stage_done_nxt);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_req_r   <= '0;
+      cand_busy_r  <= '0;
+      done_cnt_r   <= '0;
+      stage_done_r <= 1'b0;
+    end else begin
+      cand_req_r   <= cand_req_nxt;
+      cand_busy_r  <= cand_busy_nxt;
+      done_cnt_r   <= done_cnt_nxt;
+      stage_done_r <= stage_done_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (i_stage_valid && i_stage_cand == c[0]) begin
+        cand_r[c] <= i_stage;
+      end
+      if (i_cand_load[c]) begin
+        cand_seg_r[c] <= seg_of(i_rdata[cand_r[c].bank]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      o_cand_req[c]  = cand_req_r[c];
+      o_cand_bank[c] = cand_r[c].bank;
+      o_cand_addr[c] = cand_r[c].seg_first;
+    end
+  end
+
+  assign o_stage_done = stage_done_r;
+
+  // ==========================================================================
+  // Active trajectory
+  // ==========================================================================
+
+  pos_t                       x_r;
+  pos_t                       d1_r;
+  pos_t                       d2_r;
+  pos_t                       d3_r;
+  logic        [FRAMES_W-1:0] steps_r;
+  logic        [   SEG_W-1:0] segs_left_r;
+  logic        [   SEG_W-1:0] fetch_left_r;
+  logic        [   SEG_W-1:0] fetch_addr_r;
+  logic                       bank_r;
+  pos_t                       endpoint_r;
+  logic                       moving_r;
+  buf_state_e                 buf_r;
+  seg_t                       buf_seg_r;
+  logic                       switch_r;
+  logic                       done_pend_r;
+
+  logic                       go_now;
+  traj_start_t                go_start;
+  seg_t                       go_seg;
+  logic                       go_moves;
+  logic                       set_now;
+  logic                       switch_now;
+
+  assign go_now     = i_time.sample && i_go;
+  assign go_start   = cand_r[i_go_cand];
+  assign go_seg     = cand_seg_r[i_go_cand];
+  assign go_moves   = go_start.seg_count != '0;
+  assign set_now    = i_set_valid && !moving_r && !go_now;
+  assign switch_now = switch_r && buf_r == BUF_FULL;
+
+  // ==========================================================================
+  // Step: x += d1, d1 += d2, d2 += d3, low halves then high halves
+  // ==========================================================================
+
+  logic              step_go;
+  logic              step_a_r;
+  logic [HALF_W-1:0] x_lo_r;
+  logic [HALF_W-1:0] d1_lo_r;
+  logic [HALF_W-1:0] d2_lo_r;
+  logic [       2:0] carry_r;
+  logic              seg_last_r;
+  logic [  HALF_W:0] x_lo_sum;
+  logic [  HALF_W:0] d1_lo_sum;
+  logic [  HALF_W:0] d2_lo_sum;
+  pos_t              x_step;
+  pos_t              d1_step;
+  pos_t              d2_step;
+
+  assign step_go   = moving_r && !switch_r && !i_abort && i_time.phase == PHASE_W'(PH_FANOUT);
+  assign x_lo_sum  = {1'b0, x_r[HALF_W-1:0]} + {1'b0, d1_r[HALF_W-1:0]};
+  assign d1_lo_sum = {1'b0, d1_r[HALF_W-1:0]} + {1'b0, d2_r[HALF_W-1:0]};
+  assign d2_lo_sum = {1'b0, d2_r[HALF_W-1:0]} + {1'b0, d3_r[HALF_W-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    x_lo_r     <= x_lo_sum[HALF_W-1:0];
+    d1_lo_r    <= d1_lo_sum[HALF_W-1:0];
+    d2_lo_r    <= d2_lo_sum[HALF_W-1:0];
+    carry_r    <= {d2_lo_sum[HALF_W], d1_lo_sum[HALF_W], x_lo_sum[HALF_W]};
+    seg_last_r <= steps_r <= FRAMES_W'(1);
+  end
+
+  always_comb begin
+    x_step  = {x_r[2*HALF_W-1:HALF_W] + d1_r[2*HALF_W-1:HALF_W] + HALF_W'(carry_r[0]), x_lo_r};
+    d1_step = {d1_r[2*HALF_W-1:HALF_W] + d2_r[2*HALF_W-1:HALF_W] + HALF_W'(carry_r[1]), d1_lo_r};
+    d2_step = {d2_r[2*HALF_W-1:HALF_W] + d3_r[2*HALF_W-1:HALF_W] + HALF_W'(carry_r[2]), d2_lo_r};
+  end
+
+  // ==========================================================================
+  // Lane control
+  // ==========================================================================
+
+  logic       [FRAMES_W-1:0] steps_nxt;
+  logic       [   SEG_W-1:0] segs_left_nxt;
+  logic       [   SEG_W-1:0] fetch_left_nxt;
+  logic       [   SEG_W-1:0] fetch_addr_nxt;
+  logic                      moving_nxt;
+  buf_state_e                buf_nxt;
+  logic                      switch_nxt;
+  logic                      done_pend_nxt;
+  logic                      done_nxt;
+
+  always_comb begin
+    steps_nxt      = steps_r;
+    segs_left_nxt  = segs_left_r;
+    fetch_left_nxt = fetch_left_r;
+    fetch_addr_nxt = fetch_addr_r;
+    moving_nxt     = moving_r;
+    buf_nxt        = buf_r;
+    switch_nxt     = switch_r;
+    done_pend_nxt  = done_pend_r;
+    done_nxt       = 1'b0;
+
+    // prefetch buffer
+    case (buf_r)
+      BUF_REQ: begin
+        if (i_fetch_grant) begin
+          buf_nxt        = BUF_READ;
+          fetch_left_nxt = fetch_left_r - SEG_W'(1);
+          fetch_addr_nxt = fetch_addr_r + SEG_W'(1);
+        end
+      end
+      BUF_READ: begin
+        if (i_fetch_load) begin
+          buf_nxt = BUF_FULL;
+        end
+      end
+      BUF_FULL: begin
+        if (switch_now) begin
+          buf_nxt = BUF_EMPTY;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    // segment end, taken in the step's commit cycle
+    if (step_a_r) begin
+      steps_nxt = steps_r - FRAMES_W'(1);
+      if (seg_last_r) begin
+        if (segs_left_r == '0) begin
+          moving_nxt    = 1'b0;
+          done_pend_nxt = 1'b1;
+        end else begin
+          switch_nxt = 1'b1;
+        end
+      end
+    end
+
+    if (switch_now) begin
+      steps_nxt     = buf_seg_r.frames;
+      segs_left_nxt = segs_left_r - SEG_W'(1);
+      switch_nxt    = 1'b0;
+    end
+
+    if (i_time.sample) begin
+      done_nxt      = done_pend_r;
+      done_pend_nxt = 1'b0;
+    end
+
+    if (go_now) begin
+      steps_nxt      = go_seg.frames;
+      segs_left_nxt  = go_start.seg_count - SEG_W'(1);
+      fetch_left_nxt = go_start.seg_count - SEG_W'(1);
+      fetch_addr_nxt = go_start.seg_first + SEG_W'(1);
+      moving_nxt     = go_moves;
+      buf_nxt        = BUF_EMPTY;
+      switch_nxt     = 1'b0;
+      done_pend_nxt  = 1'b0;
+      done_nxt       = !go_moves;
+    end
+
+    if (i_abort) begin
+      moving_nxt = 1'b0;
+      switch_nxt = 1'b0;
+    end
+
+    // Request the next segment as soon as the buffer is free. A request
+    // made before an abort still completes, and the next go empties the buffer.
+    if (buf_nxt == BUF_EMPTY && moving_nxt && fetch_left_nxt != '0) begin
+      buf_nxt = BUF_REQ;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      steps_r      <= '0;
+      segs_left_r  <= '0;
+      fetch_left_r <= '0;
+      fetch_addr_r <= '0;
+      moving_r     <= 1'b0;
+      buf_r        <= BUF_EMPTY;
+      switch_r     <= 1'b0;
+      done_pend_r  <= 1'b0;
+      step_a_r     <= 1'b0;
+      o_done       <= 1'b0;
+    end else begin
+      steps_r      <= steps_nxt;
+      segs_left_r  <= segs_left_nxt;
+      fetch_left_r <= fetch_left_nxt;
+      fetch_addr_r <= fetch_addr_nxt;
+      moving_r     <= moving_nxt;
+      buf_r        <= buf_nxt;
+      switch_r     <= switch_nxt;
+      done_pend_r  <= done_pend_nxt;
+      step_a_r     <= step_go;
+      o_done       <= done_nxt;
+    end
+  end
+
+  assign o_fetch_req  = buf_r == BUF_REQ;
+  assign o_fetch_bank = bank_r;
+  assign o_fetch_addr = fetch_addr_r;
+
+  // ==========================================================================
+  // Position, differences and frame outputs
+  // ==========================================================================
+
+  pos_t o_pos_r;
+  pos_t vel_r;
+  logic pos_next_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x_r              <= '0;
+      o_pos_r          <= '0;
+      vel_r            <= '0;
+      pos_next_valid_r <= 1'b0;
+    end else begin
+      pos_next_valid_r <= step_a_r;
+      if (go_now) begin
+        x_r <= go_start.start;
+      end else if (set_now) begin
+        x_r <= i_set_pos;
+      end else if (step_a_r) begin
+        x_r <= x_step;
+      end
+      if (i_time.sample) begin
+        if (go_now) begin
+          o_pos_r <= go_start.start;
+          vel_r   <= go_moves ? go_seg.d1 : '0;
+        end else if (set_now) begin
+          o_pos_r <= i_set_pos;
+          vel_r   <= '0;
+        end else begin
+          o_pos_r <= x_r;
+          vel_r   <= moving_r ? d1_r : '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (go_now) begin
+      d1_r       <= go_seg.d1;
+      d2_r       <= go_seg.d2;
+      d3_r       <= go_seg.d3;
+      bank_r     <= go_start.bank;
+      endpoint_r <= go_start.endpoint;
+    end else if (switch_now) begin
+      d1_r <= buf_seg_r.d1;
+      d2_r <= buf_seg_r.d2;
+      d3_r <= buf_seg_r.d3;
+    end else if (step_a_r) begin
+      d1_r <= d1_step;
+      d2_r <= d2_step;
+    end
+    if (i_fetch_load) begin
+      buf_seg_r <= seg_of(i_rdata[bank_r]);
+    end
+  end
+
+  assign o_pos_next_valid = pos_next_valid_r;
+  assign o_pos_next       = x_r;
+  assign o_pos            = o_pos_r;
+
+  // The abort edge is also a sample edge, so the frozen frame shows zero speed
+  assign o_vel            = i_abort ? '0 : vel_r;
+
+  // ==========================================================================
+  // Endpoint compare in the frame after the last step
+  // ==========================================================================
+
+  logic cmp_r;
+  logic eq_lo_r;
+  logic eq_hi_r;
+
+  always_ff @(posedge i_clk) begin
+    eq_lo_r <= x_r[HALF_W-1:0] == endpoint_r[HALF_W-1:0];
+    eq_hi_r <= x_r[2*HALF_W-1:HALF_W] == endpoint_r[2*HALF_W-1:HALF_W];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmp_r  <= 1'b0;
+      o_miss <= 1'b0;
+    end else begin
+      cmp_r  <= o_done;
+      o_miss <= cmp_r && !(eq_lo_r && eq_hi_r);
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  localparam int unsigned STAGE_WAIT_MAX = 4 * FRAME_CYCLES;
+
+  logic [7:0] stage_wait_r[2];
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (!i_rst_n || !cand_req_r[c]) begin
+        stage_wait_r[c] <= '0;
+      end else if (stage_wait_r[c] != '1) begin
+        stage_wait_r[c] <= stage_wait_r[c] + 8'd1;
+      end
+    end
+  end
+
+  property p_pos_at_sample;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_time.sample |=> $stable(
+        {o_pos, vel_r}
+    );
+  endproperty
+  a_pos_at_sample :
+  assert property (p_pos_at_sample);
+
+  property p_next_by_phase3;
+    @(posedge i_clk) disable iff (!i_rst_n) o_pos_next_valid |-> i_time.phase <= PHASE_W'(3);
+  endproperty
+  a_next_by_phase3 :
+  assert property (p_next_by_phase3);
+
+  // The next segment must be in place before the sample point that needs it
+  property p_no_lost_fetch;
+    @(posedge i_clk) disable iff (!i_rst_n) i_time.sample |-> !switch_r;
+  endproperty
+  a_no_lost_fetch :
+  assert property (p_no_lost_fetch);
+
+  property p_fetch_load_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) i_fetch_load |-> buf_r == BUF_READ;
+  endproperty
+  a_fetch_load_expected :
+  assert property (p_fetch_load_expected);
+
+  property p_go_staged;
+    @(posedge i_clk) disable iff (!i_rst_n) go_now |-> !cand_busy_r[i_go_cand] && buf_r != BUF_READ;
+  endproperty
+  a_go_staged :
+  assert property (p_go_staged);
+
+  property p_stage_one_at_a_time;
+    @(posedge i_clk) disable iff (!i_rst_n) i_stage_valid |-> !cand_busy_r[i_stage_cand];
+  endproperty
+  a_stage_one_at_a_time :
+  assert property (p_stage_one_at_a_time);
+
+  for (genvar c = 0; c < 2; c++) begin : g_check
+    property p_stage_read_served;
+      @(posedge i_clk) disable iff (!i_rst_n) stage_wait_r[c] < 8'(STAGE_WAIT_MAX);
+    endproperty
+    a_stage_read_served :
+    assert property (p_stage_read_served);
+  end
+
+  property p_done_count;
+    @(posedge i_clk) disable iff (!i_rst_n) done_cnt_r != '1;
+  endproperty
+  a_done_count :
+  assert property (p_done_count);
+`endif
+
+endmodule
