@@ -521,7 +521,12 @@ rising edge of the synchronized trigger sets a pending flag, and one wait for
 the trigger consumes it.
 
 Writing ``CTRL.HALT`` stops the sequencer after the instruction in progress.
-Queued commands stay queued.
+An instruction that is blocked on a wait or a full queue is abandoned, and
+``SEQ_PC`` then shows it. ``SEQ_PC`` shows the instruction being executed.
+Commands already in a unit's queue stay queued. ``CTRL.RUN`` is ignored while
+the sequencer runs or an abort is active. A pending trigger survives
+``CTRL.RUN``. LOOP on a counter that is already zero wraps it to
+``2^32 - 1`` and jumps.
 
 6.2 Windows and results
 -----------------------
@@ -676,6 +681,15 @@ its resource set. The command starts at the first sample point that is at or
 after its timestamp, after staging and the grant, and after the lane's
 previous primitive has passed its settle frame.
 
+Commands of one lane are carried out in order, and staging of a command
+completes within 32 cycles of the lane taking it. A lane may stage its next
+command while it plays, but it is granted nothing at a boundary where it
+still evaluates its previous primitive, unless it starts there, because new
+electrodes would otherwise be evaluated with the old primitive's rows.
+``LANE_RELEASE`` is timestamped like a start and takes effect at the first
+sample point at or after its timestamp once the previous primitive has passed
+its settle frame.
+
 At a start, the lane's owned electrodes become the new window. Electrodes it
 owned outside the new window are released at the same frame boundary and
 hold their last codes. A lane state is shown in ``LANE_STATE``. It is IDLE,
@@ -691,9 +705,15 @@ the junction set of the descriptor. A junction pass is refused with
 ``ILLEGAL_LANE`` unless the lane owns every junction of its set from an
 earlier approach. An exit is refused unless the lane's last primitive was a
 pass. The junctions are released at the end of the exit's settle frame.
-``LANE_RELEASE`` releases every electrode and junction of a lane that is not
-playing or staging and makes it IDLE. A refused command is dropped and the
-lane stays as it was.
+An exit releases every junction that its lane owns. ``LANE_RELEASE`` releases
+every electrode and junction of a lane and makes it IDLE. It is refused only
+for a reserved split partner or merge donor. Junctions freed at the end of an
+exit's settle frame, and a split's part, can be granted at that same
+boundary. Electrodes freed by a start or a release can be granted from the
+next boundary. A command is also refused when its operation code is
+undefined, when a start or arm names a split or merge descriptor, when a split
+or merge names a descriptor of another kind, or when a partner or donor is
+the lane itself. A refused command is dropped and the lane stays as it was.
 
 Requests are granted only as a whole, at frame boundaries. The age order
 puts a request that started waiting in an earlier frame ahead of a younger
@@ -710,7 +730,8 @@ wait-for relation is evaluated every frame. A cycle in it raises ``DEADLOCK``
 once, with the cycle's lanes as a bit mask in the index, and grants nothing
 to those lanes. Each waiting request also counts frames, and at
 ``ACQUIRE_TIMEOUT`` frames (0 disables) it is dropped with
-``ACQUIRE_TIMEOUT``. The owner map stores one lane per electrode and junction,
+``ACQUIRE_TIMEOUT``. Only frames in which the lane could have been granted
+are counted. The owner map stores one lane per electrode and junction,
 so each has at most one owner in every frame.
 
 8.3 Arm, split and merge
@@ -721,7 +742,10 @@ resource sets. When the named window's decision is BRIGHT it starts
 candidate ``b``, and when it is DARK candidate ``c``, at the first sample point
 after both the decision and the grant. The start releases what only the
 other candidate needed. Any other result disarms the lane, posts
-``ARM_NO_DECISION``, and the lane keeps what it holds.
+``ARM_NO_DECISION``, and the lane keeps what it holds. When the named result
+entry already holds a newer window, the decision is lost and the lane is
+disarmed the same way. A decision broadcast in the last cycle of a frame
+still starts the lane at the next sample point.
 
 A split names a partner lane, which must be IDLE with an empty queue.
 Commands to the partner are refused with ``ILLEGAL_LANE`` until the split's
@@ -730,7 +754,8 @@ the window named in the descriptor, with the descriptor's partner end
 position and zero velocity, and enters HOLD. A merge names a donor that must
 be in HOLD with nothing queued. The survivor's request treats the donor's
 electrodes as its own, the grant moves them to the survivor, the donor
-becomes IDLE, and the survivor plays the merge.
+becomes IDLE, and the survivor plays the merge. The donor's junctions move
+to the survivor with its electrodes.
 
 8.4 Readout windows and gating
 ------------------------------
@@ -762,7 +787,10 @@ starting from zero at window open. The window decides BRIGHT when
 ``LLR >= A`` and DARK when ``LLR <= B``, checked in that order. A window that
 reaches its last frame undecided ends UNDECIDED when any of its frames was
 open, and TIMEOUT otherwise, which also posts ``READOUT_TIMEOUT``. A decision
-is posted no later than 4 cycles after its interval ends.
+is posted no later than 4 cycles after its interval ends. The thresholds are
+checked only after intervals whose gate was open. A window ends at its
+decision, so its later frames are not counted and the channel's waiting
+window may open at its own time.
 
 The result register file keeps four entries per channel, indexed by the low
 two bits of the window number, each holding the window number and its state.
@@ -770,7 +798,7 @@ Opening a window writes its entry as pending. A decision is written into its
 entry if the entry still holds that window, broadcast to the sequencer and the
 lanes in the next cycle, and appended to the result queue, channel order
 first when several channels decide in one cycle. A full result queue drops
-the record and counts it.
+the record and counts it. The result queue holds 32 records.
 
 8.6 TTL
 -------

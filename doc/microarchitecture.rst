@@ -110,7 +110,9 @@ is set. Every other electrode holds its last code.
 bcy_junction stages a candidate (0 or 1) of lane ``l`` in two requests that
 may run side by side. Each request is a one-cycle valid pulse answered by a
 one-cycle done pulse. A new request for the same lane and candidate is never
-sent before the previous one is done.
+sent before the previous one is done. An arm stages both candidates at once,
+and the done pulses carry no candidate, so bcy_junction counts them per lane
+and their order does not matter.
 
 * ``traj_stage``: trajectory start, endpoint, first segment, segment count
   and bank. bcy_traj reads the first segment into the candidate's staging
@@ -179,3 +181,11 @@ Every unit posts faults on a valid/ready port that carries ``fault_t`` (code
 and index). A fault is held until accepted. bcy_fb accepts at most one fault
 per cycle in source order, round robin, and stamps it with the frame number
 of the cycle it was accepted.
+
+7 Result entries
+================
+
+bcy_seq marks a window pending with ``pend_valid`` in the cycle its window
+command is accepted, and bcy_fb shows the pending entry on ``results`` in the
+next cycle. A wait, branch or arm therefore never judges an entry earlier
+than two cycles after the window it names was issued.

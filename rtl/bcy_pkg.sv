@@ -2,6 +2,9 @@
 // bcy_pkg.sv : shared parameters, formats and unit types
 // ============================================================================
 
+// Some format constants are used only by the testbench and the model, so
+// unused parameters are waived for this package.
+/* verilator lint_off UNUSEDPARAM */
 package bcy_pkg;
 
   // ==========================================================================
@@ -491,3 +494,4 @@ package bcy_pkg;
   localparam logic [15:0] REG_TTL_BASE     = 16'h2000;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */
