@@ -7,6 +7,7 @@ rtl/bcy_fifo.sv
 rtl/bcy_lane_fault.sv
 rtl/bcy_regs_axil.sv
 rtl/bcy_regs_dma.sv
+rtl/bcy_regs_shadow.sv
 rtl/bcy_regs.sv
 rtl/bcy_seq_timebase.sv
 rtl/bcy_seq_fetch.sv
@@ -24,6 +25,7 @@ rtl/bcy_locate_lane.sv
 rtl/bcy_locate.sv
 rtl/bcy_horner_pipe.sv
 rtl/bcy_horner.sv
+rtl/bcy_post_calc.sv
 rtl/bcy_post_pipe.sv
 rtl/bcy_post.sv
 rtl/bcy_dacout.sv
