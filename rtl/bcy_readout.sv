@@ -1,0 +1,183 @@
+// ============================================================================
+// bcy_readout.sv : detector synchronizers, windows and decisions
+// ============================================================================
+
+module bcy_readout
+  import bcy_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  frame_time_t               i_time,
+    input  logic        [  N_DET-1:0] i_det,
+    input  zone_cfg_t   [  N_DET-1:0] i_zone_cfg,
+    input  pos_t        [N_LANES-1:0] i_pos,
+    input  pos_t        [N_LANES-1:0] i_vel,
+    input  logic                      i_win_cmd_valid,
+    input  win_cmd_t                  i_win_cmd,
+    output logic                      o_win_cmd_ready,
+    input  logic                      i_abort,
+    output logic        [  N_DET-1:0] o_dec_valid,
+    output result_t     [  N_DET-1:0] o_dec,
+    output logic                      o_fault_valid,
+    output fault_t                    o_fault,
+    input  logic                      i_fault_ready
+);
+
+  localparam int unsigned OWED_W = 2;
+
+  // ==========================================================================
+  // Detector edges
+  // ==========================================================================
+
+  // Synchronizer, previous level and a registered edge: an input first
+  // sampled high at the end of tick n shows as an edge in tick n + 3.
+  logic [N_DET-1:0] det_sync;
+  logic [N_DET-1:0] det_prev_r;
+  logic [N_DET-1:0] edge_r;
+
+  bcy_sync #(
+      .WIDTH(N_DET)
+  ) u_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_det),
+      .o_sync (det_sync)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      det_prev_r <= '0;
+      edge_r     <= '0;
+    end else begin
+      det_prev_r <= det_sync;
+      edge_r     <= det_sync & ~det_prev_r;
+    end
+  end
+
+  // ==========================================================================
+  // Window commands
+  // ==========================================================================
+
+  logic [N_DET-1:0] chan_free;
+  logic [N_DET-1:0] chan_accept;
+  logic [N_DET-1:0] chan_timeout;
+
+  assign o_win_cmd_ready = !i_abort && chan_free[i_win_cmd.channel];
+
+  always_comb begin
+    chan_accept = '0;
+    chan_accept[i_win_cmd.channel] = i_win_cmd_valid && o_win_cmd_ready;
+  end
+
+  // ==========================================================================
+  // Channels
+  // ==========================================================================
+
+  for (genvar ch = 0; ch < N_DET; ch++) begin : g_chan
+    bcy_readout_chan u_chan (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_time     (i_time),
+        .i_edge     (edge_r[ch]),
+        .i_zone     (i_zone_cfg[ch]),
+        .i_pos      (i_pos),
+        .i_vel      (i_vel),
+        .i_cmd_valid(chan_accept[ch]),
+        .i_cmd      (i_win_cmd),
+        .o_free     (chan_free[ch]),
+        .i_abort    (i_abort),
+        .o_dec_valid(o_dec_valid[ch]),
+        .o_dec      (o_dec[ch]),
+        .o_timeout  (chan_timeout[ch])
+    );
+  end
+
+  // ==========================================================================
+  // Timeout faults
+  // ==========================================================================
+
+  // A channel posts at most one timeout a cycle, and its two windows can end
+  // close together, so each channel owes up to three faults.
+  logic   [N_DET-1:0][OWED_W-1:0] owed_r;
+  logic   [N_DET-1:0]             take;
+  logic                           fault_valid_r;
+  fault_t                         fault_r;
+  logic                           fault_valid_nxt;
+  fault_t                         fault_nxt;
+
+  // Lowest channel first
+  always_comb begin
+    take            = '0;
+    fault_valid_nxt = fault_valid_r && !i_fault_ready;
+    fault_nxt       = fault_r;
+    if (!fault_valid_r || i_fault_ready) begin
+      for (int ch = N_DET - 1; ch >= 0; ch--) begin
+        if (owed_r[ch] != '0) begin
+          take            = '0;
+          take[ch]        = 1'b1;
+          fault_valid_nxt = 1'b1;
+          fault_nxt       = '{code: FLT_READOUT_TIMEOUT, index: 8'(ch)};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r        <= '0;
+      fault_valid_r <= 1'b0;
+      fault_r       <= '{code: FLT_READOUT_TIMEOUT, index: '0};
+    end else begin
+      for (int ch = 0; ch < N_DET; ch++) begin
+        owed_r[ch] <= owed_r[ch] + OWED_W'(chan_timeout[ch]) - OWED_W'(take[ch]);
+      end
+      fault_valid_r <= fault_valid_nxt;
+      fault_r       <= fault_nxt;
+    end
+  end
+
+  assign o_fault_valid = fault_valid_r;
+  assign o_fault       = fault_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  property p_no_accept_in_abort;
+    @(posedge i_clk) i_rst_n && i_abort |-> !o_win_cmd_ready;
+  endproperty
+  a_no_accept_in_abort :
+  assert property (p_no_accept_in_abort);
+
+  property p_cmd_held;
+    @(posedge i_clk) i_rst_n && i_win_cmd_valid && !o_win_cmd_ready && !i_abort |=>
+      i_win_cmd_valid || i_abort;
+  endproperty
+  a_cmd_held :
+  assert property (p_cmd_held);
+
+  property p_fault_held;
+    @(posedge i_clk) i_rst_n && o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(
+        o_fault
+    );
+  endproperty
+  a_fault_held :
+  assert property (p_fault_held);
+
+  for (genvar ch = 0; ch < N_DET; ch++) begin : g_owed_check
+    property p_owed_no_wrap;
+      @(posedge i_clk) i_rst_n && chan_timeout[ch] |-> (owed_r[ch] != '1);
+    endproperty
+    a_owed_no_wrap :
+    assert property (p_owed_no_wrap);
+
+    property p_edge_single;
+      @(posedge i_clk) i_rst_n && edge_r[ch] |=> !edge_r[ch];
+    endproperty
+    a_edge_single :
+    assert property (p_edge_single);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,612 @@
+// ============================================================================
+// bcy_readout_chan.sv : one detector channel, gate, counts and SPRT
+// ============================================================================
+
+module bcy_readout_chan
+  import bcy_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  frame_time_t               i_time,
+    input  logic                      i_edge,
+    input  zone_cfg_t                 i_zone,
+    input  pos_t        [N_LANES-1:0] i_pos,
+    input  pos_t        [N_LANES-1:0] i_vel,
+    input  logic                      i_cmd_valid,
+    input  win_cmd_t                  i_cmd,
+    output logic                      o_free,
+    input  logic                      i_abort,
+    output logic                      o_dec_valid,
+    output result_t                   o_dec,
+    output logic                      o_timeout
+);
+
+  localparam int unsigned N_CTX = 2;
+  localparam int unsigned HALF_W = 32;
+  localparam int unsigned FRAME_W = 64 - PHASE_W;
+  localparam int unsigned FHALF_W = FRAME_W / 2;
+  localparam int unsigned N_TAPS = 20;
+  localparam int unsigned TAP_W = 5;
+  localparam int unsigned LEAD_W = 9;
+  localparam int unsigned SUM_W = LLR_W + 2;
+
+  // Windows open in this phase, and each frame's gate is shifted in at the
+  // end of PH_PUSH, once the gate pipeline has seen the positions of the
+  // fan-out cycle and the registered zone copy.
+  localparam logic [PHASE_W-1:0] PH_OPEN = PHASE_W'(3);
+  localparam logic [PHASE_W-1:0] PH_PUSH = PHASE_W'(6);
+
+  // Ticks from the cycle after the open to the first interval start, less g
+  localparam int unsigned LEAD_BASE = STROBE_OFFSET - 32'(PH_OPEN);
+
+  // The gate of an interval's frame sits at tap (TAP_BASE + g) / 16 of the
+  // shift register in the interval's last tick.
+  localparam int unsigned TAP_BASE = STROBE_OFFSET + FRAME_CYCLES - 1 - 32'(PH_PUSH);
+
+  localparam logic signed [SUM_W-1:0] LLR_MAX = SUM_W'((1 << (LLR_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] LLR_MIN = -SUM_W'(1 << (LLR_W - 1));
+
+  typedef enum logic [1:0] {
+    CTX_FREE,
+    CTX_WAIT,
+    CTX_RUN,
+    CTX_DRAIN
+  } ctx_state_e;
+
+  // ==========================================================================
+  // Zone copy
+  // ==========================================================================
+
+  // The zone fields that feed adders and multipliers are registered here, so
+  // those paths start at a flop. The copy trails a commit by one cycle.
+  pos_t                       vmax_r;
+  logic        [WEIGHT_W-1:0] w1_r;
+  logic        [WEIGHT_W-1:0] w0_r;
+  logic signed [   LLR_W-1:0] thr_bright_r;
+  logic signed [   LLR_W-1:0] thr_dark_r;
+
+  always_ff @(posedge i_clk) begin
+    vmax_r       <= i_zone.v_max;
+    w1_r         <= i_zone.w1;
+    w0_r         <= i_zone.w0;
+    thr_bright_r <= i_zone.thr_bright;
+    thr_dark_r   <= i_zone.thr_dark;
+  end
+
+  // ==========================================================================
+  // Gate
+  // ==========================================================================
+
+  // Five stages from the fan-out cycle. The 64-bit compares are split into
+  // 32-bit halves, and -v_max is formed over two cycles from the zone copy.
+  pos_t              pos_a_r;
+  pos_t              vel_a_r;
+  logic [HALF_W-1:0] nvmax_lo_r;
+  logic              nvmax_carry_r;
+  logic              xlo_hi_gt_r;
+  logic              xlo_hi_eq_r;
+  logic              xlo_lo_ge_r;
+  logic              xhi_hi_lt_r;
+  logic              xhi_hi_eq_r;
+  logic              xhi_lo_le_r;
+  logic              vmax_hi_lt_r;
+  logic              vmax_hi_eq_r;
+  logic              vmax_lo_lt_r;
+  logic              vmax_pos_r;
+  pos_t              vel_b_r;
+  pos_t              nvmax_b_r;
+  logic              in_zone_r;
+  logic              below_r;
+  logic              vmax_pos_c_r;
+  logic              nv_hi_gt_r;
+  logic              nv_hi_eq_r;
+  logic              nv_lo_gt_r;
+  logic              gate_r;
+  pos_t              vmax;
+
+  assign vmax = vmax_r;
+
+  always_ff @(posedge i_clk) begin
+    pos_a_r <= i_pos[i_zone.lane];
+    vel_a_r <= i_vel[i_zone.lane];
+    {nvmax_carry_r, nvmax_lo_r} <= {1'b0, ~vmax[HALF_W-1:0]} + (HALF_W + 1)'(1);
+
+    xlo_hi_gt_r <= $signed(pos_a_r[63:HALF_W]) > $signed(i_zone.x_lo[63:HALF_W]);
+    xlo_hi_eq_r <= pos_a_r[63:HALF_W] == i_zone.x_lo[63:HALF_W];
+    xlo_lo_ge_r <= pos_a_r[HALF_W-1:0] >= i_zone.x_lo[HALF_W-1:0];
+    xhi_hi_lt_r <= $signed(pos_a_r[63:HALF_W]) < $signed(i_zone.x_hi[63:HALF_W]);
+    xhi_hi_eq_r <= pos_a_r[63:HALF_W] == i_zone.x_hi[63:HALF_W];
+    xhi_lo_le_r <= pos_a_r[HALF_W-1:0] <= i_zone.x_hi[HALF_W-1:0];
+    vmax_hi_lt_r <= $signed(vel_a_r[63:HALF_W]) < $signed(vmax[63:HALF_W]);
+    vmax_hi_eq_r <= vel_a_r[63:HALF_W] == vmax[63:HALF_W];
+    vmax_lo_lt_r <= vel_a_r[HALF_W-1:0] < vmax[HALF_W-1:0];
+    vmax_pos_r <= !vmax[63] && (vmax != '0);
+    vel_b_r <= vel_a_r;
+    nvmax_b_r <= {~vmax[63:HALF_W] + HALF_W'(nvmax_carry_r), nvmax_lo_r};
+
+    in_zone_r    <= (xlo_hi_gt_r || (xlo_hi_eq_r && xlo_lo_ge_r)) &&
+                    (xhi_hi_lt_r || (xhi_hi_eq_r && xhi_lo_le_r));
+    below_r <= vmax_hi_lt_r || (vmax_hi_eq_r && vmax_lo_lt_r);
+    vmax_pos_c_r <= vmax_pos_r;
+    nv_hi_gt_r <= $signed(vel_b_r[63:HALF_W]) > $signed(nvmax_b_r[63:HALF_W]);
+    nv_hi_eq_r <= vel_b_r[63:HALF_W] == nvmax_b_r[63:HALF_W];
+    nv_lo_gt_r <= vel_b_r[HALF_W-1:0] > nvmax_b_r[HALF_W-1:0];
+
+    // |v| < v_max as -v_max < v < v_max, never open for v_max <= 0
+    gate_r <= in_zone_r && below_r && vmax_pos_c_r && (nv_hi_gt_r || (nv_hi_eq_r && nv_lo_gt_r));
+  end
+
+  // ==========================================================================
+  // Window contexts
+  // ==========================================================================
+
+  ctx_state_e  [  N_CTX-1:0]                state_r;
+  ctx_state_e  [  N_CTX-1:0]                state_nxt;
+  logic                                     old_r;
+  win_num_t    [  N_CTX-1:0]                window_r;
+  logic        [  N_CTX-1:0][WIN_LEN_W-1:0] length_r;
+  tick_t       [  N_CTX-1:0]                stamp_r;
+  logic        [  N_CTX-1:0][WIN_LEN_W-1:0] frames_left_r;
+  logic        [  N_CTX-1:0][WIN_LEN_W-1:0] ints_left_r;
+  logic        [  N_CTX-1:0][   LEAD_W-1:0] lead_r;
+  logic        [  N_CTX-1:0][    TAP_W-1:0] tap_r;
+  logic        [  N_CTX-1:0][  PHASE_W-1:0] slot_r;
+  logic        [  N_CTX-1:0][  COUNT_W-1:0] count_r;
+  logic signed [  N_CTX-1:0][    LLR_W-1:0] llr_r;
+  logic        [  N_CTX-1:0]                any_open_r;
+  logic        [  N_CTX-1:0]                abort_r;
+  logic        [ N_TAPS-1:0]                gates_r;
+  logic        [PHASE_W-1:0]                shadow_r;
+
+  logic                                     acc_ctx;
+  logic                                     open_valid;
+  logic                                     open_ctx;
+  logic                                     push;
+  logic        [  N_CTX-1:0]                running;
+  logic                                     run_any;
+  logic        [  N_CTX-1:0]                span;
+  logic        [  N_CTX-1:0]                count_en;
+  logic        [  N_CTX-1:0]                closing;
+  logic        [  N_CTX-1:0][  COUNT_W-1:0] count_now;
+  logic        [  N_CTX-1:0]                post_free;
+
+  assign acc_ctx = (state_r[0] == CTX_FREE) ? 1'b0 : 1'b1;
+  assign o_free  = (state_r[0] == CTX_FREE) || (state_r[1] == CTX_FREE);
+  assign push    = (i_time.phase == PH_PUSH);
+  assign run_any = (state_r[0] == CTX_RUN) || (state_r[1] == CTX_RUN);
+
+  // The channel field routed the command here, and frames are counted from
+  // the tick and phase alone
+  logic unused_inputs;
+  assign unused_inputs = ^{i_cmd.channel, i_time.tick[PHASE_W-1:0], i_time.sample, i_time.fanout};
+
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      running[c] = (state_r[c] == CTX_RUN) || (state_r[c] == CTX_DRAIN);
+      span[c]    = running[c] && (lead_r[c] == '0) && (ints_left_r[c] != '0) && !abort_r[c];
+      closing[c] = span[c] && (slot_r[c] == '1);
+    end
+  end
+
+  // A newer window counts nothing until the older one's last interval has
+  // ended, even where its own intervals come first (a smaller gate delay),
+  // so a channel's counting intervals never overlap. After an early decision
+  // of the older window, the interval it had begun keeps the channel until it
+  // ends (shadow).
+  logic older_pending;
+
+  assign older_pending = running[old_r] && (ints_left_r[old_r] != '0) && !abort_r[old_r];
+
+  always_comb begin
+    count_en = '0;
+    if (i_edge && (shadow_r == '0)) begin
+      if (span[old_r]) begin
+        count_en[old_r] = 1'b1;
+      end else if (span[!old_r] && !older_pending) begin
+        count_en[!old_r] = 1'b1;
+      end
+    end
+    for (int c = 0; c < N_CTX; c++) begin
+      if (count_en[c] && (count_r[c] != '1)) begin
+        count_now[c] = count_r[c] + COUNT_W'(1);
+      end else begin
+        count_now[c] = count_r[c];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Window open
+  // ==========================================================================
+
+  // The oldest waiting window is picked in phase 0, compared with the frame
+  // number in phase 1 and 2, and opens at PH_OPEN if nothing else is
+  // running. Picking it a cycle ahead keeps the stamp select off the compare.
+  logic               cand;
+  logic               cand_valid;
+  logic               cand_r0;
+  logic               cand_valid_r0;
+  logic               cand_r1;
+  logic               cand_valid_r1;
+  logic               due_hi_gt_r1;
+  logic               due_hi_eq_r1;
+  logic               due_lo_gt_r1;
+  logic               due_lo_eq_r1;
+  logic               due_sub_zero_r1;
+  logic               cand_r2;
+  logic               cand_valid_r2;
+  logic               due_r2;
+  logic [FRAME_W-1:0] frame_now;
+  logic [FRAME_W-1:0] frame_stamp;
+
+  assign cand        = (state_r[old_r] == CTX_WAIT) ? old_r : !old_r;
+  assign cand_valid  = (state_r[cand] == CTX_WAIT) && !abort_r[cand];
+  assign frame_now   = i_time.tick[63:PHASE_W];
+  assign frame_stamp = stamp_r[cand_r0][63:PHASE_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r0 <= 1'b0;
+      cand_valid_r1 <= 1'b0;
+      cand_valid_r2 <= 1'b0;
+    end else begin
+      cand_valid_r0 <= cand_valid;
+      cand_valid_r1 <= cand_valid_r0;
+      cand_valid_r2 <= cand_valid_r1;
+    end
+  end
+
+  // 16F >= stamp: the frame exceeds the stamp's frame, or equals it with no
+  // ticks left over
+  always_ff @(posedge i_clk) begin
+    cand_r0 <= cand;
+    cand_r1 <= cand_r0;
+    due_hi_gt_r1 <= frame_now[FRAME_W-1:FHALF_W] > frame_stamp[FRAME_W-1:FHALF_W];
+    due_hi_eq_r1 <= frame_now[FRAME_W-1:FHALF_W] == frame_stamp[FRAME_W-1:FHALF_W];
+    due_lo_gt_r1 <= frame_now[FHALF_W-1:0] > frame_stamp[FHALF_W-1:0];
+    due_lo_eq_r1 <= frame_now[FHALF_W-1:0] == frame_stamp[FHALF_W-1:0];
+    due_sub_zero_r1 <= stamp_r[cand_r0][PHASE_W-1:0] == '0;
+    cand_r2 <= cand_r1;
+    due_r2 <= due_hi_gt_r1 || (due_hi_eq_r1 && (due_lo_gt_r1 || (due_lo_eq_r1 && due_sub_zero_r1)));
+  end
+
+  assign open_valid = (i_time.phase == PH_OPEN) && cand_valid_r2 && due_r2 &&
+                      (state_r[cand_r2] == CTX_WAIT) && (state_r[!cand_r2] != CTX_RUN) &&
+                      !abort_r[cand_r2] && !i_abort;
+  assign open_ctx = cand_r2;
+
+  // ==========================================================================
+  // SPRT pipeline
+  // ==========================================================================
+
+  // A closing interval is captured, and the capture enters the pipeline in
+  // the next cycle: the product over two 8x8 halves beside LLR - W0, then the
+  // saturated sum, then the thresholds. When both contexts close in one
+  // tick, context 1 waits a cycle in the second capture register.
+  typedef struct packed {
+    logic               ctx;
+    logic [COUNT_W-1:0] count;
+    logic               open;
+    logic               last;
+  } capture_t;
+
+  capture_t    [    N_CTX-1:0] closed;
+  logic                        cap_valid_r;
+  capture_t                    cap_r;
+  logic                        cap2_valid_r;
+  capture_t                    cap2_r;
+  logic                        s1_take;
+  logic                        s1_valid_r;
+  logic                        s1_ctx_r;
+  logic                        s1_open_r;
+  logic                        s1_last_r;
+  logic        [2*COUNT_W-1:0] s1_prod_lo_r;
+  logic        [2*COUNT_W-1:0] s1_prod_hi_r;
+  logic signed [    SUM_W-1:0] s1_base_r;
+  logic signed [    SUM_W-1:0] s2_sum;
+  logic signed [    LLR_W-1:0] s2_sat;
+  logic                        s2_valid_r;
+  logic                        s2_ctx_r;
+  logic                        s2_open_r;
+  logic                        s2_last_r;
+  logic                        s2_any_r;
+  logic signed [    LLR_W-1:0] s2_llr_r;
+  logic                        s3_live;
+  result_e                     s3_result;
+
+  // Interval results as they close
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      closed[c] = '{
+          ctx: 1'(c),
+          count: count_now[c],
+          open: gates_r[tap_r[c]],
+          last: (ints_left_r[c] == WIN_LEN_W'(1))
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_valid_r  <= 1'b0;
+      cap2_valid_r <= 1'b0;
+    end else begin
+      cap_valid_r  <= (closing != '0) || cap2_valid_r;
+      cap2_valid_r <= (closing == '1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (closing[0]) begin
+      cap_r <= closed[0];
+    end else if (closing[1]) begin
+      cap_r <= closed[1];
+    end else begin
+      cap_r <= cap2_r;
+    end
+    cap2_r <= closed[1];
+  end
+
+  assign s1_take = cap_valid_r && !abort_r[cap_r.ctx] && !i_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= s1_take;
+      s2_valid_r <= s1_valid_r && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_ctx_r     <= cap_r.ctx;
+    s1_open_r    <= cap_r.open;
+    s1_last_r    <= cap_r.last;
+    s1_prod_lo_r <= cap_r.count * w1_r[COUNT_W-1:0];
+    s1_prod_hi_r <= cap_r.count * w1_r[WEIGHT_W-1:COUNT_W];
+    s1_base_r    <= SUM_W'($signed(llr_r[cap_r.ctx])) - $signed(SUM_W'(w0_r));
+  end
+
+  assign s2_sum = s1_base_r + $signed(
+      {2'b00, s1_prod_hi_r, COUNT_W'(0)}
+  ) + $signed(
+      SUM_W'(s1_prod_lo_r)
+  );
+
+  always_comb begin
+    if (s2_sum > LLR_MAX) begin
+      s2_sat = LLR_MAX[LLR_W-1:0];
+    end else if (s2_sum < LLR_MIN) begin
+      s2_sat = LLR_MIN[LLR_W-1:0];
+    end else begin
+      s2_sat = s2_sum[LLR_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_ctx_r  <= s1_ctx_r;
+    s2_open_r <= s1_open_r;
+    s2_last_r <= s1_last_r;
+    s2_any_r  <= any_open_r[s1_ctx_r] || s1_open_r;
+    s2_llr_r  <= s1_open_r ? s2_sat : llr_r[s1_ctx_r];
+  end
+
+  // Thresholds are checked only after an update, bright first
+  assign s3_live = s2_valid_r && !i_abort && !abort_r[s2_ctx_r] && (state_r[s2_ctx_r] != CTX_FREE);
+
+  always_comb begin
+    s3_result = RES_NONE;
+    if (s3_live) begin
+      if (s2_open_r && (s2_llr_r >= thr_bright_r)) begin
+        s3_result = RES_BRIGHT;
+      end else if (s2_open_r && (s2_llr_r <= thr_dark_r)) begin
+        s3_result = RES_DARK;
+      end else if (s2_last_r) begin
+        s3_result = s2_any_r ? RES_UNDECIDED : RES_TIMEOUT;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Decisions
+  // ==========================================================================
+
+  // A pipeline result posts at once. Aborted windows follow, one a cycle,
+  // older first.
+  logic    dec_valid_r;
+  result_t dec_r;
+  logic    timeout_r;
+  logic    abort_sel;
+  logic    abort_post;
+  logic    dec_valid_nxt;
+  result_t dec_nxt;
+  logic    timeout_nxt;
+  logic    shadow_load;
+
+  assign abort_sel  = (abort_r[old_r] && (state_r[old_r] != CTX_FREE)) ? old_r : !old_r;
+  assign abort_post = abort_r[abort_sel] && (state_r[abort_sel] != CTX_FREE);
+
+  always_comb begin
+    dec_valid_nxt = 1'b0;
+    dec_nxt       = dec_r;
+    timeout_nxt   = 1'b0;
+    post_free     = '0;
+    shadow_load   = 1'b0;
+    if (s3_result != RES_NONE) begin
+      dec_valid_nxt       = 1'b1;
+      dec_nxt             = '{window: window_r[s2_ctx_r], result: s3_result};
+      timeout_nxt         = (s3_result == RES_TIMEOUT);
+      post_free[s2_ctx_r] = 1'b1;
+      shadow_load         = !s2_last_r && (s2_ctx_r == old_r);
+    end else if (abort_post) begin
+      dec_valid_nxt        = 1'b1;
+      dec_nxt              = '{window: window_r[abort_sel], result: RES_ABORTED};
+      post_free[abort_sel] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_valid_r <= 1'b0;
+      dec_r       <= '{window: '0, result: RES_NONE};
+      timeout_r   <= 1'b0;
+    end else begin
+      dec_valid_r <= dec_valid_nxt;
+      dec_r       <= dec_nxt;
+      timeout_r   <= timeout_nxt;
+    end
+  end
+
+  assign o_dec_valid = dec_valid_r;
+  assign o_dec       = dec_r;
+  assign o_timeout   = timeout_r;
+
+  // ==========================================================================
+  // Context state
+  // ==========================================================================
+
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      state_nxt[c] = state_r[c];
+      if (post_free[c]) begin
+        state_nxt[c] = CTX_FREE;
+      end else if (i_cmd_valid && (acc_ctx == 1'(c))) begin
+        state_nxt[c] = CTX_WAIT;
+      end else if (open_valid && (open_ctx == 1'(c))) begin
+        state_nxt[c] = CTX_RUN;
+      end else if (push && (state_r[c] == CTX_RUN) && (frames_left_r[c] == WIN_LEN_W'(1))) begin
+        state_nxt[c] = CTX_DRAIN;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r  <= {N_CTX{CTX_FREE}};
+      old_r    <= 1'b0;
+      abort_r  <= '0;
+      shadow_r <= '0;
+      gates_r  <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if ((state_nxt[old_r] == CTX_FREE) && (state_nxt[!old_r] != CTX_FREE)) begin
+        old_r <= !old_r;
+      end
+      for (int c = 0; c < N_CTX; c++) begin
+        if (post_free[c]) begin
+          abort_r[c] <= 1'b0;
+        end else if (i_abort && (state_r[c] != CTX_FREE)) begin
+          abort_r[c] <= 1'b1;
+        end
+      end
+      // What is left of the decided window's current interval
+      if (shadow_load) begin
+        shadow_r <= '1 - slot_r[s2_ctx_r];
+      end else if (shadow_r != '0) begin
+        shadow_r <= shadow_r - PHASE_W'(1);
+      end
+      if (push) begin
+        gates_r <= {gates_r[N_TAPS-2:0], gate_r && run_any};
+      end
+    end
+  end
+
+  // Per-context counters
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < N_CTX; c++) begin
+      if (i_cmd_valid && (acc_ctx == 1'(c))) begin
+        window_r[c] <= i_cmd.window;
+        length_r[c] <= (i_cmd.length == '0) ? WIN_LEN_W'(1) : i_cmd.length;
+        stamp_r[c]  <= i_cmd.time_stamp;
+      end
+
+      if (open_valid && (open_ctx == 1'(c))) begin
+        frames_left_r[c] <= length_r[c];
+        ints_left_r[c]   <= length_r[c];
+        lead_r[c]        <= LEAD_W'(LEAD_BASE) + LEAD_W'(i_zone.gate_delay);
+        tap_r[c]         <= TAP_W'((LEAD_W'(TAP_BASE) + LEAD_W'(i_zone.gate_delay)) >> PHASE_W);
+        slot_r[c]        <= '0;
+        count_r[c]       <= '0;
+        llr_r[c]         <= '0;
+        any_open_r[c]    <= 1'b0;
+      end else begin
+        if (push && (state_r[c] == CTX_RUN)) begin
+          frames_left_r[c] <= frames_left_r[c] - WIN_LEN_W'(1);
+        end
+        if (running[c] && (lead_r[c] != '0)) begin
+          lead_r[c] <= lead_r[c] - LEAD_W'(1);
+        end
+        if (span[c]) begin
+          slot_r[c] <= slot_r[c] + PHASE_W'(1);
+        end
+        if (closing[c]) begin
+          ints_left_r[c] <= ints_left_r[c] - WIN_LEN_W'(1);
+          count_r[c]     <= '0;
+        end else begin
+          count_r[c] <= count_now[c];
+        end
+        if (s1_valid_r && (s1_ctx_r == 1'(c)) && s1_open_r) begin
+          llr_r[c]      <= s2_sat;
+          any_open_r[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  property p_edge_once;
+    @(posedge i_clk) i_rst_n |-> $onehot0(
+        count_en
+    );
+  endproperty
+  a_edge_once :
+  assert property (p_edge_once);
+
+  property p_one_running;
+    @(posedge i_clk) i_rst_n |-> !((state_r[0] == CTX_RUN) && (state_r[1] == CTX_RUN));
+  endproperty
+  a_one_running :
+  assert property (p_one_running);
+
+  property p_accept_free;
+    @(posedge i_clk) i_rst_n && i_cmd_valid |-> o_free;
+  endproperty
+  a_accept_free :
+  assert property (p_accept_free);
+
+  property p_post_live;
+    @(posedge i_clk) i_rst_n && dec_valid_nxt |-> ($countones(
+        post_free
+    ) == 1) && ((post_free & {state_r[1] != CTX_FREE, state_r[0] != CTX_FREE}) == post_free);
+  endproperty
+  a_post_live :
+  assert property (p_post_live);
+
+  property p_capture_taken;
+    @(posedge i_clk) i_rst_n && (closing != '0) |-> !cap2_valid_r;
+  endproperty
+  a_capture_taken :
+  assert property (p_capture_taken);
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_ctx_check
+
+    property p_tap_in_range;
+      @(posedge i_clk) i_rst_n && running[c] |-> (tap_r[c] < TAP_W'(N_TAPS));
+    endproperty
+    a_tap_in_range :
+    assert property (p_tap_in_range);
+  end
+
+  property p_timeout_with_dec;
+    @(posedge i_clk) i_rst_n && o_timeout |-> o_dec_valid && (o_dec.result == RES_TIMEOUT);
+  endproperty
+  a_timeout_with_dec :
+  assert property (p_timeout_with_dec);
+`endif
+
+endmodule
