@@ -23,6 +23,7 @@ module bcy_fb
     output logic                                              o_result_head_valid,
     output result_rec_t                                       o_result_head,
     output logic        [            7:0]                     o_result_count,
+    output logic        [            7:0]                     o_result_drops,
     input  logic        [N_FAULT_SRC-1:0]                     i_fault_valid,
     input  fault_t      [N_FAULT_SRC-1:0]                     i_fault,
     output logic        [N_FAULT_SRC-1:0]                     o_fault_ready,
@@ -30,6 +31,7 @@ module bcy_fb
     output logic                                              o_fault_head_valid,
     output fault_rec_t                                        o_fault_head,
     output logic        [           15:0]                     o_fault_drops,
+    output logic        [            7:0]                     o_fault_count,
     input  logic        [           31:0]                     i_abort_enable,
     input  logic                                              i_abort_req_reg,
     input  logic                                              i_abort_req_seq,
@@ -312,8 +314,7 @@ module bcy_fb
     );
   end
 
-  // The dropped-result count has no port on this unit yet, so it is only
-  // seen in simulation
+  // Dropped results
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       result_count_r <= '0;
@@ -337,6 +338,7 @@ module bcy_fb
   assign o_result_head_valid = (result_count_r != '0);
   assign o_result_head       = bank_head[read_bank_r];
   assign o_result_count      = 8'(result_count_r);
+  assign o_result_drops      = result_drops_r;
 
   // ==========================================================================
   // Fault arbiter and queue
@@ -438,6 +440,7 @@ module bcy_fb
   end
 
   assign o_fault_drops = fault_drops_r;
+  assign o_fault_count = 8'(fault_count);
 
   // ==========================================================================
   // Abort controller

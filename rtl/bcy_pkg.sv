@@ -11,107 +11,107 @@ package bcy_pkg;
   // Block sizes
   // ==========================================================================
 
-  localparam int unsigned N_LANES        = 8;
-  localparam int unsigned LANE_W         = 3;
-  localparam int unsigned N_PIPES        = 16;
-  localparam int unsigned PIPE_W         = 4;
-  localparam int unsigned N_SLOTS        = 12;
-  localparam int unsigned SLOT_W         = 4;
-  localparam int unsigned N_ELEC         = 192;
-  localparam int unsigned ELEC_W         = 8;
-  localparam int unsigned N_STREAMS      = 12;
-  localparam int unsigned N_STREAM_CH    = 16;
-  localparam int unsigned N_BEATS        = 8;
-  localparam int unsigned BEAT_W         = 3;
-  localparam int unsigned N_JUNC         = 8;
-  localparam int unsigned N_DET          = 32;
-  localparam int unsigned DET_W          = 5;
-  localparam int unsigned N_TTL          = 64;
-  localparam int unsigned TTL_W          = 6;
-  localparam int unsigned N_LOOPS        = 4;
+  localparam int unsigned N_LANES = 8;
+  localparam int unsigned LANE_W = 3;
+  localparam int unsigned N_PIPES = 16;
+  localparam int unsigned PIPE_W = 4;
+  localparam int unsigned N_SLOTS = 12;
+  localparam int unsigned SLOT_W = 4;
+  localparam int unsigned N_ELEC = 192;
+  localparam int unsigned ELEC_W = 8;
+  localparam int unsigned N_STREAMS = 12;
+  localparam int unsigned N_STREAM_CH = 16;
+  localparam int unsigned N_BEATS = 8;
+  localparam int unsigned BEAT_W = 3;
+  localparam int unsigned N_JUNC = 8;
+  localparam int unsigned N_DET = 32;
+  localparam int unsigned DET_W = 5;
+  localparam int unsigned N_TTL = 64;
+  localparam int unsigned TTL_W = 6;
+  localparam int unsigned N_LOOPS = 4;
   localparam int unsigned N_RESULT_SLOTS = 4;
-  localparam int unsigned AXI_ID_W       = 4;
+  localparam int unsigned AXI_ID_W = 4;
 
   // ==========================================================================
   // Frame schedule (cycles after the sample point, phase 0)
   // ==========================================================================
 
-  localparam int unsigned FRAME_CYCLES   = 16;
-  localparam int unsigned PHASE_W        = 4;
-  localparam int unsigned PH_SAMPLE      = 0;
-  localparam int unsigned PH_FANOUT      = 1;
-  localparam int unsigned HORNER_LAT     = 12;
-  localparam int unsigned POST_LAT       = 9;
-  localparam int unsigned STROBE_OFFSET  = 40;
-  localparam int unsigned ISSUE_LATENCY  = 12;
-  localparam int unsigned DET_LATENCY    = 3;
+  localparam int unsigned FRAME_CYCLES = 16;
+  localparam int unsigned PHASE_W = 4;
+  localparam int unsigned PH_SAMPLE = 0;
+  localparam int unsigned PH_FANOUT = 1;
+  localparam int unsigned HORNER_LAT = 12;
+  localparam int unsigned POST_LAT = 9;
+  localparam int unsigned STROBE_OFFSET = 40;
+  localparam int unsigned ISSUE_LATENCY = 12;
+  localparam int unsigned DET_LATENCY = 3;
 
   // ==========================================================================
   // Memories
   // ==========================================================================
 
-  localparam int unsigned WORD_W         = 256;
-  localparam int unsigned INSTR_W        = 128;
-  localparam int unsigned IMEM_DEPTH     = 16384;
-  localparam int unsigned PC_W           = 14;
-  localparam int unsigned IMEM_WORDS     = IMEM_DEPTH / 2;
-  localparam int unsigned COEF_ROWS      = 1024;
-  localparam int unsigned ROW_W          = 10;
-  localparam int unsigned COEF_WORDS     = COEF_ROWS / 2;
-  localparam int unsigned SEG_DEPTH      = 1024;
-  localparam int unsigned SEG_W          = 10;
-  localparam int unsigned DESC_DEPTH     = 256;
-  localparam int unsigned DESC_IDX_W     = 8;
-  localparam int unsigned DESC_WORDS     = 4;
-  localparam int unsigned CAL_WORDS      = N_ELEC / 2;
+  localparam int unsigned WORD_W = 256;
+  localparam int unsigned INSTR_W = 128;
+  localparam int unsigned IMEM_DEPTH = 16384;
+  localparam int unsigned PC_W = 14;
+  localparam int unsigned IMEM_WORDS = IMEM_DEPTH / 2;
+  localparam int unsigned COEF_ROWS = 1024;
+  localparam int unsigned ROW_W = 10;
+  localparam int unsigned COEF_WORDS = COEF_ROWS / 2;
+  localparam int unsigned SEG_DEPTH = 1024;
+  localparam int unsigned SEG_W = 10;
+  localparam int unsigned DESC_DEPTH = 256;
+  localparam int unsigned DESC_IDX_W = 8;
+  localparam int unsigned DESC_WORDS = 4;
+  localparam int unsigned CAL_WORDS = N_ELEC / 2;
 
   // ==========================================================================
   // Number formats
   // ==========================================================================
 
-  localparam int unsigned POS_FRAC       = 48;
-  localparam int unsigned U_W            = 20;
-  localparam int unsigned COEF_W         = 24;
-  localparam int unsigned COEF_FRAC      = 8;
-  localparam int unsigned GUARD_BITS     = 12;
-  localparam int unsigned HVAL_W         = 36;
-  localparam int unsigned CODE_W         = 16;
-  localparam int unsigned RECIP_W        = 32;
-  localparam int unsigned SHIFT_W        = 7;
-  localparam int unsigned FIR_W          = 18;
-  localparam int unsigned FIR_FRAC       = 15;
-  localparam int unsigned GAIN_W         = 16;
-  localparam int unsigned GAIN_FRAC      = 15;
-  localparam int unsigned STEP_W         = 12;
-  localparam int unsigned LLR_W          = 24;
-  localparam int unsigned WEIGHT_W       = 16;
-  localparam int unsigned COUNT_W        = 8;
-  localparam int unsigned WIN_NUM_W      = 8;
-  localparam int unsigned WIN_LEN_W      = 16;
-  localparam int unsigned GATE_DELAY_W   = 8;
-  localparam int unsigned TTL_DELAY_W    = 16;
+  localparam int unsigned POS_FRAC = 48;
+  localparam int unsigned U_W = 20;
+  localparam int unsigned COEF_W = 24;
+  localparam int unsigned COEF_FRAC = 8;
+  localparam int unsigned GUARD_BITS = 12;
+  localparam int unsigned HVAL_W = 36;
+  localparam int unsigned CODE_W = 16;
+  localparam int unsigned RECIP_W = 32;
+  localparam int unsigned SHIFT_W = 7;
+  localparam int unsigned FIR_W = 18;
+  localparam int unsigned FIR_FRAC = 15;
+  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned GAIN_FRAC = 15;
+  localparam int unsigned STEP_W = 12;
+  localparam int unsigned LLR_W = 24;
+  localparam int unsigned WEIGHT_W = 16;
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned WIN_NUM_W = 8;
+  localparam int unsigned WIN_LEN_W = 16;
+  localparam int unsigned GATE_DELAY_W = 8;
+  localparam int unsigned TTL_DELAY_W = 16;
 
-  typedef logic signed [63:0]             pos_t;
-  typedef logic [63:0]                    tick_t;
-  typedef logic [ROW_W-1:0]               knot_t;
-  typedef logic [U_W-1:0]                 frac_t;
-  typedef logic signed [COEF_W-1:0]       coef_t;
-  typedef logic signed [HVAL_W-1:0]       hval_t;
-  typedef logic signed [CODE_W-1:0]       code_t;
-  typedef logic [LANE_W-1:0]              lane_t;
-  typedef logic [ELEC_W-1:0]              elec_t;
-  typedef logic [PC_W-1:0]                pc_t;
-  typedef logic [WIN_NUM_W-1:0]           win_num_t;
+  typedef logic signed [63:0] pos_t;
+  typedef logic [63:0] tick_t;
+  typedef logic [ROW_W-1:0] knot_t;
+  typedef logic [U_W-1:0] frac_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [HVAL_W-1:0] hval_t;
+  typedef logic signed [CODE_W-1:0] code_t;
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [ELEC_W-1:0] elec_t;
+  typedef logic [PC_W-1:0] pc_t;
+  typedef logic [WIN_NUM_W-1:0] win_num_t;
 
   // ==========================================================================
   // Frame time, driven by the sequencer's timebase
   // ==========================================================================
 
   typedef struct packed {
-    tick_t                tick;
-    logic [PHASE_W-1:0]   phase;
-    logic                 sample;
-    logic                 fanout;
+    tick_t              tick;
+    logic [PHASE_W-1:0] phase;
+    logic sample;
+    logic               fanout;
   } frame_time_t;
 
   // ==========================================================================
@@ -119,21 +119,21 @@ package bcy_pkg;
   // ==========================================================================
 
   typedef enum logic [2:0] {
-    TBL_IMEM  = 3'd0,
-    TBL_COEF  = 3'd1,
-    TBL_SEG   = 3'd2,
-    TBL_DESC  = 3'd3,
-    TBL_CAL   = 3'd4
+    TBL_IMEM = 3'd0,
+    TBL_COEF = 3'd1,
+    TBL_SEG  = 3'd2,
+    TBL_DESC = 3'd3,
+    TBL_CAL  = 3'd4
   } table_e;
 
   localparam int unsigned TBL_ADDR_W = 13;
 
   typedef struct packed {
-    logic                   valid;
-    table_e                 table_id;
-    logic                   bank;
-    logic [TBL_ADDR_W-1:0]  addr;
-    logic [WORD_W-1:0]      data;
+    logic                  valid;
+    table_e                table_id;
+    logic                  bank;
+    logic [TBL_ADDR_W-1:0] addr;
+    logic [WORD_W-1:0]     data;
   } tbl_wr_t;
 
   // ==========================================================================
@@ -159,14 +159,14 @@ package bcy_pkg;
 
   // Calibration of one electrode, two per word (electrodes 2w and 2w+1)
   typedef struct packed {
-    logic [STEP_W-1:0]        step;
-    code_t                    safe;
-    code_t                    code_max;
-    code_t                    code_min;
-    code_t                    offset;
-    logic [GAIN_W-1:0]        gain;
-    logic signed [FIR_W-1:0]  fir1;
-    logic signed [FIR_W-1:0]  fir0;
+    logic [STEP_W-1:0]       step;
+    code_t                   safe;
+    code_t                   code_max;
+    code_t                   code_min;
+    code_t                   offset;
+    logic [GAIN_W-1:0]       gain;
+    logic signed [FIR_W-1:0] fir1;
+    logic signed [FIR_W-1:0] fir0;
   } cal_t;
 
   typedef enum logic [3:0] {
@@ -180,46 +180,46 @@ package bcy_pkg;
 
   // Grid of a primitive, as the locator uses it
   typedef struct packed {
-    pos_t                  origin;
-    pos_t                  pitch;
-    pos_t                  length;
-    logic [RECIP_W-1:0]    recip;
-    logic [SHIFT_W-1:0]    shift;
-    knot_t                 segments;
+    pos_t               origin;
+    pos_t               pitch;
+    pos_t               length;
+    logic [RECIP_W-1:0] recip;
+    logic [SHIFT_W-1:0] shift;
+    knot_t              segments;
   } grid_t;
 
   // Primitive descriptor, four words (1,024 bits); word 0 is the low end
   typedef struct packed {
     // word 3
-    logic [175:0]                  w3_reserved;
-    elec_t                         part_hi;
-    elec_t                         part_lo;
-    pos_t                          part_end;
+    logic [175:0]             w3_reserved;
+    elec_t                    part_hi;
+    elec_t                    part_lo;
+    pos_t                     part_end;
     // word 2
-    logic [N_PIPES-1:0][15:0]      row_base;
+    logic [N_PIPES-1:0][15:0] row_base;
     // word 1
-    logic [31:0]                   w1_reserved;
-    logic [5:0]                    w1_pad;
-    logic [SEG_W-1:0]              seg_count;
-    logic [5:0]                    w1_pad2;
-    logic [SEG_W-1:0]              seg_first;
-    pos_t                          endpoint;
-    pos_t                          start;
-    pos_t                          length;
+    logic [31:0]              w1_reserved;
+    logic [5:0]               w1_pad;
+    logic [SEG_W-1:0]         seg_count;
+    logic [5:0]               w1_pad2;
+    logic [SEG_W-1:0]         seg_first;
+    pos_t                     endpoint;
+    pos_t                     start;
+    pos_t                     length;
     // word 0
-    pos_t                          pitch;
-    pos_t                          origin;
-    logic [31:0]                   w0_reserved;
-    logic [RECIP_W-1:0]            recip;
-    logic [8:0]                    w0_pad;
-    logic [SHIFT_W-1:0]            shift;
-    logic [5:0]                    w0_pad2;
-    knot_t                         segments;
-    logic [N_JUNC-1:0]             junctions;
-    elec_t                         win_hi;
-    elec_t                         win_lo;
-    logic [3:0]                    w0_pad3;
-    prim_kind_e                    kind;
+    pos_t                     pitch;
+    pos_t                     origin;
+    logic [31:0]              w0_reserved;
+    logic [RECIP_W-1:0]       recip;
+    logic [8:0]               w0_pad;
+    logic [SHIFT_W-1:0]       shift;
+    logic [5:0]               w0_pad2;
+    knot_t                    segments;
+    logic [N_JUNC-1:0]        junctions;
+    elec_t                    win_hi;
+    elec_t                    win_lo;
+    logic [3:0]               w0_pad3;
+    prim_kind_e               kind;
   } desc_t;
 
   // ==========================================================================
@@ -249,15 +249,15 @@ package bcy_pkg;
   } opcode_e;
 
   typedef struct packed {
-    opcode_e      opcode;
-    logic [7:0]   f_a;
-    logic [7:0]   f_b;
-    logic [7:0]   f_c;
-    logic [7:0]   f_d;
-    logic [7:0]   f_e;
-    logic [1:0]   f_pad;
-    pc_t          target;
-    logic [63:0]  imm;
+    opcode_e     opcode;
+    logic [7:0]  f_a;
+    logic [7:0]  f_b;
+    logic [7:0]  f_c;
+    logic [7:0]  f_d;
+    logic [7:0]  f_e;
+    logic [1:0]  f_pad;
+    pc_t         target;
+    logic [63:0] imm;
   } instr_t;
 
   // ==========================================================================
@@ -273,27 +273,27 @@ package bcy_pkg;
   } lane_op_e;
 
   typedef struct packed {
-    lane_op_e                 op;
-    lane_t                    lane;
-    logic [DESC_IDX_W-1:0]    desc_a;
-    logic [DESC_IDX_W-1:0]    desc_b;
-    lane_t                    partner;
-    logic [DET_W-1:0]         arm_channel;
-    win_num_t                 arm_window;
-    tick_t                    time_stamp;
+    lane_op_e              op;
+    lane_t                 lane;
+    logic [DESC_IDX_W-1:0] desc_a;
+    logic [DESC_IDX_W-1:0] desc_b;
+    lane_t                 partner;
+    logic [DET_W-1:0]      arm_channel;
+    win_num_t              arm_window;
+    tick_t                 time_stamp;
   } lane_cmd_t;
 
   typedef struct packed {
-    logic [DET_W-1:0]         channel;
-    win_num_t                 window;
-    logic [WIN_LEN_W-1:0]     length;
-    tick_t                    time_stamp;
+    logic [DET_W-1:0]     channel;
+    win_num_t             window;
+    logic [WIN_LEN_W-1:0] length;
+    tick_t                time_stamp;
   } win_cmd_t;
 
   typedef struct packed {
-    logic [TTL_W-1:0]         channel;
-    logic                     level;
-    tick_t                    time_stamp;
+    logic [TTL_W-1:0] channel;
+    logic             level;
+    tick_t            time_stamp;
   } ttl_evt_t;
 
   // ==========================================================================
@@ -322,23 +322,23 @@ package bcy_pkg;
   } lane_ctx_t;
 
   typedef struct packed {
-    logic   valid;
-    lane_t  lane;
+    logic  valid;
+    lane_t lane;
   } owner_t;
 
   typedef struct packed {
-    knot_t  k;
-    frac_t  u;
-    logic   outside;
+    knot_t k;
+    frac_t u;
+    logic  outside;
   } loc_t;
 
   // Trajectory start handed to bcy_traj when a lane starts
   typedef struct packed {
-    logic                 bank;
-    pos_t                 start;
-    pos_t                 endpoint;
-    logic [SEG_W-1:0]     seg_first;
-    logic [SEG_W-1:0]     seg_count;
+    logic             bank;
+    pos_t             start;
+    pos_t             endpoint;
+    logic [SEG_W-1:0] seg_first;
+    logic [SEG_W-1:0] seg_count;
   } traj_start_t;
 
   // ==========================================================================
@@ -347,18 +347,18 @@ package bcy_pkg;
 
   // Horner result of one slot on one pipeline
   typedef struct packed {
-    logic                 valid;
-    logic                 eval;
-    logic                 bank;
-    logic [SLOT_W-1:0]    slot;
-    hval_t                value;
+    logic              valid;
+    logic              eval;
+    logic              bank;
+    logic [SLOT_W-1:0] slot;
+    hval_t             value;
   } hslot_t;
 
   // Post-processed code of one slot on one pipeline
   typedef struct packed {
-    logic                 valid;
-    logic [SLOT_W-1:0]    slot;
-    code_t                code;
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    code_t             code;
   } pslot_t;
 
   // ==========================================================================
@@ -376,15 +376,15 @@ package bcy_pkg;
   } result_e;
 
   typedef struct packed {
-    win_num_t  window;
-    result_e   result;
+    win_num_t window;
+    result_e  result;
   } result_t;
 
   // Result queue entry
   typedef struct packed {
-    logic [DET_W-1:0]  channel;
-    win_num_t          window;
-    result_e           result;
+    logic [DET_W-1:0] channel;
+    win_num_t         window;
+    result_e          result;
   } result_rec_t;
 
   // ==========================================================================
@@ -392,20 +392,20 @@ package bcy_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    lane_t                        lane;
-    pos_t                         x_lo;
-    pos_t                         x_hi;
-    pos_t                         v_max;
-    logic [WEIGHT_W-1:0]          w1;
-    logic [WEIGHT_W-1:0]          w0;
-    logic signed [LLR_W-1:0]      thr_bright;
-    logic signed [LLR_W-1:0]      thr_dark;
-    logic [GATE_DELAY_W-1:0]      gate_delay;
+    lane_t                   lane;
+    pos_t                    x_lo;
+    pos_t                    x_hi;
+    pos_t                    v_max;
+    logic [WEIGHT_W-1:0]     w1;
+    logic [WEIGHT_W-1:0]     w0;
+    logic signed [LLR_W-1:0] thr_bright;
+    logic signed [LLR_W-1:0] thr_dark;
+    logic [GATE_DELAY_W-1:0] gate_delay;
   } zone_cfg_t;
 
   typedef struct packed {
-    logic [TTL_DELAY_W-1:0]       delay;
-    logic                         safe_level;
+    logic [TTL_DELAY_W-1:0] delay;
+    logic                   safe_level;
   } ttl_cfg_t;
 
   // ==========================================================================
@@ -435,14 +435,14 @@ package bcy_pkg;
   localparam int unsigned FRAME_TAG_W = 16;
 
   typedef struct packed {
-    fault_e       code;
-    logic [7:0]   index;
+    fault_e     code;
+    logic [7:0] index;
   } fault_t;
 
   typedef struct packed {
-    fault_e                   code;
-    logic [7:0]               index;
-    logic [FRAME_TAG_W-1:0]   frame;
+    fault_e                 code;
+    logic [7:0]             index;
+    logic [FRAME_TAG_W-1:0] frame;
   } fault_rec_t;
 
   localparam int unsigned N_FAULT_SRC = 9;
@@ -463,35 +463,35 @@ package bcy_pkg;
   // Register map (byte addresses)
   // ==========================================================================
 
-  localparam int unsigned REG_ADDR_W       = 16;
-  localparam logic [15:0] REG_ID           = 16'h0000;
-  localparam logic [15:0] REG_CTRL         = 16'h0004;
-  localparam logic [15:0] REG_STATUS       = 16'h0008;
-  localparam logic [15:0] REG_IRQ_STATUS   = 16'h000c;
-  localparam logic [15:0] REG_IRQ_ENABLE   = 16'h0010;
-  localparam logic [15:0] REG_SEQ_START    = 16'h0014;
-  localparam logic [15:0] REG_SEQ_PC       = 16'h0018;
-  localparam logic [15:0] REG_TICK_LO      = 16'h001c;
-  localparam logic [15:0] REG_TICK_HI      = 16'h0020;
-  localparam logic [15:0] REG_DMA_ADDR_LO  = 16'h0030;
-  localparam logic [15:0] REG_DMA_ADDR_HI  = 16'h0034;
-  localparam logic [15:0] REG_DMA_LENGTH   = 16'h0038;
-  localparam logic [15:0] REG_DMA_DEST     = 16'h003c;
-  localparam logic [15:0] REG_DMA_PUSH     = 16'h0040;
-  localparam logic [15:0] REG_DMA_STATUS   = 16'h0044;
-  localparam logic [15:0] REG_FAULT_POP    = 16'h0050;
-  localparam logic [15:0] REG_FAULT_INFO   = 16'h0054;
-  localparam logic [15:0] REG_RESULT_POP   = 16'h0058;
-  localparam logic [15:0] REG_RESULT_INFO  = 16'h005c;
+  localparam int unsigned REG_ADDR_W = 16;
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_CTRL = 16'h0004;
+  localparam logic [15:0] REG_STATUS = 16'h0008;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h000c;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0010;
+  localparam logic [15:0] REG_SEQ_START = 16'h0014;
+  localparam logic [15:0] REG_SEQ_PC = 16'h0018;
+  localparam logic [15:0] REG_TICK_LO = 16'h001c;
+  localparam logic [15:0] REG_TICK_HI = 16'h0020;
+  localparam logic [15:0] REG_DMA_ADDR_LO = 16'h0030;
+  localparam logic [15:0] REG_DMA_ADDR_HI = 16'h0034;
+  localparam logic [15:0] REG_DMA_LENGTH = 16'h0038;
+  localparam logic [15:0] REG_DMA_DEST = 16'h003c;
+  localparam logic [15:0] REG_DMA_PUSH = 16'h0040;
+  localparam logic [15:0] REG_DMA_STATUS = 16'h0044;
+  localparam logic [15:0] REG_FAULT_POP = 16'h0050;
+  localparam logic [15:0] REG_FAULT_INFO = 16'h0054;
+  localparam logic [15:0] REG_RESULT_POP = 16'h0058;
+  localparam logic [15:0] REG_RESULT_INFO = 16'h005c;
   localparam logic [15:0] REG_ABORT_ENABLE = 16'h0060;
-  localparam logic [15:0] REG_CLAMP_COUNT  = 16'h0064;
-  localparam logic [15:0] REG_LATE_COUNT   = 16'h0068;
+  localparam logic [15:0] REG_CLAMP_COUNT = 16'h0064;
+  localparam logic [15:0] REG_LATE_COUNT = 16'h0068;
   localparam logic [15:0] REG_RESULT_WMARK = 16'h006c;
-  localparam logic [15:0] REG_ACQ_TIMEOUT  = 16'h0070;
-  localparam logic [15:0] REG_LANE_STATE   = 16'h0080;
+  localparam logic [15:0] REG_ACQ_TIMEOUT = 16'h0070;
+  localparam logic [15:0] REG_LANE_STATE = 16'h0080;
   localparam logic [15:0] REG_CLAMP_STICKY = 16'h00c0;
-  localparam logic [15:0] REG_ZONE_BASE    = 16'h1000;
-  localparam logic [15:0] REG_TTL_BASE     = 16'h2000;
+  localparam logic [15:0] REG_ZONE_BASE = 16'h1000;
+  localparam logic [15:0] REG_TTL_BASE = 16'h2000;
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */

@@ -3,20 +3,20 @@
 // ============================================================================
 
 module bcy_ram_1r1w #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 16,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 16,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              i_clk,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  input  logic              i_re,
-  input  logic [ADDR_W-1:0] i_raddr,
-  output logic [WIDTH-1:0]  o_rdata
+    input  logic              i_clk,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   // Same-address read and write returns the old word
   always_ff @(posedge i_clk) begin
@@ -35,18 +35,20 @@ module bcy_ram_1r1w #(
 `ifndef SYNTHESIS
   initial begin
     assert (WIDTH * DEPTH <= 4096)
-      else $fatal(1, "bcy_ram_1r1w: %0dx%0d exceeds the flop array limit", DEPTH, WIDTH);
+    else $fatal(1, "bcy_ram_1r1w: %0dx%0d exceeds the flop array limit", DEPTH, WIDTH);
   end
 
   property p_waddr_in_range;
     @(posedge i_clk) i_we |-> (32'(i_waddr) < DEPTH);
   endproperty
-  a_waddr_in_range: assert property (p_waddr_in_range);
+  a_waddr_in_range :
+  assert property (p_waddr_in_range);
 
   property p_raddr_in_range;
     @(posedge i_clk) i_re |-> (32'(i_raddr) < DEPTH);
   endproperty
-  a_raddr_in_range: assert property (p_raddr_in_range);
+  a_raddr_in_range :
+  assert property (p_raddr_in_range);
 `endif
 
 endmodule

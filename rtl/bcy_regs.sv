@@ -80,10 +80,12 @@ module bcy_regs
     input  logic               i_fault_head_valid,
     input  fault_rec_t         i_fault_head,
     input  logic        [15:0] i_fault_drops,
+    input  logic        [ 7:0] i_fault_count,
     output logic               o_result_pop,
     input  logic               i_result_head_valid,
     input  result_rec_t        i_result_head,
     input  logic        [ 7:0] i_result_count,
+    input  logic        [ 7:0] i_result_drops,
 
     // Clamps and lanes
     output logic                      o_clamp_clear,
@@ -575,9 +577,9 @@ module bcy_regs
       is_reg(rd_addr, REG_DMA_DEST):     rd_misc = dma_dest_word;
       is_reg(rd_addr, REG_DMA_STATUS):   rd_misc = dma_status_word;
       is_reg(rd_addr, REG_FAULT_POP):    rd_misc = fault_word;
-      is_reg(rd_addr, REG_FAULT_INFO):   rd_misc = {16'd0, i_fault_drops};
+      is_reg(rd_addr, REG_FAULT_INFO):   rd_misc = {8'd0, i_fault_count, i_fault_drops};
       is_reg(rd_addr, REG_RESULT_POP):   rd_misc = result_word;
-      is_reg(rd_addr, REG_RESULT_INFO):  rd_misc = {24'd0, i_result_count};
+      is_reg(rd_addr, REG_RESULT_INFO):  rd_misc = {8'd0, i_result_drops, 8'd0, i_result_count};
       is_reg(rd_addr, REG_CLAMP_COUNT):  rd_misc = {16'd0, i_clamp_count};
       is_reg(rd_addr, REG_LATE_COUNT):   rd_misc = {i_ttl_late_count, i_seq_late_count};
       is_reg(rd_addr, REG_RESULT_WMARK): rd_misc = 32'(wmark_r);

@@ -3,12 +3,12 @@
 // ============================================================================
 
 module bcy_sync #(
-  parameter int unsigned WIDTH = 1
+    parameter int unsigned WIDTH = 1
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic [WIDTH-1:0] i_async,
-  output logic [WIDTH-1:0] o_sync
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [WIDTH-1:0] i_async,
+    output logic [WIDTH-1:0] o_sync
 );
 
   logic [WIDTH-1:0] meta_r;

@@ -3,15 +3,15 @@
 // ============================================================================
 
 module fakeram7_256x256 (
-  input  logic         clk,
-  input  logic         ce_in,
-  input  logic         we_in,
-  input  logic [7:0]   addr_in,
-  input  logic [255:0] wd_in,
-  output logic [255:0] rd_out
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
 );
 
-  logic [255:0] mem [256];
+  logic [255:0] mem[256];
 
   // Read data changes only on a read; a write leaves it unchanged
   always_ff @(posedge clk) begin

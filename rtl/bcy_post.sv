@@ -1,0 +1,345 @@
+// ============================================================================
+// bcy_post.sv : calibration, clamps, abort ramp and clamp faults
+// ============================================================================
+
+module bcy_post
+  import bcy_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  frame_time_t               i_time,
+    input  tbl_wr_t                   i_tbl_wr,
+    input  logic                      i_bank,
+    input  logic                      i_cal_valid,
+    input  hslot_t      [N_PIPES-1:0] i_hslot,
+    output pslot_t      [N_PIPES-1:0] o_pslot,
+    input  logic                      i_abort,
+    output logic                      o_ramp_done,
+    input  logic                      i_restart,
+    input  code_t       [ N_ELEC-1:0] i_applied,
+    input  logic                      i_clamp_clear,
+    output logic        [ N_ELEC-1:0] o_clamp_sticky,
+    output logic        [       15:0] o_clamp_count,
+    output logic                      o_fault_valid,
+    output fault_t                    o_fault,
+    input  logic                      i_fault_ready
+);
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int unsigned CAL_BITS = $bits(cal_t);
+  localparam int unsigned CAL_WORD_W = $clog2(CAL_WORDS);
+  localparam int unsigned PAIR_W = PIPE_W - 1;
+  localparam int unsigned AGE_W = 6;
+  localparam int unsigned CLAMP_COUNT_W = 16;
+  localparam int unsigned CLAMPS_W = PIPE_W + 1;
+  localparam int unsigned FIRST_IN = PH_FANOUT + HORNER_LAT;
+  localparam int unsigned FIRST_OUT = PH_FANOUT + HORNER_LAT + POST_LAT;
+
+  typedef struct packed {
+    logic ramp;
+    logic bank;
+    logic cal_ok;
+  } frame_flags_t;
+
+  // ==========================================================================
+  // Frame flags and schedule
+  // ==========================================================================
+
+  // Each frame's abort, bank and calibration-valid state, sampled at its
+  // fan-out cycle and delayed to meet the frame's Horner records
+  frame_flags_t                  frame_cur;
+  frame_flags_t                  frame_r;
+  frame_flags_t [HORNER_LAT-1:0] frame_line_r;
+  frame_flags_t                  frame_in;
+
+  always_comb begin
+    frame_cur = frame_r;
+    if (i_time.fanout) begin
+      frame_cur = '{ramp: i_abort, bank: i_bank, cal_ok: i_cal_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_r      <= '0;
+      frame_line_r <= '0;
+    end else begin
+      frame_r      <= frame_cur;
+      frame_line_r <= {frame_line_r[HORNER_LAT-2:0], frame_cur};
+    end
+  end
+
+  assign frame_in = frame_line_r[HORNER_LAT-1];
+
+  logic unused_time;
+  assign unused_time = i_time.sample;
+
+  // Slot of the Horner record due in the next cycle, decoded a cycle ahead
+  // because it addresses the history of all 16 pipelines
+  logic              next_valid_r;
+  logic [SLOT_W-1:0] next_slot_r;
+  logic [SLOT_W-1:0] next_slot_nxt;
+
+  assign next_slot_nxt = SLOT_W'(i_time.phase - PHASE_W'(FIRST_IN - 2));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_valid_r <= 1'b0;
+      next_slot_r  <= '0;
+    end else begin
+      next_valid_r <= next_slot_nxt < SLOT_W'(N_SLOTS);
+      next_slot_r  <= next_slot_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Restart age
+  // ==========================================================================
+
+  // Cycles since the last restart, saturating. Records of frames that fanned
+  // out before the restart leave no state behind.
+  logic [AGE_W-1:0] restart_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_age_r <= '1;
+    end else if (i_restart) begin
+      restart_age_r <= '0;
+    end else if (restart_age_r != '1) begin
+      restart_age_r <= restart_age_r + AGE_W'(1);
+    end
+  end
+
+  // ==========================================================================
+  // Calibration table write
+  // ==========================================================================
+
+  logic                  cal_wr_valid_r;
+  logic                  cal_wr_bank_r;
+  logic [CAL_WORD_W-1:0] cal_wr_word_r;
+  logic [    WORD_W-1:0] cal_wr_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cal_wr_valid_r <= 1'b0;
+    end else begin
+      cal_wr_valid_r <= i_tbl_wr.valid && (i_tbl_wr.table_id == TBL_CAL)
+                     && (i_tbl_wr.addr < TBL_ADDR_W'(CAL_WORDS));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cal_wr_bank_r <= i_tbl_wr.bank;
+    cal_wr_word_r <= i_tbl_wr.addr[CAL_WORD_W-1:0];
+    cal_wr_data_r <= i_tbl_wr.data;
+  end
+
+  // ==========================================================================
+  // Pipelines
+  // ==========================================================================
+
+  logic [N_PIPES-1:0]              pipe_clamp;
+  logic [N_PIPES-1:0][N_SLOTS-1:0] pipe_sticky;
+  logic [N_PIPES-1:0][N_SLOTS-1:0] pipe_settled;
+  logic [N_PIPES-1:0]              cand_valid;
+  logic [N_PIPES-1:0][ SLOT_W-1:0] cand_slot;
+  logic [N_PIPES-1:0]              cand_step;
+  logic [N_PIPES-1:0]              take;
+
+  // Word w holds electrodes 2w and 2w + 1, which share a slot on two pipes
+  for (genvar p = 0; p < N_PIPES; p++) begin : g_pipe
+    code_t [N_SLOTS-1:0] pipe_applied;
+
+    for (genvar s = 0; s < N_SLOTS; s++) begin : g_elec
+      assign pipe_applied[s]             = i_applied[s*N_PIPES+p];
+      assign o_clamp_sticky[s*N_PIPES+p] = pipe_sticky[p][s];
+    end
+
+    bcy_post_pipe #(
+        .AGE_W(AGE_W)
+    ) u_pipe (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_hslot       (i_hslot[p]),
+        .i_next_valid  (next_valid_r),
+        .i_next_slot   (next_slot_r),
+        .i_ramp        (frame_in.ramp),
+        .i_ramp_bank   (frame_in.bank),
+        .i_cal_ok      (frame_in.cal_ok),
+        .i_abort       (i_abort),
+        .i_restart     (i_restart),
+        .i_restart_age (restart_age_r),
+        .i_applied     (pipe_applied),
+        .i_cal_wr_valid(cal_wr_valid_r && (cal_wr_word_r[PAIR_W-1:0] == PAIR_W'(p / 2))),
+        .i_cal_wr_bank (cal_wr_bank_r),
+        .i_cal_wr_slot (SLOT_W'(cal_wr_word_r >> PAIR_W)),
+        .i_cal_wr_data (cal_t'(cal_wr_data_r[(p%2)*CAL_BITS+:CAL_BITS])),
+        .i_clamp_clear (i_clamp_clear),
+        .i_take        (take[p]),
+        .o_pslot       (o_pslot[p]),
+        .o_clamp       (pipe_clamp[p]),
+        .o_sticky      (pipe_sticky[p]),
+        .o_settled     (pipe_settled[p]),
+        .o_cand_valid  (cand_valid[p]),
+        .o_cand_slot   (cand_slot[p]),
+        .o_cand_step   (cand_step[p])
+    );
+  end
+
+  // ==========================================================================
+  // Clamp faults
+  // ==========================================================================
+
+  // Every pipeline offers its lowest pending electrode. The lowest pipeline
+  // with an offer moves its electrode into the output register.
+  logic                load;
+  logic                pick_valid;
+  logic   [PIPE_W-1:0] pick_pipe;
+  fault_t              pick;
+  logic                fault_valid_r;
+  fault_t              fault_r;
+
+  assign load = !fault_valid_r || i_fault_ready;
+
+  always_comb begin
+    pick_pipe = '0;
+    for (int p = N_PIPES - 1; p >= 0; p--) begin
+      if (cand_valid[p]) begin
+        pick_pipe = PIPE_W'(p);
+      end
+    end
+    pick_valid      = |cand_valid;
+    pick.code       = cand_step[pick_pipe] ? FLT_STEP_CLAMP : FLT_WINDOW_CLAMP;
+    pick.index      = {cand_slot[pick_pipe], pick_pipe};
+    take            = '0;
+    take[pick_pipe] = load && pick_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_valid_r <= 1'b0;
+      fault_r       <= '{code: FLT_WINDOW_CLAMP, index: '0};
+    end else if (load) begin
+      fault_valid_r <= pick_valid;
+      fault_r       <= pick;
+    end
+  end
+
+  assign o_fault_valid = fault_valid_r;
+  assign o_fault       = fault_r;
+
+  // ==========================================================================
+  // Clamp count
+  // ==========================================================================
+
+  logic [CLAMPS_W-1:0] clamps_nxt;
+  logic [CLAMPS_W-1:0] clamps_r;
+  logic [CLAMP_COUNT_W:0]    count_sum;
+  logic [CLAMP_COUNT_W-1:0]  count_r;
+
+  always_comb begin
+    clamps_nxt = '0;
+    for (int p = 0; p < N_PIPES; p++) begin
+      clamps_nxt = clamps_nxt + CLAMPS_W'(pipe_clamp[p]);
+    end
+  end
+
+  assign count_sum = {1'b0, count_r} + (CLAMP_COUNT_W + 1)'(clamps_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clamps_r <= '0;
+      count_r  <= '0;
+    end else begin
+      clamps_r <= clamps_nxt;
+      count_r  <= count_sum[CLAMP_COUNT_W] ? '1 : count_sum[CLAMP_COUNT_W-1:0];
+    end
+  end
+
+  assign o_clamp_count = count_r;
+
+  // ==========================================================================
+  // Ramp done
+  // ==========================================================================
+
+  logic ramp_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ramp_done_r <= 1'b0;
+    end else begin
+      ramp_done_r <= &pipe_settled && !i_restart;
+    end
+  end
+
+  // A restart moves every last code, so the flag drops in its own cycle
+  assign o_ramp_done = ramp_done_r && i_abort && !i_restart;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic              pslot_due;
+  logic [SLOT_W-1:0] pslot_due_slot;
+
+  assign pslot_due_slot = SLOT_W'(i_time.phase - PHASE_W'(FIRST_OUT));
+  assign pslot_due      = (i_time.tick >= 64'(FIRST_OUT)) && (pslot_due_slot < SLOT_W'(N_SLOTS));
+
+  for (genvar p = 0; p < N_PIPES; p++) begin : g_check
+    property p_pslot_schedule;
+      @(posedge i_clk) disable iff (!i_rst_n) o_pslot[p].valid == pslot_due;
+    endproperty
+    a_pslot_schedule :
+    assert property (p_pslot_schedule);
+
+    property p_pslot_slot;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        o_pslot[p].valid |-> (o_pslot[p].slot == pslot_due_slot);
+    endproperty
+    a_pslot_slot :
+    assert property (p_pslot_slot);
+  end
+
+  logic                       fault_held_r;
+  fault_t                     fault_last_r;
+  logic   [CLAMP_COUNT_W-1:0] count_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_held_r <= 1'b0;
+      count_last_r <= '0;
+    end else begin
+      fault_held_r <= o_fault_valid && !i_fault_ready;
+      count_last_r <= o_clamp_count;
+    end
+    fault_last_r <= o_fault;
+  end
+
+  property p_fault_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      fault_held_r |-> o_fault_valid && (o_fault == fault_last_r);
+  endproperty
+  a_fault_stable :
+  assert property (p_fault_stable);
+
+  property p_fault_code;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_fault_valid |-> (o_fault.code inside {FLT_WINDOW_CLAMP, FLT_STEP_CLAMP})
+        && (o_fault.index < ELEC_W'(N_ELEC));
+  endproperty
+  a_fault_code :
+  assert property (p_fault_code);
+
+  // A saturating count never wraps
+  property p_count_monotonic;
+    @(posedge i_clk) disable iff (!i_rst_n) o_clamp_count >= count_last_r;
+  endproperty
+  a_count_monotonic :
+  assert property (p_count_monotonic);
+`endif
+
+endmodule

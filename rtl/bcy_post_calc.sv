@@ -1,0 +1,240 @@
+// ============================================================================
+// bcy_post_calc.sv : pre-emphasis, gain, offset and rounding datapath
+// ============================================================================
+
+module bcy_post_calc
+  import bcy_pkg::*;
+#(
+    localparam int unsigned R_W = GAIN_W + FIR_W + HVAL_W + 2 - FIR_FRAC - GAIN_FRAC - GUARD_BITS
+) (
+    input  logic                     i_clk,
+    input  hval_t                    i_h,
+    input  hval_t                    i_hp,
+    input  logic signed [ FIR_W-1:0] i_fir0,
+    input  logic signed [ FIR_W-1:0] i_fir1,
+    input  logic        [GAIN_W-1:0] i_gain,
+    input  code_t                    i_offset,
+    output logic signed [   R_W-1:0] o_r
+);
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  // FIR: h is split in six 6-bit pieces, so each product is an 18x7 array
+  localparam int unsigned N_H_PIECES = 6;
+  localparam int unsigned H_PIECE_W = HVAL_W / N_H_PIECES;
+  localparam int unsigned FP_W = FIR_W + H_PIECE_W + 1;
+  localparam int unsigned Y_W = FIR_W + HVAL_W + 1 - FIR_FRAC;
+
+  // Gain: y is split in pieces of 14, 14 and 12 bits
+  localparam int unsigned Y_PIECE_W = 14;
+  localparam int unsigned Y_TOP_W = Y_W - 2 * Y_PIECE_W;
+  localparam int unsigned GP_W = GAIN_W + Y_PIECE_W;
+
+  // r = (gain * y + (offset << 27) + 2^26) >>> 27 folds z and its rounding
+  localparam int unsigned R_SHIFT = GAIN_FRAC + GUARD_BITS;
+  localparam int unsigned ACC_W = GAIN_W + Y_W + 1;
+
+  // Carry-save adder on full-width vectors
+  typedef logic [ACC_W-1:0] acc_t;
+
+  function automatic acc_t csa_sum(input acc_t x, input acc_t y, input acc_t z);
+    return x ^ y ^ z;
+  endfunction
+
+  function automatic acc_t csa_carry(input acc_t x, input acc_t y, input acc_t z);
+    return ((x & y) | (x & z) | (y & z)) << 1;
+  endfunction
+
+  // ==========================================================================
+  // FIR partial products
+  // ==========================================================================
+
+  typedef logic signed [H_PIECE_W:0] h_piece_t;
+  typedef logic signed [FP_W-1:0] fir_prod_t;
+
+  h_piece_t               h_piece     [N_H_PIECES];
+  h_piece_t               hp_piece    [N_H_PIECES];
+
+  fir_prod_t              fp_cur_r    [N_H_PIECES];
+  fir_prod_t              fp_hist_r   [N_H_PIECES];
+  logic      [GAIN_W-1:0] fp_gain_r;
+  code_t                  fp_offset_r;
+
+  // Low pieces are unsigned, the top piece carries the sign
+  always_comb begin
+    for (int i = 0; i < N_H_PIECES - 1; i++) begin
+      h_piece[i]  = $signed({1'b0, i_h[i*H_PIECE_W+:H_PIECE_W]});
+      hp_piece[i] = $signed({1'b0, i_hp[i*H_PIECE_W+:H_PIECE_W]});
+    end
+    h_piece[N_H_PIECES-1]  = (H_PIECE_W + 1)'($signed(i_h[HVAL_W-1-:H_PIECE_W]));
+    hp_piece[N_H_PIECES-1] = (H_PIECE_W + 1)'($signed(i_hp[HVAL_W-1-:H_PIECE_W]));
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < N_H_PIECES; i++) begin
+      fp_cur_r[i]  <= FP_W'(i_fir0) * FP_W'(h_piece[i]);
+      fp_hist_r[i] <= FP_W'(i_fir1) * FP_W'(hp_piece[i]);
+    end
+    fp_gain_r   <= i_gain;
+    fp_offset_r <= i_offset;
+  end
+
+  // ==========================================================================
+  // FIR sum, carry-save and low carry
+  // ==========================================================================
+
+  acc_t  [2*N_H_PIECES-1:0] fir_term;
+  acc_t  [             7:0] fir_level1;
+  acc_t  [             5:0] fir_level2;
+  acc_t  [             3:0] fir_level3;
+  acc_t  [             2:0] fir_level4;
+  acc_t                     fir_sum;
+  acc_t                     fir_carry;
+  logic  [      FIR_FRAC:0] fir_low;
+
+  logic  [         Y_W-1:0] fs_sum_r;
+  logic  [         Y_W-1:0] fs_carry_r;
+  logic                     fs_cin_r;
+  logic  [      GAIN_W-1:0] fs_gain_r;
+  code_t                    fs_offset_r;
+
+  always_comb begin
+    for (int i = 0; i < N_H_PIECES; i++) begin
+      fir_term[i]            = ACC_W'(fp_cur_r[i]) << (i * H_PIECE_W);
+      fir_term[i+N_H_PIECES] = ACC_W'(fp_hist_r[i]) << (i * H_PIECE_W);
+    end
+  end
+
+  // Twelve terms in five carry-save levels
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      fir_level1[2*i]   = csa_sum(fir_term[3*i], fir_term[3*i+1], fir_term[3*i+2]);
+      fir_level1[2*i+1] = csa_carry(fir_term[3*i], fir_term[3*i+1], fir_term[3*i+2]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      fir_level2[2*i]   = csa_sum(fir_level1[3*i], fir_level1[3*i+1], fir_level1[3*i+2]);
+      fir_level2[2*i+1] = csa_carry(fir_level1[3*i], fir_level1[3*i+1], fir_level1[3*i+2]);
+    end
+    fir_level2[4] = fir_level1[6];
+    fir_level2[5] = fir_level1[7];
+    for (int i = 0; i < 2; i++) begin
+      fir_level3[2*i]   = csa_sum(fir_level2[3*i], fir_level2[3*i+1], fir_level2[3*i+2]);
+      fir_level3[2*i+1] = csa_carry(fir_level2[3*i], fir_level2[3*i+1], fir_level2[3*i+2]);
+    end
+    fir_level4[0] = csa_sum(fir_level3[0], fir_level3[1], fir_level3[2]);
+    fir_level4[1] = csa_carry(fir_level3[0], fir_level3[1], fir_level3[2]);
+    fir_level4[2] = fir_level3[3];
+    fir_sum       = csa_sum(fir_level4[0], fir_level4[1], fir_level4[2]);
+    fir_carry     = csa_carry(fir_level4[0], fir_level4[1], fir_level4[2]);
+  end
+
+  assign fir_low = {1'b0, fir_sum[FIR_FRAC-1:0]} + {1'b0, fir_carry[FIR_FRAC-1:0]};
+
+  // The sum fits Y_W + FIR_FRAC bits, the rest is sign
+  logic unused_fir;
+  assign unused_fir = ^{fir_sum[ACC_W-1:FIR_FRAC+Y_W], fir_carry[ACC_W-1:FIR_FRAC+Y_W]};
+
+  always_ff @(posedge i_clk) begin
+    fs_sum_r    <= fir_sum[FIR_FRAC+:Y_W];
+    fs_carry_r  <= fir_carry[FIR_FRAC+:Y_W];
+    fs_cin_r    <= fir_low[FIR_FRAC];
+    fs_gain_r   <= fp_gain_r;
+    fs_offset_r <= fp_offset_r;
+  end
+
+  // ==========================================================================
+  // FIR result y
+  // ==========================================================================
+
+  logic signed [   Y_W-1:0] y_r;
+  logic        [GAIN_W-1:0] y_gain_r;
+  code_t                    y_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    y_r        <= fs_sum_r + fs_carry_r + Y_W'(fs_cin_r);
+    y_gain_r   <= fs_gain_r;
+    y_offset_r <= fs_offset_r;
+  end
+
+  // ==========================================================================
+  // Gain partial products
+  // ==========================================================================
+
+  logic signed [Y_TOP_W-1:0]           y_top;
+
+  logic        [        1:0][GP_W-1:0] gp_low_r;
+  logic signed [   GP_W-1:0]           gp_top_r;
+  code_t                               gp_offset_r;
+
+  assign y_top = $signed(y_r[Y_W-1:2*Y_PIECE_W]);
+
+  always_ff @(posedge i_clk) begin
+    gp_low_r[0] <= GP_W'(y_gain_r) * GP_W'(y_r[Y_PIECE_W-1:0]);
+    gp_low_r[1] <= GP_W'(y_gain_r) * GP_W'(y_r[2*Y_PIECE_W-1:Y_PIECE_W]);
+    gp_top_r    <= GP_W'($signed({1'b0, y_gain_r})) * GP_W'(y_top);
+    gp_offset_r <= y_offset_r;
+  end
+
+  // ==========================================================================
+  // Gain sum, offset and rounding
+  // ==========================================================================
+
+  acc_t [      3:0] gain_term;
+  acc_t             gain_s1;
+  acc_t             gain_c1;
+  acc_t             gain_s2;
+  acc_t             gain_c2;
+  logic [R_SHIFT:0] gain_low;
+
+  logic [  R_W-1:0] gs_sum_r;
+  logic [  R_W-1:0] gs_carry_r;
+  logic             gs_cin_r;
+
+  // The half-LSB rounding bit sits just below the offset, in a free column
+  assign gain_term[0] = ACC_W'(gp_low_r[0]);
+  assign gain_term[1] = ACC_W'(gp_low_r[1]) << Y_PIECE_W;
+  assign gain_term[2] = ACC_W'(gp_top_r) << (2 * Y_PIECE_W);
+  assign gain_term[3] = (ACC_W'(gp_offset_r) << R_SHIFT) | (ACC_W'(1) << (R_SHIFT - 1));
+
+  assign gain_s1 = csa_sum(gain_term[0], gain_term[1], gain_term[2]);
+  assign gain_c1 = csa_carry(gain_term[0], gain_term[1], gain_term[2]);
+  assign gain_s2 = csa_sum(gain_s1, gain_c1, gain_term[3]);
+  assign gain_c2 = csa_carry(gain_s1, gain_c1, gain_term[3]);
+  assign gain_low = {1'b0, gain_s2[R_SHIFT-1:0]} + {1'b0, gain_c2[R_SHIFT-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    gs_sum_r   <= gain_s2[R_SHIFT+:R_W];
+    gs_carry_r <= gain_c2[R_SHIFT+:R_W];
+    gs_cin_r   <= gain_low[R_SHIFT];
+  end
+
+  // ==========================================================================
+  // Rounded value r
+  // ==========================================================================
+
+  logic signed [R_W-1:0] r_r;
+
+  always_ff @(posedge i_clk) begin
+    r_r <= gs_sum_r + gs_carry_r + R_W'(gs_cin_r);
+  end
+
+  assign o_r = r_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // |f0 * h + f1 * hp| stays below 2^53, so y keeps a spare sign bit
+  property p_y_fits;
+    @(posedge i_clk) !$isunknown(
+        y_r
+    ) |-> (y_r[Y_W-1] == y_r[Y_W-2]);
+  endproperty
+  a_y_fits :
+  assert property (p_y_fits);
+`endif
+
+endmodule

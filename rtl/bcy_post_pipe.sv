@@ -1,0 +1,565 @@
+// ============================================================================
+// bcy_post_pipe.sv : post-processing and electrode state of one pipeline
+// ============================================================================
+
+module bcy_post_pipe
+  import bcy_pkg::*;
+#(
+    parameter int unsigned AGE_W = 6
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  hslot_t               i_hslot,
+    input  logic                 i_next_valid,
+    input  logic   [ SLOT_W-1:0] i_next_slot,
+    input  logic                 i_ramp,
+    input  logic                 i_ramp_bank,
+    input  logic                 i_cal_ok,
+    input  logic                 i_abort,
+    input  logic                 i_restart,
+    input  logic   [  AGE_W-1:0] i_restart_age,
+    input  code_t  [N_SLOTS-1:0] i_applied,
+    input  logic                 i_cal_wr_valid,
+    input  logic                 i_cal_wr_bank,
+    input  logic   [ SLOT_W-1:0] i_cal_wr_slot,
+    input  cal_t                 i_cal_wr_data,
+    input  logic                 i_clamp_clear,
+    input  logic                 i_take,
+    output pslot_t               o_pslot,
+    output logic                 o_clamp,
+    output logic   [N_SLOTS-1:0] o_sticky,
+    output logic   [N_SLOTS-1:0] o_settled,
+    output logic                 o_cand_valid,
+    output logic   [ SLOT_W-1:0] o_cand_slot,
+    output logic                 o_cand_step
+);
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int unsigned N_BANKS = 2;
+  localparam int unsigned CAL_DEPTH = N_BANKS * N_SLOTS;
+  localparam int unsigned CAL_ADDR_W = $clog2(CAL_DEPTH);
+
+  // Stages and output width of bcy_post_calc
+  localparam int unsigned CALC_LAT = 6;
+  localparam int unsigned R_W = GAIN_W + FIR_W + HVAL_W + 2 - FIR_FRAC - GAIN_FRAC - GUARD_BITS;
+  localparam int unsigned LIM_W = CODE_W + 1;
+
+  // A record is killed when a restart came after its frame's fan-out cycle
+  localparam int unsigned KILL_BASE = HORNER_LAT + POST_LAT - 2;
+
+  typedef struct packed {
+    code_t                   offset;
+    logic [GAIN_W-1:0]       gain;
+    logic signed [FIR_W-1:0] fir1;
+    logic signed [FIR_W-1:0] fir0;
+  } filter_t;
+
+  typedef struct packed {
+    logic [STEP_W-1:0] step;
+    code_t             safe;
+    code_t             code_max;
+    code_t             code_min;
+  } limit_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              live;
+    logic              ramp;
+    logic              cal_ok;
+    logic              bank;
+    logic [SLOT_W-1:0] slot;
+  } tag_t;
+
+  function automatic logic [CAL_ADDR_W-1:0] cal_addr(input logic bank,
+                                                     input logic [SLOT_W-1:0] slot);
+    return bank ? CAL_ADDR_W'(slot) + CAL_ADDR_W'(N_SLOTS) : CAL_ADDR_W'(slot);
+  endfunction
+
+  // ==========================================================================
+  // Electrode state
+  // ==========================================================================
+
+  logic    [N_SLOTS-1:0] hist_valid_r;
+  logic    [N_SLOTS-1:0] hist_valid_nxt;
+  code_t   [N_SLOTS-1:0] last_r;
+  code_t   [N_SLOTS-1:0] last_nxt;
+  logic    [N_SLOTS-1:0] settled_r;
+  logic    [N_SLOTS-1:0] settled_nxt;
+  logic    [N_SLOTS-1:0] sticky_r;
+  logic    [N_SLOTS-1:0] sticky_nxt;
+  logic    [N_SLOTS-1:0] pend_r;
+  logic    [N_SLOTS-1:0] pend_nxt;
+  logic    [N_SLOTS-1:0] pend_step_r;
+  logic    [N_SLOTS-1:0] pend_step_nxt;
+
+  // ==========================================================================
+  // Input and calibration read
+  // ==========================================================================
+
+  tag_t                  in_tag;
+  logic                  in_hist_valid;
+  hval_t                 in_hist;
+  hval_t                 in_hist_sel;
+  filter_t               cal_wr_filter;
+  limit_t                cal_wr_limit;
+
+  tag_t                  rd_tag_r;
+  hval_t                 rd_h_r;
+  filter_t               rd_filter;
+  hval_t                 rd_hist_sel_r;
+
+  always_comb begin
+    in_tag        = '0;
+    in_tag.valid  = i_hslot.valid;
+    in_tag.live   = i_hslot.valid && i_hslot.eval && !i_ramp;
+    in_tag.ramp   = i_hslot.valid && i_ramp;
+    in_tag.cal_ok = i_cal_ok;
+    in_tag.bank   = i_ramp ? i_ramp_bank : i_hslot.bank;
+    in_tag.slot   = i_hslot.slot;
+
+    in_hist_valid = 1'b0;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      if (i_hslot.slot == SLOT_W'(s)) begin
+        in_hist_valid = hist_valid_r[s];
+      end
+    end
+  end
+
+  always_comb begin
+    cal_wr_filter.offset  = i_cal_wr_data.offset;
+    cal_wr_filter.gain    = i_cal_wr_data.gain;
+    cal_wr_filter.fir1    = i_cal_wr_data.fir1;
+    cal_wr_filter.fir0    = i_cal_wr_data.fir0;
+    cal_wr_limit.step     = i_cal_wr_data.step;
+    cal_wr_limit.safe     = i_cal_wr_data.safe;
+    cal_wr_limit.code_max = i_cal_wr_data.code_max;
+    cal_wr_limit.code_min = i_cal_wr_data.code_min;
+  end
+
+  // Enables are held off in reset, because the tags are not reset before the
+  // first edge and a stray slot above 11 would address past the arrays
+  logic filter_re;
+  logic hist_we;
+  logic limit_re;
+  logic cal_we;
+
+  assign filter_re = i_rst_n && in_tag.live;
+  assign hist_we   = i_rst_n && in_tag.live;
+  assign cal_we    = i_rst_n && i_cal_wr_valid;
+
+  bcy_ram_1r1w #(
+      .WIDTH($bits(filter_t)),
+      .DEPTH(CAL_DEPTH)
+  ) u_filter_ram (
+      .i_clk  (i_clk),
+      .i_we   (cal_we),
+      .i_waddr(cal_addr(i_cal_wr_bank, i_cal_wr_slot)),
+      .i_wdata(cal_wr_filter),
+      .i_re   (filter_re),
+      .i_raddr(cal_addr(in_tag.bank, in_tag.slot)),
+      .o_rdata(rd_filter)
+  );
+
+  // The history of the next slot is read one cycle ahead, from the fixed
+  // schedule, so that its select sits in this stage and not in front of the
+  // multipliers
+  logic hist_re;
+
+  assign hist_re = i_rst_n && i_next_valid;
+
+  bcy_ram_1r1w #(
+      .WIDTH(HVAL_W),
+      .DEPTH(N_SLOTS)
+  ) u_hist_ram (
+      .i_clk  (i_clk),
+      .i_we   (hist_we),
+      .i_waddr(in_tag.slot),
+      .i_wdata(i_hslot.value),
+      .i_re   (hist_re),
+      .i_raddr(i_next_slot),
+      .o_rdata(in_hist)
+  );
+
+  assign in_hist_sel = in_hist_valid ? in_hist : i_hslot.value;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_tag_r <= '0;
+    end else begin
+      rd_tag_r <= in_tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_h_r        <= i_hslot.value;
+    rd_hist_sel_r <= in_hist_sel;
+  end
+
+  // ==========================================================================
+  // Pre-emphasis, gain, offset and rounding
+  // ==========================================================================
+
+  tag_t        [CALC_LAT-1:0] calc_tag_r;
+  tag_t                       r_tag_r;
+  logic signed [     R_W-1:0] r_r;
+
+  bcy_post_calc u_calc (
+      .i_clk   (i_clk),
+      .i_h     (rd_h_r),
+      .i_hp    (rd_hist_sel_r),
+      .i_fir0  (rd_filter.fir0),
+      .i_fir1  (rd_filter.fir1),
+      .i_gain  (rd_filter.gain),
+      .i_offset(rd_filter.offset),
+      .o_r     (r_r)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      calc_tag_r <= '0;
+    end else begin
+      calc_tag_r <= {calc_tag_r[CALC_LAT-2:0], rd_tag_r};
+    end
+  end
+
+  assign r_tag_r = calc_tag_r[CALC_LAT-1];
+
+  // ==========================================================================
+  // Limits and last code
+  // ==========================================================================
+
+  code_t  last_sel;
+  limit_t r_limit;
+  code_t  r_last_r;
+
+  always_comb begin
+    last_sel = '0;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      if (calc_tag_r[CALC_LAT-2].slot == SLOT_W'(s)) begin
+        last_sel = last_r[s];
+      end
+    end
+  end
+
+  assign limit_re = i_rst_n && (calc_tag_r[CALC_LAT-2].live || calc_tag_r[CALC_LAT-2].ramp);
+
+  bcy_ram_1r1w #(
+      .WIDTH($bits(limit_t)),
+      .DEPTH(CAL_DEPTH)
+  ) u_limit_ram (
+      .i_clk  (i_clk),
+      .i_we   (cal_we),
+      .i_waddr(cal_addr(i_cal_wr_bank, i_cal_wr_slot)),
+      .i_wdata(cal_wr_limit),
+      .i_re   (limit_re),
+      .i_raddr(cal_addr(calc_tag_r[CALC_LAT-2].bank, calc_tag_r[CALC_LAT-2].slot)),
+      .o_rdata(r_limit)
+  );
+
+  always_ff @(posedge i_clk) begin
+    r_last_r <= last_sel;
+  end
+
+  // ==========================================================================
+  // Window clamp and step bounds
+  // ==========================================================================
+
+  logic                    below_window;
+  logic                    above_window;
+  logic                    empty_window;
+  code_t                   window_code;
+  logic                    window_clamp;
+  code_t                   target_code;
+  logic signed [LIM_W-1:0] step_signed;
+
+  tag_t                    win_tag_r;
+  code_t                   win_target_r;
+  logic                    win_window_r;
+  logic signed [LIM_W-1:0] win_lo_r;
+  logic signed [LIM_W-1:0] win_hi_r;
+  code_t                   win_last_r;
+
+  // min(max(r, min), max) with both compares side by side. A minimum above
+  // the maximum gives the maximum, as the nested form does.
+  assign below_window = r_r < R_W'(r_limit.code_min);
+  assign above_window = r_r > R_W'(r_limit.code_max);
+  assign empty_window = r_limit.code_min > r_limit.code_max;
+
+  always_comb begin
+    window_code  = CODE_W'(r_r);
+    window_clamp = below_window || above_window;
+    if (empty_window) begin
+      window_code  = r_limit.code_max;
+      window_clamp = r_r != R_W'(r_limit.code_max);
+    end else if (below_window) begin
+      window_code = r_limit.code_min;
+    end else if (above_window) begin
+      window_code = r_limit.code_max;
+    end
+  end
+
+  // A ramp heads for the safe code, which the step clamp then limits
+  assign target_code = r_tag_r.ramp ? r_limit.safe : window_code;
+  assign step_signed = LIM_W'($signed({1'b0, r_limit.step}));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_tag_r <= '0;
+    end else begin
+      win_tag_r <= r_tag_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    win_target_r <= target_code;
+    win_window_r <= window_clamp;
+    win_lo_r     <= LIM_W'(r_last_r) - step_signed;
+    win_hi_r     <= LIM_W'(r_last_r) + step_signed;
+    win_last_r   <= r_last_r;
+  end
+
+  // ==========================================================================
+  // Step clamp and code
+  // ==========================================================================
+
+  logic                below_step;
+  logic                above_step;
+  logic                step_clamp;
+  logic                hold;
+  logic                kill;
+  code_t               step_code;
+  code_t               code;
+
+  pslot_t              pslot_r;
+  logic                flag_clamp_r;
+  logic                flag_window_r;
+  logic   [SLOT_W-1:0] flag_slot_r;
+
+  assign below_step = LIM_W'(win_target_r) < win_lo_r;
+  assign above_step = LIM_W'(win_target_r) > win_hi_r;
+  assign step_clamp = below_step || above_step;
+  assign hold       = !win_tag_r.live && !(win_tag_r.ramp && win_tag_r.cal_ok);
+  assign kill       = i_restart || (i_restart_age < AGE_W'(KILL_BASE + 32'(win_tag_r.slot)));
+
+  always_comb begin
+    step_code = win_target_r;
+    if (below_step) begin
+      step_code = CODE_W'(win_lo_r);
+    end else if (above_step) begin
+      step_code = CODE_W'(win_hi_r);
+    end
+    code = hold ? win_last_r : step_code;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pslot_r       <= '0;
+      flag_clamp_r  <= 1'b0;
+      flag_window_r <= 1'b0;
+      flag_slot_r   <= '0;
+    end else begin
+      pslot_r.valid <= win_tag_r.valid;
+      pslot_r.slot  <= win_tag_r.slot;
+      pslot_r.code  <= code;
+      flag_clamp_r  <= win_tag_r.live && !kill && (win_window_r || step_clamp);
+      flag_window_r <= win_window_r;
+      flag_slot_r   <= win_tag_r.slot;
+    end
+  end
+
+  assign o_pslot = pslot_r;
+
+  logic unused_win;
+  assign unused_win = win_tag_r.bank;
+
+  // ==========================================================================
+  // State update
+  // ==========================================================================
+
+  logic [N_SLOTS-1:0] flag_onehot;
+  logic [N_SLOTS-1:0] take_onehot;
+  logic               raise;
+  logic               cand_valid_r;
+  logic [ SLOT_W-1:0] cand_slot_r;
+  logic               cand_step_r;
+  logic               cand_valid_nxt;
+  logic [ SLOT_W-1:0] cand_slot_nxt;
+  logic               cand_step_nxt;
+
+  // Sticky clear counts as earlier than a clamp flagged in the same cycle
+  assign raise = flag_clamp_r && (i_clamp_clear || !(|(sticky_r & flag_onehot)));
+
+  always_comb begin
+    for (int s = 0; s < N_SLOTS; s++) begin
+      flag_onehot[s] = flag_slot_r == SLOT_W'(s);
+      take_onehot[s] = i_take && (cand_slot_r == SLOT_W'(s));
+    end
+  end
+
+  always_comb begin
+    hist_valid_nxt = hist_valid_r;
+    last_nxt       = last_r;
+    settled_nxt    = settled_r;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      if (in_tag.slot == SLOT_W'(s)) begin
+        if (in_tag.live) begin
+          hist_valid_nxt[s] = 1'b1;
+        end else if (in_tag.ramp) begin
+          hist_valid_nxt[s] = 1'b0;
+        end
+      end
+
+      if (win_tag_r.slot == SLOT_W'(s) && win_tag_r.valid && !hold && !kill) begin
+        last_nxt[s] = code;
+      end
+      if (i_restart) begin
+        last_nxt[s] = i_applied[s];
+      end
+
+      if (win_tag_r.slot == SLOT_W'(s) && win_tag_r.ramp && !kill) begin
+        settled_nxt[s] = !win_tag_r.cal_ok || !step_clamp;
+      end
+      if (!i_abort || i_restart) begin
+        settled_nxt[s] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    sticky_nxt    = (i_clamp_clear ? '0 : sticky_r) | (flag_clamp_r ? flag_onehot : '0);
+    pend_nxt      = (pend_r & ~take_onehot) | (raise ? flag_onehot : '0);
+    pend_step_nxt = pend_step_r;
+    if (raise) begin
+      pend_step_nxt[flag_slot_r] = !flag_window_r;
+    end
+
+    // Next fault to offer, lowest electrode first
+    cand_valid_nxt = 1'b0;
+    cand_slot_nxt  = '0;
+    cand_step_nxt  = 1'b0;
+    for (int s = N_SLOTS - 1; s >= 0; s--) begin
+      if (pend_nxt[s]) begin
+        cand_valid_nxt = 1'b1;
+        cand_slot_nxt  = SLOT_W'(s);
+        cand_step_nxt  = pend_step_nxt[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_valid_r <= '0;
+      last_r       <= '0;
+      settled_r    <= '0;
+      sticky_r     <= '0;
+      pend_r       <= '0;
+      pend_step_r  <= '0;
+      cand_valid_r <= 1'b0;
+      cand_slot_r  <= '0;
+      cand_step_r  <= 1'b0;
+    end else begin
+      hist_valid_r <= hist_valid_nxt;
+      last_r       <= last_nxt;
+      settled_r    <= settled_nxt;
+      sticky_r     <= sticky_nxt;
+      pend_r       <= pend_nxt;
+      pend_step_r  <= pend_step_nxt;
+      cand_valid_r <= cand_valid_nxt;
+      cand_slot_r  <= cand_slot_nxt;
+      cand_step_r  <= cand_step_nxt;
+    end
+  end
+
+  assign o_clamp      = flag_clamp_r;
+  assign o_sticky     = sticky_r;
+  assign o_settled    = settled_r;
+  assign o_cand_valid = cand_valid_r;
+  assign o_cand_slot  = cand_slot_r;
+  assign o_cand_step  = cand_step_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Limits of the record at the step clamp, kept for the checks only
+  limit_t win_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    win_limit_r <= r_limit;
+  end
+
+  logic [SLOT_W-1:0] next_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    next_slot_r <= i_next_slot;
+  end
+
+  property p_history_read_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n) i_hslot.valid |-> (i_hslot.slot == next_slot_r);
+  endproperty
+  a_history_read_ahead :
+  assert property (p_history_read_ahead);
+
+  property p_slot_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) i_hslot.valid |-> (i_hslot.slot < SLOT_W'(N_SLOTS));
+  endproperty
+  a_slot_in_range :
+  assert property (p_slot_in_range);
+
+  property p_code_in_window;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (win_tag_r.live && (win_limit_r.code_min <= win_limit_r.code_max)
+        && (win_last_r >= win_limit_r.code_min) && (win_last_r <= win_limit_r.code_max))
+      |-> ((code >= win_limit_r.code_min) && (code <= win_limit_r.code_max));
+  endproperty
+  a_code_in_window :
+  assert property (p_code_in_window);
+
+  logic signed [LIM_W-1:0] check_step;
+  logic signed [LIM_W-1:0] check_delta;
+
+  assign check_step  = LIM_W'($signed({1'b0, win_limit_r.step}));
+  assign check_delta = LIM_W'(code) - LIM_W'(win_last_r);
+
+  property p_code_within_step;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (win_tag_r.live || win_tag_r.ramp)
+      |-> (check_delta <= check_step) && (-check_delta <= check_step);
+  endproperty
+  a_code_within_step :
+  assert property (p_code_within_step);
+
+  property p_ramp_up_to_safe;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (win_tag_r.ramp && win_tag_r.cal_ok && (win_last_r <= win_limit_r.safe))
+      |-> ((code >= win_last_r) && (code <= win_limit_r.safe));
+  endproperty
+  a_ramp_up_to_safe :
+  assert property (p_ramp_up_to_safe);
+
+  property p_ramp_down_to_safe;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (win_tag_r.ramp && win_tag_r.cal_ok && (win_last_r >= win_limit_r.safe))
+      |-> ((code <= win_last_r) && (code >= win_limit_r.safe));
+  endproperty
+  a_ramp_down_to_safe :
+  assert property (p_ramp_down_to_safe);
+
+  property p_take_has_candidate;
+    @(posedge i_clk) disable iff (!i_rst_n) i_take |-> cand_valid_r;
+  endproperty
+  a_take_has_candidate :
+  assert property (p_take_has_candidate);
+
+  property p_candidate_pending;
+    @(posedge i_clk) disable iff (!i_rst_n) cand_valid_r |-> pend_r[cand_slot_r];
+  endproperty
+  a_candidate_pending :
+  assert property (p_candidate_pending);
+`endif
+
+endmodule
