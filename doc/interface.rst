@@ -535,7 +535,9 @@ The sequencer numbers the windows it opens on each channel, 1 for the first
 after ``CTRL.RUN``, modulo 256. A wait, branch or arm names a window by
 channel and by a back-reference ``back``: 0 is the latest window opened on the
 channel, 1 the one before it, and so on. The named window number is
-``latest - back``, resolved when the instruction executes.
+``latest - back``, resolved when the instruction executes. Each channel keeps
+four result entries, so a back-reference of 4 or more always names an
+overwritten window.
 
 6.3 Instruction set
 -------------------
@@ -715,7 +717,11 @@ undefined, when a start or arm names a split or merge descriptor, when a split
 or merge names a descriptor of another kind, or when a partner or donor is
 the lane itself. A refused command is dropped and the lane stays as it was.
 
-Requests are granted only as a whole, at frame boundaries. The age order
+Requests are granted only as a whole, at frame boundaries. A junction or a
+split's part released at a boundary can be granted at that same boundary,
+while electrodes released by a start or a release can be granted from the
+next boundary. Electrodes granted for a staged command are not evaluated
+until that command starts. The age order
 puts a request that started waiting in an earlier frame ahead of a younger
 one, and requests that started in the same frame in lane order, lowest
 first. Lane ``i`` waits for lane ``j`` when
@@ -805,9 +811,13 @@ the record and counts it. The result queue holds 32 records.
 
 Each TTL channel has an event queue of four entries and a delay of ``D`` ticks
 from ``TTL_DELAY``. An event stamped ``T`` sets the channel's pin to its level
-from tick ``T + D`` on. ``T + D`` is computed when the event is queued, and an
-event whose ``T + D`` has passed then is applied at once, counted as late and
-posts ``LATE_TTL``. Each channel applies its events in issue order.
+from tick ``T + D`` on. ``T + D`` is computed when the event is queued. An
+event queued in cycle ``A`` lands exactly on its tick when ``T + D >= A + 5``.
+An event with an earlier due tick cannot land on time, so it is applied at
+once, counted as late and posts ``LATE_TTL``. Each channel applies its events
+in issue order, and events due at one tick apply together in that order.
+The TTL unit may hold its queue input not ready while its late faults wait
+to be posted. Events offered during an abort are taken and discarded.
 
 9 Registers
 ===========
@@ -1082,8 +1092,10 @@ below.
 
 An abort is started by ``CTRL.ABORT``, by an ABORT instruction, by an underrun,
 or by a fault enabled in ``ABORT_ENABLE``. At the next sample point every lane
-freezes its trajectory and enters ABORT, the sequencer halts and its queued
-commands are dropped, every open or waiting window ends ABORTED, the TTL
+freezes its trajectory at the position of that frame and enters ABORT, the sequencer halts and its queued
+commands are dropped, every open or waiting window ends ABORTED (a channel
+with an open and a waiting window posts the two results in consecutive
+cycles), the TTL
 queues are flushed and every TTL output goes to its safe level.
 ``STATUS.ABORT`` is set.
 

@@ -208,6 +208,7 @@ module bcy_seq
   logic     [  DET_W-1:0]                exec_channel_r;
   win_num_t                              exec_window_r;
   logic                                  exec_fresh_r;
+  logic                                  exec_stale_r;
 
   logic     [  N_DET-1:0][WIN_NUM_W-1:0] last_window_r;
   logic     [N_LOOPS-1:0][   LOOP_W-1:0] loop_count_r;
@@ -298,6 +299,7 @@ module bcy_seq
       exec_target_r  <= decode_instr.target;
       exec_imm_r     <= decode_instr.imm;
       exec_lane_op_r <= lane_op_of(decode_instr.opcode);
+      exec_stale_r   <= (decode_back >= WIN_NUM_W'(N_RESULT_SLOTS));
       exec_channel_r <= decode_channel;
       exec_window_r  <= decode_window;
     end
@@ -336,20 +338,23 @@ module bcy_seq
   logic      [LOOP_W-1:0] loop_count;
   logic                   loop_taken;
 
-  assign exec_result    = exec_fresh_r ? decode_result_r : held_result_r;
-  assign exec_time      = exec_fresh_r ? decode_time_r : held_time_r;
-  assign time_reached   = exec_time.hi_gt || (exec_time.hi_eq && exec_time.lo_ge);
-  assign result_match   = (exec_result.window == exec_window_r);
-  assign result_final   = (exec_result.result >= RES_BRIGHT) && (exec_result.result <= RES_ABORTED);
-  assign result_decided = result_match && result_final && !window_in_flight;
-  assign branch_taken   = exec_d_r[exec_result.result];
-  assign loop_count     = loop_count_r[exec_a_r[LOOP_SEL_W-1:0]];
-  assign loop_taken     = (loop_count != LOOP_W'(1));
+  assign exec_result = exec_fresh_r ? decode_result_r : held_result_r;
+  assign exec_time = exec_fresh_r ? decode_time_r : held_time_r;
+  assign time_reached = exec_time.hi_gt || (exec_time.hi_eq && exec_time.lo_ge);
+  assign result_match = (exec_result.window == exec_window_r);
+  assign result_final = (exec_result.result >= RES_BRIGHT) && (exec_result.result <= RES_ABORTED);
+  assign result_decided = result_match && result_final && !window_in_flight && !exec_stale_r;
+  assign branch_taken = exec_d_r[exec_result.result];
+  assign loop_count = loop_count_r[exec_a_r[LOOP_SEL_W-1:0]];
+  assign loop_taken = (loop_count != LOOP_W'(1));
 
   // Until the named window's pending mark shows, its entry may still hold an
   // older window of the same number, so neither a decision nor a loss counts.
-  assign result_none    = (exec_result.result == RES_NONE);
-  assign result_lost    = !result_decided && !window_in_flight && (!result_match || result_none);
+  // A back-reference of four or more names an entry that a later window has
+  // reused, even when that window's pending mark is not visible yet.
+  assign result_none = (exec_result.result == RES_NONE);
+  assign result_lost    = exec_stale_r ||
+      (!result_decided && !window_in_flight && (!result_match || result_none));
 
   // ==========================================================================
   // Issue control
