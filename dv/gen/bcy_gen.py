@@ -39,6 +39,19 @@ OP = {"NOP": 0x00, "DELAY": 0x01, "WAIT_TIME": 0x02, "WAIT_TRIG": 0x03,
 
 RES_BRIGHT = 2
 RES_DARK = 3
+RES_UNDECIDED = 4
+RES_TIMEOUT = 5
+RES_ABORTED = 6
+BCY_TRIGGER = 32
+
+FLT_DMA_ERROR = 1
+FLT_SWAP_CANCELLED = 3
+FLT_RESULT_LOST = 6
+FLT_ILLEGAL_LANE = 7
+FLT_DEADLOCK = 10
+
+LANE_IDLE = 0
+LANE_HOLD = 1
 
 TBL_IMEM, TBL_COEF, TBL_SEG, TBL_DESC, TBL_CAL = range(5)
 
@@ -52,13 +65,23 @@ REG_DMA_DEST = 0x003C
 REG_DMA_PUSH = 0x0040
 REG_DMA_STATUS = 0x0044
 REG_ABORT_ENABLE = 0x0060
+REG_LANE_STATE = 0x0080
 REG_ZONE_BASE = 0x1000
 REG_TTL_BASE = 0x2000
+
+CTRL_RUN = 0x01
+CTRL_ABORT = 0x04
+CTRL_ABORT_CLEAR = 0x08
+CTRL_COMMIT = 0x10
 
 # Issue commands this many ticks ahead of their timestamp, so staging and
 # the grant are done before the start
 LEAD_TICKS = 200
 ELEC_PITCH_UM = 100.0
+
+# A request that can be granted at once is granted within this many frames
+# of its command; plans never depend on the exact frame
+STAGE_FRAMES = (1, 6)
 
 
 def mask(v, width):
@@ -67,6 +90,19 @@ def mask(v, width):
 
 def to_um(x):
     return x / ONE_UM
+
+
+def from_um(x_um):
+    return int(round(x_um * ONE_UM))
+
+
+def elec_um(e):
+    """Centre of electrode e on the position axis, in micrometers."""
+    return (e - 95.5) * ELEC_PITCH_UM
+
+
+def elec_x(e):
+    return from_um(elec_um(e))
 
 
 # ============================================================================
@@ -321,6 +357,26 @@ def cal_word(c):
     return v
 
 
+def cal_words(cal):
+    return [cal_word(cal[2 * w]) | (cal_word(cal[2 * w + 1]) << 128)
+            for w in range(N_ELEC // 2)]
+
+
+def coef_words(rows):
+    """Coefficient words of one pipeline from a row number to row map."""
+    top = max(rows) // 2 + 1
+    data = []
+    for w in range(top):
+        word = 0
+        for half in range(2):
+            a, b, c, d = rows.get(2 * w + half, (0, 0, 0, 0))
+            row = (mask(a, 24) | (mask(b, 24) << 24) |
+                   (mask(c, 24) << 48) | (mask(d, 24) << 72))
+            word |= row << (96 * half)
+        data.append(word)
+    return data
+
+
 # ============================================================================
 # Program
 # ============================================================================
@@ -402,6 +458,22 @@ class Case:
         self.expect = []
         self.frames = 0
         self.f0 = 0
+
+        # directed cases
+        self.directed = False
+        self.timed = []
+        self.bank_sets = [dict(bank=1, cal=None, descs=None)]
+        self.run_at = None
+        self.keys = {}
+        self.faults = []
+        self.end_pos = {}
+        self.end_state = {}
+        self.aborted = None
+        self.abort_frame = None
+        self.sets = []
+        self.chan_end = {}
+        self.setup_words = 0
+        self.setup_ops = 0
 
     # ------------------------------------------------------------------
     # Tables
@@ -493,6 +565,65 @@ class Case:
             self.prog.emit(op, **fields)
         self.actions = []
 
+    def emit_issued(self):
+        """Emits every timed command in issue order. A WAIT_TIME sets the
+        cursor back when a command's timestamp is below it."""
+        prog = self.prog
+        for ts, _, issue, op, fields in sorted(self.actions,
+                                               key=lambda a: (a[2], a[1])):
+            if prog.cursor is None or prog.exec_tick < issue or \
+                    ts < prog.cursor:
+                prog.wait_time(max(issue, prog.exec_tick))
+            if ts < prog.cursor:
+                raise ValueError("timestamp %d issued at %d" % (ts, issue))
+            if ts > prog.cursor:
+                prog.emit("DELAY", imm=ts - prog.cursor)
+                prog.cursor = ts
+            prog.emit(op, **fields)
+        self.actions = []
+
+    def lane_cmd(self, lane, op, ts, issue=None, desc=None, start=None,
+                 partner=0, arm=None, cal=None):
+        """Lane command with the frame the plan expects it to start in.
+
+        ts is the timestamp tick and issue the tick the sequencer issues it
+        from. start is None for a command that is refused or never starts.
+        An arm takes desc as (bright, dark) and arm as (channel, back,
+        result), and starts the candidate that the result selects.
+        """
+        if issue is None:
+            issue = ts - LEAD_TICKS
+        fields = dict(a=lane)
+        chosen = desc
+        if op == "LANE_ARM":
+            fields.update(b=desc[0], c=desc[1], d=arm[0], e=arm[1])
+            chosen = desc[0] if arm[2] == RES_BRIGHT else desc[1]
+        elif op in ("SPLIT", "MERGE"):
+            fields.update(b=desc, c=partner)
+        elif op == "LANE_START":
+            fields.update(b=desc)
+        self.action(ts, issue, op, **fields)
+        if start is None:
+            return None
+        if start < (ts + 15) // 16:
+            raise ValueError("lane %d planned to start before its "
+                             "timestamp" % lane)
+        steps = self.start_desc(dict(desc=chosen))["traj"].steps
+        self.starts.append(dict(lane=lane, desc=chosen, frame=start,
+                                steps=steps, op=op, partner=partner,
+                                cal=cal))
+        return start + steps + 2
+
+    def start_desc(self, st):
+        return st.get("desc_dict") or self.descs[st["desc"]]
+
+    def at_tick(self, tick, *lines):
+        """Register operations that the script runs at a tick."""
+        self.timed.append((tick, list(lines)))
+
+    def expect_fault(self, code, index, frame_lo, frame_hi):
+        self.faults.append((code, index, frame_lo, frame_hi))
+
     # ------------------------------------------------------------------
     # Photons
     # ------------------------------------------------------------------
@@ -556,28 +687,101 @@ class Case:
         """Per lane, frame to (position, velocity, start index)."""
         track = [dict() for _ in range(N_LANES)]
         for i, st in enumerate(self.starts):
-            t = self.descs[st["desc"]]["traj"]
+            t = self.start_desc(st)["traj"]
             for j, x in enumerate(t.pos):
                 track[st["lane"]][st["frame"] + j] = (x, t.vel[j], i)
             track[st["lane"]][st["frame"] + len(t.pos)] = (t.pos[-1], 0, i)
         return track
 
+    def position(self, lane, f):
+        """Planned position and velocity of a lane in frame f."""
+        if self.abort_frame is not None and f > self.abort_frame:
+            x, _ = self.position(lane, self.abort_frame)
+            return x, 0
+        best = None
+        for st in self.starts:
+            if st["lane"] == lane and st["frame"] <= f and \
+                    (best is None or st["frame"] >= best[0]):
+                best = (st["frame"], st)
+        for set_lane, frame, x in self.sets:
+            if set_lane == lane and frame <= f and \
+                    (best is None or frame >= best[0]):
+                best = (frame, x)
+        if best is None:
+            return 0, 0
+        if not isinstance(best[1], dict):
+            return best[1], 0
+        t = self.start_desc(best[1])["traj"]
+        j = f - best[0]
+        if j >= len(t.pos):
+            return t.pos[-1], 0
+        return t.pos[j], t.vel[j]
+
+    def gate(self, ch, f):
+        z = self.zones[ch]
+        x, v = self.position(z["lane"], f)
+        return z["x_lo"] <= x <= z["x_hi"] and abs(v) < z["v_max"]
+
+    def window(self, ch, number, first, length, gate_delay=None):
+        """Plans one window frame by frame and returns (result, tick).
+
+        The counting intervals follow the channel's previous window, the
+        window ends at its decision, and the expected result is recorded.
+        """
+        z = self.zones[ch]
+        g = z["gate_delay"] if gate_delay is None else gate_delay
+        llr = 0
+        opened = False
+        result = None
+        end = None
+        for f in range(first, first + length):
+            start = max(16 * f + 41 + g, self.chan_end.get(ch, 0))
+            end = 16 * f + 57 + g
+            self.chan_end[ch] = end
+            if not self.gate(ch, f):
+                continue
+            opened = True
+            n = sum(1 for c, rise, _ in self.pulses
+                    if c == ch and start <= rise + 3 < end)
+            llr = max(min(llr + min(n, 255) * z["w1"] - z["w0"],
+                          (1 << 23) - 1), -(1 << 23))
+            if llr >= z["thr_bright"]:
+                result = RES_BRIGHT
+            elif llr <= z["thr_dark"]:
+                result = RES_DARK
+            if result is not None:
+                break
+        if result is None:
+            result = RES_UNDECIDED if opened else RES_TIMEOUT
+        self.expect.append("result %d %d %d %d" % (ch, number, result, end))
+        return result, end
+
+    def photon(self, channel, tick):
+        """One detector pulse that counts at tick."""
+        self.pulses.append((channel, tick - 3, tick))
+
     def waveforms(self, frames):
         """SciPy codes before rounding at every planned position."""
         wave = np.full((frames, N_ELEC), np.nan)
         hist = np.full(N_ELEC, np.nan)
-        f0 = np.array([c["f0"] for c in self.cal], dtype=float) / 32768
-        f1 = np.array([c["f1"] for c in self.cal], dtype=float) / 32768
-        gain = np.array([c["gain"] for c in self.cal], dtype=float) / 32768
-        offset = np.array([c["offset"] for c in self.cal], dtype=float)
         plays = []
         for st in self.starts:
-            d = self.descs[st["desc"]]
+            d = self.start_desc(st)
+            cal = st.get("cal") or self.cal
             plays.append((st["frame"], st["frame"] + st["steps"] + 1,
-                          d["shape"], d["traj"]))
+                          d["shape"], d["traj"],
+                          np.array([c["f0"] for c in cal], float) / 32768,
+                          np.array([c["f1"] for c in cal], float) / 32768,
+                          np.array([c["gain"] for c in cal], float) / 32768,
+                          np.array([c["offset"] for c in cal], float)))
         for f in range(frames):
-            for first, last, shp, traj in plays:
+            if f == self.abort_frame:
+                hist[:] = np.nan
+            for first, last, shp, traj, f0, f1, gain, offset in plays:
                 if not first <= f <= last:
+                    continue
+                if self.abort_frame is not None and \
+                        first < self.abort_frame <= f:
                     continue
                 x = traj.pos[min(f - first, len(traj.pos) - 1)]
                 x = min(max(x, shp.origin), shp.origin + shp.length)
@@ -589,77 +793,88 @@ class Case:
                 hist[elecs] = h
         return wave
 
-    def host_and_script(self):
-        words = []
-        loads = []
+    def table_loads(self, words, loads, bank, cal, descs, with_imem):
+        """Host words and loads of one table set into one bank."""
 
         def load(table, first, data, bank):
             loads.append((table, bank, first, len(words), len(data)))
             words.extend(data)
 
-        imem = self.prog.words()
-        if len(imem) % 2:
-            imem.append(0)
-        load(TBL_IMEM, 0, [imem[i] | (imem[i + 1] << 128)
-                           for i in range(0, len(imem), 2)], 0)
+        if with_imem:
+            imem = self.prog.words()
+            if len(imem) % 2:
+                imem.append(0)
+            load(TBL_IMEM, 0, [imem[i] | (imem[i + 1] << 128)
+                               for i in range(0, len(imem), 2)], 0)
 
         for p in range(N_PIPES):
-            rows = {}
-            for shp in self.shapes:
-                for e in shp.elecs:
-                    if e % N_PIPES != p:
-                        continue
-                    for k, row in enumerate(shp.rows[e]):
-                        rows[shape_row(shp, e, k)] = row
-            if not rows:
-                continue
-            top = max(rows) // 2 + 1
-            data = []
-            for w in range(top):
-                word = 0
-                for half in range(2):
-                    a, b, c, d = rows.get(2 * w + half, (0, 0, 0, 0))
-                    row = (mask(a, 24) | (mask(b, 24) << 24) |
-                           (mask(c, 24) << 48) | (mask(d, 24) << 72))
-                    word |= row << (96 * half)
-                data.append(word)
-            load(TBL_COEF, p * 512, data, 1)
+            rows = self.pipe_rows(p)
+            if rows:
+                load(TBL_COEF, p * 512, coef_words(rows), bank)
 
         seg_words = []
         for d1, d2, d3, n in self.segs:
             seg_words.append(mask(d1, 64) | (mask(d2, 64) << 64) |
                              (mask(d3, 64) << 128) | (n << 192))
         if seg_words:
-            load(TBL_SEG, 0, seg_words, 1)
+            load(TBL_SEG, 0, seg_words, bank)
 
-        desc_words = []
-        for d in self.descs:
+        desc_words = self.desc_words(descs)
+        if desc_words:
+            load(TBL_DESC, 0, desc_words, bank)
+
+        load(TBL_CAL, 0, cal_words(cal or self.cal), bank)
+
+    def pipe_rows(self, p):
+        rows = {}
+        for shp in self.shapes:
+            for e in shp.elecs:
+                if e % N_PIPES != p:
+                    continue
+                for k, row in enumerate(shp.rows[e]):
+                    rows[shape_row(shp, e, k)] = row
+        return rows
+
+    def desc_words(self, descs=None):
+        out = []
+        for d in descs or self.descs:
             bits = self.desc_bits(d)
             for w in range(4):
-                desc_words.append(mask(bits >> (256 * w), 256))
-        if desc_words:
-            load(TBL_DESC, 0, desc_words, 1)
+                out.append(mask(bits >> (256 * w), 256))
+        return out
 
-        load(TBL_CAL, 0, [cal_word(self.cal[2 * w]) |
-                          (cal_word(self.cal[2 * w + 1]) << 128)
-                          for w in range(N_ELEC // 2)], 1)
-
+    def host_and_script(self):
+        words = []
+        loads = []
         script = ["# loads into the fill bank, then swap"]
-        for table, bank, first, offset, length in loads:
+
+        def push(table, bank, first, offset, length):
             addr = HOST_BASE + 32 * offset
+            return ["W %04x %08x" % (REG_DMA_ADDR_LO, addr & 0xFFFFFFFF),
+                    "W %04x %08x" % (REG_DMA_ADDR_HI, addr >> 32),
+                    "W %04x %08x" % (REG_DMA_LENGTH, length),
+                    "W %04x %08x" % (REG_DMA_DEST,
+                                     table | (bank << 4) | (first << 16)),
+                    "W %04x %08x" % (REG_DMA_PUSH, 0)]
+
+        for i, bset in enumerate(self.bank_sets):
+            first = len(loads)
+            self.table_loads(words, loads, bset["bank"], bset["cal"],
+                             bset["descs"], i == 0)
+            for ld in loads[first:]:
+                script += ["P %04x 00000004 00000000" % REG_DMA_STATUS]
+                script += push(*ld)
+            if i == len(self.bank_sets) - 1 and self.run_at is not None:
+                # the last swap waits for its tick
+                script += ["P %04x 00000017 00000000" % REG_DMA_STATUS,
+                           "T %d" % self.run_at]
             script += ["P %04x 00000004 00000000" % REG_DMA_STATUS,
-                       "W %04x %08x" % (REG_DMA_ADDR_LO, addr & 0xFFFFFFFF),
-                       "W %04x %08x" % (REG_DMA_ADDR_HI, addr >> 32),
-                       "W %04x %08x" % (REG_DMA_LENGTH, length),
-                       "W %04x %08x" % (REG_DMA_DEST,
-                                        table | (bank << 4) | (first << 16)),
-                       "W %04x %08x" % (REG_DMA_PUSH, 0)]
-        script += ["P %04x 00000004 00000000" % REG_DMA_STATUS,
-                   "W %04x %08x" % (REG_DMA_PUSH, 1),
-                   "P %04x 00000017 00000000" % REG_DMA_STATUS,
-                   "R %04x 00ff0020 00000000" % REG_DMA_STATUS,
-                   "P %04x 00000030 00000030" % REG_STATUS,
-                   "# zones, TTL delays and commit"]
+                       "W %04x %08x" % (REG_DMA_PUSH, 1),
+                       "P %04x 00000017 00000000" % REG_DMA_STATUS,
+                       "R %04x 00ff0020 00000000" % REG_DMA_STATUS,
+                       "P %04x 00000030 %08x" % (REG_STATUS,
+                                                 0x10 | (bset["bank"] << 5))]
+        script += ["# zones, TTL delays and commit"]
         for ch, z in sorted(self.zones.items()):
             base = REG_ZONE_BASE + 64 * ch
             vals = [z["lane"], mask(z["x_lo"], 32), mask(z["x_lo"], 64) >> 32,
@@ -675,19 +890,50 @@ class Case:
             script.append("W %04x %08x" % (REG_TTL_BASE + 8 * ch + 4,
                                            self.ttl_safe.get(ch, 0)))
         script += ["W %04x %08x" % (REG_ABORT_ENABLE, 0),
-                   "W %04x %08x" % (REG_CTRL, 0x10),
+                   "W %04x %08x" % (REG_CTRL, CTRL_COMMIT),
                    "W %04x %08x" % (REG_SEQ_START, 0),
-                   "W %04x %08x" % (REG_CTRL, 0x01)]
+                   "W %04x %08x" % (REG_CTRL, CTRL_RUN)]
+        self.setup_words = len(words)
+        self.setup_ops = len(script)
+        if self.run_at is not None:
+            self.setup_ops = len(script) - script.index("T %d" %
+                                                       self.run_at)
+
+        # timed operations, each group at its tick
+        for tick, items in sorted(self.timed, key=lambda t: t[0]):
+            script.append("T %d" % tick)
+            for item in items:
+                if isinstance(item, str):
+                    script.append(item)
+                    continue
+                offset = len(words)
+                words.extend(item["data"])
+                loads.append((item["table"], item["bank"], item["first"],
+                              offset, len(item["data"])))
+                if item.get("err") is not None:
+                    self.keys["dma_err_addr"] = "0x%x" % (
+                        HOST_BASE + 32 * (offset + item["err"]))
+                script += push(item["table"], item["bank"], item["first"],
+                               offset, len(item["data"]))
         return words, loads, script
 
     def setup_ticks(self, n_words, n_ops):
         """Generous bound on the set-up time before CTRL.RUN."""
+        if self.directed:
+            return 2 * n_words + 20 * n_ops + 1500
         return 3 * n_words + 60 * n_ops + 4000
+
+    def run_by(self):
+        """Tick by which the set-up has written CTRL.RUN."""
+        self.host_and_script()
+        if self.run_at is not None:
+            return self.run_at + 20 * self.setup_ops + 1000
+        return self.setup_ticks(self.setup_words, self.setup_ops)
 
     def write(self, out, frames):
         os.makedirs(os.path.join(out, "tables"), exist_ok=True)
+        run_by = self.run_by()
         words, loads, script = self.host_and_script()
-        run_by = self.setup_ticks(len(words), len(script))
         first_wait = self.prog.code[0]
         if first_wait[0] != OP["WAIT_TIME"] or first_wait[7] < run_by + 256:
             raise ValueError("first WAIT_TIME at %d leaves no room for the "
@@ -699,6 +945,8 @@ class Case:
                      "frames %d\nrun_by %d\n" %
                      (self.name, self.seed, HOST_BASE, 16 * frames + 64,
                       frames, run_by))
+            for key, value in sorted(self.keys.items()):
+                fp.write("%s %s\n" % (key, value))
         with open(os.path.join(out, "host.hex"), "w") as fp:
             for w in words:
                 fp.write("%064x\n" % w)
@@ -709,18 +957,34 @@ class Case:
                 fp.write("%d %d %d\n" % (ch, rise, fall))
         with open(os.path.join(out, "plan.txt"), "w") as fp:
             for st in self.starts:
-                d = self.descs[st["desc"]]
+                d = self.start_desc(st)
                 t = d["traj"]
+                steps = t.steps
+                end = t.endpoint
+
+                # a primitive cut by the abort ends where it froze
+                if self.abort_frame is not None and \
+                        st["frame"] < self.abort_frame <= st["frame"] + steps:
+                    steps = self.abort_frame - st["frame"]
+                    end = t.pos[steps]
                 fp.write("start lane %d desc %d op %s frame %d steps %d "
                          "settle %d start 0x%016x end 0x%016x shape %s\n" %
                          (st["lane"], st["desc"], st["op"], st["frame"],
-                          t.steps, st["frame"] + t.steps + 1,
-                          mask(t.start, 64), mask(t.endpoint, 64),
+                          steps, st["frame"] + steps + 1,
+                          mask(t.start, 64), mask(end, 64),
                           d["shape"].name))
             for note in self.notes:
                 fp.write("note %s\n" % note)
             for line in self.expect:
                 fp.write("expect %s\n" % line)
+            for code, index, lo, hi in self.faults:
+                fp.write("expect fault %d %d %d %d\n" % (code, index, lo, hi))
+            for lane, pos in sorted(self.end_pos.items()):
+                fp.write("expect end %d 0x%016x\n" % (lane, mask(pos, 64)))
+            for lane, state in sorted(self.end_state.items()):
+                fp.write("expect state %d %d\n" % (lane, state))
+            if self.aborted is not None:
+                fp.write("expect aborted %d\n" % self.aborted)
         self.wave = self.waveforms(frames)
         self.wave.astype("<f8").tofile(os.path.join(out, "wave.bin"))
         self.write_tables(os.path.join(out, "tables"), loads)
@@ -974,7 +1238,835 @@ def build_knots(case):
     return frame + 40
 
 
+# ============================================================================
+# Directed cases
+# ============================================================================
+
+def line_shape(case, name, lo, hi, pitch_um=200.0, x_lo_um=None,
+               span_um=None):
+    """Shape over electrodes lo to hi, by default with its grid over them."""
+    if x_lo_um is None:
+        x_lo_um = elec_um(lo) - ELEC_PITCH_UM / 2
+    if span_um is None:
+        span_um = (hi - lo + 1) * ELEC_PITCH_UM
+    segments = int(round(span_um / pitch_um))
+    return case.shape(name, lo, hi, segments, pitch_um,
+                      origin=from_um(x_lo_um))
+
+
+def hold(x):
+    return Trajectory(x, [[0, 0, 0, 1]], x)
+
+
+def glide(x0, x1, frames):
+    return Trajectory(x0, hermite_path(x0, [(frames, x1, 0)]), x1)
+
+
+def prim(case, shape, kind, traj, junctions=0, part=None):
+    """Descriptor of a trajectory that stays on its shape's grid."""
+    if min(traj.pos) < shape.origin or \
+            max(traj.pos) > shape.origin + shape.length:
+        raise ValueError("trajectory leaves grid %s" % shape.name)
+    return case.desc(shape, kind, traj, junctions=junctions, part=part)
+
+
+def steps_of(case, desc):
+    return case.descs[desc]["traj"].steps
+
+
+def build_junction_tie(case):
+    junction = 0x01
+    g = case.f0 + 10
+
+    # lane 0 rests at 30 and crosses the junction to 64, lane 1 rests at
+    # 125 and approaches the same junction from its own side
+    appr0 = line_shape(case, "approach0", 24, 47)
+    pass0 = line_shape(case, "pass0", 36, 59)
+    exit0 = line_shape(case, "exit0", 48, 71)
+    appr1 = line_shape(case, "approach1", 108, 131)
+    x0 = elec_x(30)
+    x1 = elec_x(125)
+    r0 = prim(case, appr0, "linear", hold(x0))
+    r1 = prim(case, appr1, "linear", hold(x1))
+    a0 = prim(case, appr0, "approach", glide(x0, elec_x(42), 40), junction)
+    p0 = prim(case, pass0, "pass", glide(elec_x(42), elec_x(54), 40),
+              junction)
+    e0 = prim(case, exit0, "exit", glide(elec_x(54), elec_x(64), 40),
+              junction)
+    a1 = prim(case, appr1, "approach", glide(x1, elec_x(112), 40), junction)
+
+    # Both approaches queue behind a rest on the same window that starts at
+    # g, so both lanes stage them from one cycle and request in one frame.
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.lane_cmd(1, "LANE_START", 16 * g, desc=r1, start=g)
+    ts = 16 * (g + 10)
+    free = case.lane_cmd(0, "LANE_START", ts, issue=16 * g - 190, desc=a0,
+                         start=g + 10)
+    free = case.lane_cmd(0, "LANE_START", 16 * (free + 13), desc=p0,
+                         start=free + 13)
+    release = case.lane_cmd(0, "LANE_START", 16 * (free + 13), desc=e0,
+                            start=free + 13)
+
+    # lane 1 gets the junction when lane 0's exit settles
+    done = case.lane_cmd(1, "LANE_START", ts, issue=16 * g - 190, desc=a1,
+                         start=release)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.notes.append("junction released at frame %d" % release)
+    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD})
+    return done + 20
+
+def span_shape(case, name, lo, hi, e_from, e_to, pitch_um=200.0):
+    """Shape on electrodes lo to hi whose grid covers the positions of
+    electrodes e_from to e_to, half a pitch beyond each."""
+    x_lo_um = elec_um(e_from) - ELEC_PITCH_UM / 2
+    span_um = (e_to - e_from + 1) * ELEC_PITCH_UM
+    return line_shape(case, name, lo, hi, pitch_um, x_lo_um, span_um)
+
+
+def build_junction_cross(case):
+    junction = 0x02
+    g = case.f0 + 10
+    h = g + 20
+
+    # Lane 0 crosses from the west leg (36-59) to the east leg (72-83),
+    # lane 1 from the north leg (144-161) to the south leg (168-179). Both
+    # pass over the junction electrodes 60-71.
+    appr0 = span_shape(case, "approach0", 36, 59, 36, 59)
+    pass0 = span_shape(case, "pass0", 60, 71, 54, 71)
+    exit0 = span_shape(case, "exit0", 72, 83, 64, 83)
+    appr1 = span_shape(case, "approach1", 144, 161, 144, 161)
+    pass1 = span_shape(case, "pass1", 60, 71, 155, 167)
+    exit1 = span_shape(case, "exit1", 168, 179, 162, 179)
+    rest2 = span_shape(case, "rest2", 156, 167, 156, 167)
+    hold2 = span_shape(case, "hold2", 162, 167, 156, 167)
+    a0 = prim(case, appr0, "approach", glide(elec_x(40), elec_x(56), 40),
+              junction)
+    p0 = prim(case, pass0, "pass", glide(elec_x(56), elec_x(66), 40),
+              junction)
+    e0 = prim(case, exit0, "exit", glide(elec_x(66), elec_x(78), 40),
+              junction)
+    a1 = prim(case, appr1, "approach", glide(elec_x(148), elec_x(158), 40),
+              junction)
+    p1 = prim(case, pass1, "pass", glide(elec_x(158), elec_x(164), 40),
+              junction)
+    e1 = prim(case, exit1, "exit", glide(elec_x(164), elec_x(174), 40),
+              junction)
+    x2 = elec_x(161.5)
+    r2 = prim(case, rest2, "linear", hold(x2))
+    h2 = prim(case, hold2, "linear", hold(x2))
+
+    # Lane 2 rests on part of lane 1's approach window, so lane 1's request
+    # waits from about g + 3. Lane 0 asks for the free junction frames
+    # later and must wait behind the older request.
+    case.lane_cmd(2, "LANE_START", 16 * g, desc=r2, start=g)
+    case.lane_cmd(1, "LANE_START", 16 * (h + 4), issue=16 * g + 16, desc=a1,
+                  start=h + 4)
+    ts0 = 16 * (g + 12)
+    case.lane_cmd(0, "LANE_START", ts0, issue=16 * (g + 8), desc=a0,
+                  start=None)
+    case.lane_cmd(2, "LANE_START", 16 * h, desc=h2, start=h)
+    free = h + 4 + steps_of(case, a1) + 2
+    free = case.lane_cmd(1, "LANE_START", 16 * (free + 13), desc=p1,
+                         start=free + 13)
+    release = case.lane_cmd(1, "LANE_START", 16 * (free + 13), desc=e1,
+                            start=free + 13)
+
+    # lane 0's approach starts when lane 1's exit settles
+    case.starts.append(dict(lane=0, desc=a0, frame=release,
+                            steps=steps_of(case, a0), op="LANE_START",
+                            partner=0, cal=None))
+    free = release + steps_of(case, a0) + 2
+    free = case.lane_cmd(0, "LANE_START", 16 * (free + 13), desc=p0,
+                         start=free + 13)
+    done = case.lane_cmd(0, "LANE_START", 16 * (free + 13), desc=e0,
+                         start=free + 13)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.notes.append("lane 1 owns the junction until frame %d" % release)
+    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD, 2: LANE_HOLD})
+    return done + 20
+
+
+def build_convoy(case):
+    g = case.f0 + 10
+
+    # lane 0 rests on 0-3 at 1.5, lane 1 on 4-7 at 5.5
+    rest0 = span_shape(case, "rest0", 0, 3, 0, 3)
+    rest1 = span_shape(case, "rest1", 4, 7, 4, 7)
+    move0 = span_shape(case, "move0", 0, 11, 0, 11)
+    move1 = span_shape(case, "move1", 4, 15, 4, 15)
+    hold1 = span_shape(case, "hold1", 12, 15, 12, 15)
+    r0 = prim(case, rest0, "linear", hold(elec_x(1.5)))
+    r1 = prim(case, rest1, "linear", hold(elec_x(5.5)))
+    m0 = prim(case, move0, "linear", glide(elec_x(1.5), elec_x(9.5), 40))
+    m1 = prim(case, move1, "linear", glide(elec_x(5.5), elec_x(13.5), 40))
+    h1 = prim(case, hold1, "linear", hold(elec_x(13.5)))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.lane_cmd(1, "LANE_START", 16 * g, desc=r1, start=g)
+
+    # Lane 0 asks for 0-11 first and waits on lane 1's 4-7. Lane 1 asks
+    # for 4-15 two frames later, which lane 0's claim on the free 8-11 must
+    # not block, because lane 0 waits for lane 1.
+    case.lane_cmd(0, "LANE_START", 16 * (g + 12), issue=16 * (g + 8),
+                  desc=m0, start=None)
+    free = case.lane_cmd(1, "LANE_START", 16 * (g + 24),
+                         issue=16 * (g + 10), desc=m1, start=g + 24)
+    moved = case.lane_cmd(1, "LANE_START", 16 * (free + 13), desc=h1,
+                          start=free + 13)
+
+    # lane 1's hold releases 4-11, and lane 0 is granted a frame later
+    start0 = free + 14
+    case.starts.append(dict(lane=0, desc=m0, frame=start0,
+                            steps=steps_of(case, m0), op="LANE_START",
+                            partner=0, cal=None))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD})
+    return max(moved, start0 + steps_of(case, m0) + 2) + 20
+
+
+def build_convoy_same(case):
+    g = case.f0 + 10
+
+    # lane 0 holds 0-23 and lane 1 holds 24-47, both at rest
+    rest0 = span_shape(case, "rest0", 0, 23, 0, 23)
+    rest1 = span_shape(case, "rest1", 24, 47, 24, 47)
+    move0 = span_shape(case, "move0", 0, 35, 0, 35)
+    move1 = span_shape(case, "move1", 24, 59, 24, 59)
+    hold1 = span_shape(case, "hold1", 36, 59, 36, 59)
+    r0 = prim(case, rest0, "linear", hold(elec_x(12)))
+    r1 = prim(case, rest1, "linear", hold(elec_x(36)))
+    m0 = prim(case, move0, "linear", glide(elec_x(12), elec_x(24), 40))
+    m1 = prim(case, move1, "linear", glide(elec_x(36), elec_x(48), 40))
+    h1 = prim(case, hold1, "linear", hold(elec_x(48)))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.lane_cmd(1, "LANE_START", 16 * g, desc=r1, start=g)
+
+    # Both ask in consecutive cycles, long after their rests settled.
+    # Lane 1 holds what it asks for of lane 0's window and is granted,
+    # lane 0 waits on lane 1's 24-35 until lane 1 moves on.
+    ask = 16 * (g + 20) + 2
+    case.lane_cmd(0, "LANE_START", ask + 160, issue=ask, desc=m0,
+                  start=None)
+    free = case.lane_cmd(1, "LANE_START", ask + 160, issue=ask, desc=m1,
+                         start=(ask + 160 + 15) // 16)
+    moved = case.lane_cmd(1, "LANE_START", 16 * (free + 13), desc=h1,
+                          start=free + 13)
+    start0 = free + 14
+    case.starts.append(dict(lane=0, desc=m0, frame=start0,
+                            steps=steps_of(case, m0), op="LANE_START",
+                            partner=0, cal=None))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD})
+    return max(moved, start0 + steps_of(case, m0) + 2) + 20
+
+
+def build_collision(case):
+    g = case.f0 + 10
+
+    # lane 0 rests on 0-11, lane 1 on 12-23, and each asks for electrodes
+    # under the other
+    rest0 = span_shape(case, "rest0", 0, 11, 0, 11)
+    rest1 = span_shape(case, "rest1", 12, 23, 12, 23)
+    move0 = span_shape(case, "move0", 0, 17, 0, 17)
+    move1 = span_shape(case, "move1", 6, 23, 6, 23)
+    x0 = elec_x(5.5)
+    x1 = elec_x(17.5)
+    r0 = prim(case, rest0, "linear", hold(x0))
+    r1 = prim(case, rest1, "linear", hold(x1))
+    m0 = prim(case, move0, "linear", glide(x0, elec_x(11), 40))
+    m1 = prim(case, move1, "linear", glide(x1, elec_x(12), 40))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.lane_cmd(1, "LANE_START", 16 * g, desc=r1, start=g)
+    ask = 16 * (g + 20) + 2
+    case.lane_cmd(0, "LANE_START", ask + 160, issue=ask, desc=m0)
+    case.lane_cmd(1, "LANE_START", ask + 160, issue=ask, desc=m1)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    first, last = STAGE_FRAMES
+    case.expect_fault(FLT_DEADLOCK, 0x03, ask // 16 + first - 1,
+                      ask // 16 + last + 1)
+
+    # software aborts, waits for the ramp and clears
+    abort = g + 40
+    case.at_tick(16 * abort - 12, "W %04x %08x" % (REG_CTRL, CTRL_ABORT))
+    case.at_tick(16 * (abort + 10) + 2,
+                 "P %04x 00000008 00000008" % REG_STATUS,
+                 "W %04x %08x" % (REG_CTRL, CTRL_ABORT_CLEAR))
+    case.at_tick(16 * (abort + 20) + 2,
+                 "R %04x 0000000c 00000000" % REG_STATUS,
+                 "R %04x 0000000f 00000000" % REG_LANE_STATE,
+                 "R %04x 0000000f 00000000" % (REG_LANE_STATE + 4))
+    case.abort_frame = abort
+    case.aborted = 0
+    case.end_pos.update({0: x0, 1: x1})
+    case.end_state.update({0: LANE_IDLE, 1: LANE_IDLE})
+    return abort + 30
+
+
+def build_gate_close(case):
+    g = case.f0 + 10
+    move = g + 10
+    shp = span_shape(case, "move0", 40, 63, 40, 63)
+    x0 = elec_x(43)
+    r0 = prim(case, shp, "linear", hold(x0))
+    m0 = prim(case, shp, "linear", glide(x0, elec_x(60), 60))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move)
+
+    # The zone's ends are the exact positions of two frames of the move, so
+    # the gate is open from f_in to f_out, both ends inclusive.
+    pos = case.descs[m0]["traj"].pos
+    f_in = move + 20
+    f_out = move + 35
+    m = f_out - f_in + 1
+    first = f_in - 6
+    length = f_out - first + 13
+    w0 = 1
+
+    # Channel 4 sits one below its threshold when the gate closes, and
+    # photons before and after the open frames must not count. Channel 5
+    # reaches its threshold exactly in the last open frame.
+    for ch, bright in ((4, 201 - m), (5, 300 - m)):
+        case.zones[ch] = zone(0, pos[f_in - move], pos[f_out - move],
+                              1 << 62, w1=100, w0=w0, bright=bright,
+                              dark=-10000)
+        case.action(16 * first, 16 * first - 100, "WINDOW", a=ch,
+                    imm=length)
+    for f in (f_in - 3, f_in + 4, f_out, f_out + 2, f_out + 5, f_out + 8):
+        case.photon(4, 16 * f + 49)
+    for f in (f_in - 2, f_in + 2, f_in + 9, f_out, f_out + 3):
+        case.photon(5, 16 * f + 47)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    r4 = case.window(4, 1, first, length)
+    r5 = case.window(5, 1, first, length)
+    assert r4 == (RES_UNDECIDED, 16 * (first + length - 1) + 57), r4
+    assert r5 == (RES_BRIGHT, 16 * f_out + 57), r5
+    case.notes.append("gate open frames %d..%d" % (f_in, f_out))
+    case.end_state.update({0: LANE_HOLD})
+    return first + length + 20
+
+
+def build_gate_delay(case):
+    g = case.f0 + 10
+    shp = span_shape(case, "rest0", 40, 51, 40, 51)
+    x0 = elec_x(45)
+    r0 = prim(case, shp, "linear", hold(x0))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    ch = 6
+    case.zones[ch] = zone(0, elec_x(44), elec_x(46), 1 << 40, w1=100, w0=0,
+                          bright=300, dark=-1, gate_delay=12)
+
+    # Window 1 counts with a gate delay of 12, window 2 opens right after
+    # it with 0, committed in between. Window 2's first interval is cut to
+    # start where window 1's last one ends, so the two photons at +43 and
+    # +49 of frame f1 + 6 count once, in window 1.
+    f1 = g + 20
+    case.action(16 * f1, 16 * f1 - 100, "WINDOW", a=ch, imm=6)
+    case.action(16 * (f1 + 6), 16 * (f1 + 1), "WINDOW", a=ch, imm=6)
+    case.at_tick(16 * (f1 + 2) + 2,
+                 "W %04x %08x" % (REG_ZONE_BASE + 64 * ch + 0x2c, 0),
+                 "W %04x %08x" % (REG_CTRL, CTRL_COMMIT))
+    case.photon(ch, 16 * (f1 + 1) + 60)
+    case.photon(ch, 16 * (f1 + 6) + 43)
+    case.photon(ch, 16 * (f1 + 6) + 49)
+    case.photon(ch, 16 * (f1 + 8) + 48)
+    case.photon(ch, 16 * (f1 + 9) + 48)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    r1 = case.window(ch, 1, f1, 6, gate_delay=12)
+    r2 = case.window(ch, 2, f1 + 6, 6, gate_delay=0)
+    assert r1 == (RES_BRIGHT, 16 * (f1 + 6) + 53), r1
+    assert r2 == (RES_UNDECIDED, 16 * (f1 + 11) + 57), r2
+    case.end_state.update({0: LANE_HOLD})
+    return f1 + 30
+
+
+def shifted_cal(cal, offset):
+    out = []
+    for c in cal:
+        c = dict(c)
+        c["offset"] = max(min(c["offset"] + offset, 32767), -32768)
+        out.append(c)
+    return out
+
+
+def build_swap_mid(case):
+    g = case.f0 + 10
+    cal_a = case.cal
+    cal_p = shifted_cal(cal_a, 40)
+    cal_b = shifted_cal(cal_a, -35)
+
+    # Bank 1 is loaded first with calibration A', bank 0 second with A,
+    # so both hold the same descriptors and P is 0 when the program runs.
+    case.bank_sets = [dict(bank=1, cal=cal_p, descs=None),
+                      dict(bank=0, cal=cal_a, descs=None)]
+    shp0 = span_shape(case, "lane0", 24, 47, 24, 47)
+    shp1 = span_shape(case, "lane1", 144, 167, 144, 167)
+    shp2 = span_shape(case, "lane2", 96, 119, 96, 119)
+    m0 = prim(case, shp0, "linear", glide(elec_x(28), elec_x(44), 120))
+    m1 = prim(case, shp1, "linear", glide(elec_x(150), elec_x(162), 50))
+    m1b = prim(case, shp1, "linear", glide(elec_x(150), elec_x(147), 50))
+    m2 = prim(case, shp2, "linear", glide(elec_x(100), elec_x(114), 50))
+    descs_b = list(case.descs)
+    descs_b[m1] = case.descs[m1b]
+
+    # lane 0 stages on bank 0 and is still moving when P goes to 1
+    move = g + 10
+    settle = case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move,
+                           cal=cal_a)
+    swap1 = move + 30
+    case.at_tick(16 * swap1 + 2, "W %04x %08x" % (REG_DMA_PUSH, 1))
+    case.at_tick(16 * (swap1 + 10) + 2,
+                 "R %04x 00000020 00000020" % REG_STATUS)
+
+    # lane 2 stages between the swaps, on bank 1
+    case.lane_cmd(2, "LANE_START", 16 * (move + 60), issue=16 * (move + 45),
+                  desc=m2, start=move + 60, cal=cal_p)
+
+    # Loads into bank 0 and a swap, queued while lane 0 still plays bank 0.
+    # The loads wait until lane 0's settle frame ends, the swap after them.
+    case.at_tick(16 * (move + 70) + 2,
+                 dict(table=TBL_CAL, bank=0, first=0, data=cal_words(cal_b)),
+                 dict(table=TBL_DESC, bank=0, first=0,
+                      data=case.desc_words(descs_b)),
+                 "W %04x %08x" % (REG_DMA_PUSH, 1))
+    case.at_tick(16 * (settle - 3) + 2,
+                 "R %04x 00000020 00000020" % REG_STATUS)
+    case.at_tick(16 * (settle + 40) + 2,
+                 "R %04x 00000020 00000000" % REG_STATUS)
+
+    # lane 1 stages after the second swap and plays version B
+    start1 = settle + 57
+    done = case.lane_cmd(1, "LANE_START", 16 * start1,
+                         issue=16 * (settle + 45), desc=m1, start=start1,
+                         cal=cal_b)
+    case.starts[-1]["desc_dict"] = descs_b[m1]
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.notes.append("lane 0 references bank 0 until frame %d" % settle)
+    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD, 2: LANE_HOLD})
+    return done + 20
+
+
+def build_dma_error(case):
+    g = case.f0 + 10
+    shp0 = span_shape(case, "lane0", 24, 47, 24, 47)
+    shp1 = span_shape(case, "lane1", 144, 167, 144, 167)
+    m0 = prim(case, shp0, "linear", glide(elec_x(28), elec_x(44), 100))
+    m1 = prim(case, shp1, "linear", glide(elec_x(150), elec_x(162), 50))
+    move = g + 10
+    case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move)
+
+    # A coefficient load into the fill bank answers an error on its 17th
+    # beat, with a descriptor load and a swap queued behind it
+    fail = move + 20
+    pipe = 8
+    words = coef_words(case.pipe_rows(pipe))
+    data = (words * (32 // len(words) + 1))[:32]
+    case.at_tick(16 * fail + 2,
+                 dict(table=TBL_COEF, bank=0, first=pipe * 512, data=data,
+                      err=16),
+                 dict(table=TBL_DESC, bank=0, first=0,
+                      data=case.desc_words()),
+                 "W %04x %08x" % (REG_DMA_PUSH, 1))
+    case.expect_fault(FLT_DMA_ERROR, TBL_COEF, fail, fail + 12)
+    case.expect_fault(FLT_SWAP_CANCELLED, 0, fail, fail + 12)
+    case.at_tick(16 * (fail + 20) + 2,
+                 "R %04x 00000020 00000020" % REG_STATUS,
+                 "R %04x 00000037 00000000" % REG_DMA_STATUS)
+
+    # lane 1 stages afterwards, still on bank 1
+    start1 = fail + 40
+    done = case.lane_cmd(1, "LANE_START", 16 * start1, desc=m1,
+                         start=start1)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD})
+    return done + 20
+
+
+def build_abort_pass(case):
+    junction = 0x04
+    g = case.f0 + 10
+    appr0 = span_shape(case, "approach0", 48, 71, 48, 71)
+    pass0 = span_shape(case, "pass0", 60, 83, 58, 83)
+    appr1 = span_shape(case, "approach1", 120, 143, 120, 143)
+    a0 = prim(case, appr0, "approach", glide(elec_x(52), elec_x(64), 40),
+              junction)
+    p0 = prim(case, pass0, "pass", glide(elec_x(64), elec_x(80), 80),
+              junction)
+    a1 = prim(case, appr1, "approach", glide(elec_x(124), elec_x(136), 40),
+              junction)
+    move2 = span_shape(case, "move2", 150, 173, 150, 173)
+    m2 = prim(case, move2, "linear", glide(elec_x(154), elec_x(170), 80))
+
+    # Electrodes no lane drives ramp slowly to far safe codes, so the ramp
+    # takes several frames. Driven electrodes ramp in one step.
+    lanes = set(range(48, 84)) | set(range(120, 144)) | set(range(150, 174))
+    ramp = 0
+    for e, c in enumerate(case.cal):
+        if e in lanes:
+            c["safe"] = int(case.rng.integers(-50, 51))
+        else:
+            c["step"] = int(case.rng.integers(60, 121))
+            c["safe"] = int(case.rng.choice([-1, 1]) *
+                            case.rng.integers(150, 701))
+            ramp = max(ramp, -(-abs(c["safe"]) // c["step"]))
+
+    free = case.lane_cmd(0, "LANE_START", 16 * g, desc=a0, start=g)
+    passing = free + 13
+    case.lane_cmd(0, "LANE_START", 16 * passing, desc=p0, start=passing)
+    abort = passing + 30
+    done = abort + ramp - 1
+
+    # lane 2 moves on its own and freezes as well
+    case.lane_cmd(2, "LANE_START", 16 * (passing + 5), desc=m2,
+                  start=passing + 5)
+
+    # a window open and one waiting at the abort, on the pass's zone
+    ch = 10
+    case.zones[ch] = zone(0, elec_x(66), elec_x(78), 1 << 62, w1=100, w0=5,
+                          bright=100000, dark=-100000)
+    case.action(16 * (passing + 10), 16 * (passing + 10) - 100, "WINDOW",
+                a=ch, imm=200)
+    case.action(16 * (abort + 100), 16 * (passing + 12), "WINDOW", a=ch,
+                imm=10)
+    case.expect.append("result %d 1 %d %d" % (ch, RES_ABORTED, 16 * abort))
+    case.expect.append("result %d 2 %d %d" % (ch, RES_ABORTED, 16 * abort))
+
+    # TTL 20 is high and goes to its safe level 0, TTL 21 goes to its safe
+    # level 1, and TTL 22's event is still queued and is dropped
+    case.ttl_safe.update({20: 0, 21: 1, 22: 0})
+    case.action(16 * (passing + 5), 16 * (passing + 5) - 100, "TTL", a=20,
+                b=1)
+    case.action(16 * (abort + 50), 16 * (passing + 14), "TTL", a=22, b=1)
+    case.expect.append("ttl 20 1 %d %d" % (16 * (passing + 5),
+                                           16 * (passing + 5)))
+    case.expect.append("ttl 20 0 %d %d" % (16 * abort, 16 * abort + 4))
+    case.expect.append("ttl 21 1 %d %d" % (16 * abort, 16 * abort + 4))
+    case.emit_issued()
+    case.prog.emit("HALT")
+
+    # After the clear the program restarts at part 2 and lane 1 takes the
+    # junction that lane 0 held
+    restart = done + 20
+    case.prog.label("part2")
+    part2 = len(case.prog.code)
+    case.prog.wait_time(16 * restart)
+    case.prog.emit("DELAY", imm=16 * (restart + 10) - case.prog.cursor)
+    case.prog.emit("LANE_START", a=1, b=a1)
+    case.prog.emit("HALT")
+    case.starts.append(dict(lane=1, desc=a1, frame=restart + 10,
+                            steps=steps_of(case, a1), op="LANE_START",
+                            partner=0, cal=None))
+
+    case.at_tick(16 * abort - 12, "W %04x %08x" % (REG_CTRL, CTRL_ABORT))
+    if ramp > 2:
+        case.at_tick(16 * (abort + 1) + 8,
+                     "R %04x 0000000c 00000004" % REG_STATUS)
+    case.at_tick(16 * (done + 5) + 2,
+                 "R %04x 0000000c 0000000c" % REG_STATUS,
+                 "R %04x 0000000f %08x" % (REG_LANE_STATE, 8),
+                 "W %04x %08x" % (REG_CTRL, CTRL_ABORT_CLEAR),
+                 "W %04x %08x" % (REG_SEQ_START, part2),
+                 "W %04x %08x" % (REG_CTRL, CTRL_RUN))
+    case.abort_frame = abort
+    case.aborted = 0
+    case.end_pos.update({0: case.position(0, abort)[0],
+                         2: case.position(2, abort)[0]})
+    case.end_state.update({0: LANE_IDLE, 1: LANE_HOLD, 2: LANE_IDLE})
+    case.notes.append("abort at frame %d, ramp of %d frames" % (abort, ramp))
+    return restart + 10 + steps_of(case, a1) + 20
+
+
+def parked_zone(case, lane, e, w0=10, bright=250, dark=-40, gate_delay=0):
+    """Zone around electrode e for a lane parked there."""
+    return zone(lane, elec_x(e - 1), elec_x(e + 1), 1 << 40, w1=100, w0=w0,
+                bright=bright, dark=dark, gate_delay=gate_delay)
+
+
+def build_arm(case):
+    g = case.f0 + 10
+    rest0 = span_shape(case, "rest0", 24, 35, 24, 35)
+    right0 = span_shape(case, "right0", 24, 47, 24, 47)
+    left0 = span_shape(case, "left0", 12, 35, 12, 35)
+    rest1 = span_shape(case, "rest1", 72, 83, 72, 83)
+    right1 = span_shape(case, "right1", 72, 95, 72, 95)
+    left1 = span_shape(case, "left1", 60, 83, 60, 83)
+    rest2 = span_shape(case, "rest2", 90, 101, 90, 101)
+    hold2 = span_shape(case, "hold2", 96, 101, 90, 101)
+    x0 = elec_x(30)
+    x1 = elec_x(78)
+    x2 = elec_x(96)
+    r0 = prim(case, rest0, "linear", hold(x0))
+    b0 = prim(case, right0, "linear", glide(x0, elec_x(40), 40))
+    c0 = prim(case, left0, "linear", glide(x0, elec_x(18), 40))
+    r1 = prim(case, rest1, "linear", hold(x1))
+    b1 = prim(case, right1, "linear", glide(x1, elec_x(90), 40))
+    c1 = prim(case, left1, "linear", glide(x1, elec_x(66), 40))
+    r2 = prim(case, rest2, "linear", hold(x2))
+    h2 = prim(case, hold2, "linear", hold(x2))
+    for lane, desc in ((0, r0), (1, r1), (2, r2)):
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
+
+    # Lane 0 is armed on channel 8 and holds its grant before the window
+    # decides BRIGHT at the end of frame f8 + 3. It starts the bright
+    # candidate at the first sample point after the decision.
+    ch0, ch1 = 8, 9
+    case.zones[ch0] = parked_zone(case, 0, 30)
+    case.zones[ch1] = parked_zone(case, 1, 78)
+    f8 = g + 15
+    case.action(16 * f8, 16 * f8 - 100, "WINDOW", a=ch0, imm=20)
+    for f in (f8 + 1, f8 + 2, f8 + 3):
+        case.photon(ch0, 16 * f + 48)
+    result, tick = case.window(ch0, 1, f8, 20)
+    assert result == RES_BRIGHT
+    go0 = tick // 16 + 1
+    case.lane_cmd(0, "LANE_ARM", 16 * f8, issue=16 * f8 - 100,
+                  desc=(b0, c0), arm=(ch0, 0, RES_BRIGHT), start=go0)
+
+    # Lane 1's candidates need electrodes 90-95 under lane 2, so its window
+    # decides DARK before the grant. Lane 2's hold releases them at h and
+    # lane 1 starts the dark candidate a frame later.
+    f9 = f8 + 20
+    h = f9 + 10
+    case.action(16 * f9, 16 * f9 - 100, "WINDOW", a=ch1, imm=20)
+    result, tick = case.window(ch1, 1, f9, 20)
+    assert result == RES_DARK and tick < 16 * h
+    done = case.lane_cmd(1, "LANE_ARM", 16 * f9, issue=16 * f9 - 100,
+                         desc=(b1, c1), arm=(ch1, 0, RES_DARK), start=h + 1)
+    case.lane_cmd(2, "LANE_START", 16 * h, desc=h2, start=h)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.keys["latency_lane"] = 0
+    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD, 2: LANE_HOLD})
+    return done + 20
+
+
+def build_window_overlap(case):
+    g = case.f0 + 10
+    shp = span_shape(case, "rest0", 40, 51, 40, 51)
+    r0 = prim(case, shp, "linear", hold(elec_x(45)))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.emit_issued()
+    ch = 12
+    case.zones[ch] = parked_zone(case, 0, 45, dark=-50)
+    prog = case.prog
+
+    def window_at(frame, length):
+        prog.wait_time(16 * frame - 20)
+        prog.emit("DELAY", imm=16 * frame - prog.cursor)
+        prog.emit("WINDOW", a=ch, imm=length)
+
+    # Window 1 decides BRIGHT while the program waits for the trigger
+    f1 = g + 20
+    window_at(f1, 20)
+    for f in (f1 + 1, f1 + 2, f1 + 3):
+        case.photon(ch, 16 * f + 48)
+    rise = 16 * (f1 + 8) + 5
+    case.pulses.append((BCY_TRIGGER, rise, rise + 5))
+    prog.emit("WAIT_TRIG")
+
+    # window 2 opens on the same channel before the branch on window 1
+    prog.emit("WINDOW", a=ch, imm=5)
+    prog.emit_jump("BRANCH", "bright", a=ch, c=1, d=1 << RES_BRIGHT)
+    prog.emit("TTL", a=31, b=1)
+    prog.emit_jump("JUMP", "more")
+    prog.label("bright")
+    prog.emit("TTL", a=30, b=1)
+
+    # windows 3 to 5 overwrite window 1's entry, so naming it is lost
+    prog.label("more")
+    f2 = (rise + 5 + 12) // 16 + 1
+    case.window(ch, 1, f1, 20)
+    case.window(ch, 2, f2, 5)
+    for number, frame in ((3, f2 + 10), (4, f2 + 13), (5, f2 + 16)):
+        window_at(frame, 1)
+        case.window(ch, number, frame, 1)
+    lost = prog.exec_tick
+    prog.emit_jump("BRANCH", "bright", a=ch, c=4, d=0xFF)
+    prog.emit("TTL", a=32, b=1)
+    prog.emit("HALT")
+    case.expect.append("ttl 30 1 %d %d" % (rise + 16, rise + 19))
+    case.expect_fault(FLT_RESULT_LOST, ch, lost // 16, lost // 16 + 2)
+    case.end_state.update({0: LANE_HOLD})
+    return f2 + 30
+
+
+def build_split_merge(case):
+    g = case.f0 + 10
+    shp = span_shape(case, "split", 96, 119, 96, 119)
+    other = span_shape(case, "other", 130, 141, 130, 141)
+    part_end = elec_x(113)
+    sp = prim(case, shp, "split", glide(elec_x(107.5), elec_x(101), 60),
+              part=(108, 119, part_end))
+    mg = prim(case, shp, "merge", glide(elec_x(101), elec_x(107.5), 60))
+    stray = prim(case, other, "linear", hold(elec_x(135)))
+
+    # Lane 2 splits with partner lane 3, which is reserved until the
+    # split's settle frame ends and refuses a start meanwhile
+    settle = case.lane_cmd(2, "SPLIT", 16 * g, desc=sp, partner=3, start=g)
+    bad = 16 * (g + 20) + 4
+    case.lane_cmd(3, "LANE_START", bad + 200, issue=bad, desc=stray)
+    case.expect_fault(FLT_ILLEGAL_LANE, 3, bad // 16, bad // 16 + 2)
+
+    # Lane 3 then holds 108-119 at the partner end position and gates
+    # channel 14's zone
+    case.sets.append((3, settle, part_end))
+    ch = 14
+    case.zones[ch] = parked_zone(case, 3, 113)
+    first = settle + 3
+    case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=20)
+    for f in (first + 1, first + 2, first + 3):
+        case.photon(ch, 16 * f + 48)
+    result, _ = case.window(ch, 1, first, 20)
+    assert result == RES_BRIGHT
+
+    # lane 2 merges lane 3 back and lane 3 becomes idle
+    merge = settle + 30
+    done = case.lane_cmd(2, "MERGE", 16 * merge, desc=mg, partner=3,
+                         start=merge)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_pos.update({3: part_end})
+    case.end_state.update({2: LANE_HOLD, 3: LANE_IDLE})
+    return done + 20
+
+
+def build_pass_refused(case):
+    g = case.f0 + 10
+    junction = 0x08
+    rest0 = span_shape(case, "rest0", 24, 35, 24, 35)
+    pass0 = span_shape(case, "pass0", 36, 47, 28, 47)
+    rest1 = span_shape(case, "rest1", 40, 51, 40, 51)
+    x0 = elec_x(30)
+    r0 = prim(case, rest0, "linear", hold(x0))
+    p0 = prim(case, pass0, "pass", glide(x0, elec_x(40), 30), junction)
+    e0 = prim(case, pass0, "exit", glide(x0, elec_x(40), 30), junction)
+    m0 = prim(case, rest0, "linear", glide(x0, elec_x(26), 30))
+    r1 = prim(case, rest1, "linear", hold(elec_x(46)))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+
+    # a pass without the junction and an exit without a pass are refused
+    for frame, desc in ((g + 10, p0), (g + 20, e0)):
+        issue = 16 * frame + 4
+        case.lane_cmd(0, "LANE_START", issue + 200, issue=issue, desc=desc)
+        case.expect_fault(FLT_ILLEGAL_LANE, 0, frame, frame + 2)
+    case.at_tick(16 * (g + 25) + 2,
+                 "R %04x 0000000f %08x" % (REG_LANE_STATE, LANE_HOLD))
+
+    # electrodes 40-47 are still free, and lane 0 still moves
+    case.lane_cmd(1, "LANE_START", 16 * (g + 30), desc=r1, start=g + 30)
+    done = case.lane_cmd(0, "LANE_START", 16 * (g + 40), desc=m0,
+                         start=g + 40)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD})
+    return done + 20
+
+
+def build_early_backpressure(case):
+    g = case.f0 + 10
+    shp = span_shape(case, "lane0", 40, 63, 40, 63)
+    x0 = elec_x(44)
+    r0 = prim(case, shp, "linear", hold(x0))
+    m0 = prim(case, shp, "linear", glide(x0, elec_x(58), 60))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    done = case.lane_cmd(0, "LANE_START", 16 * (g + 10), desc=m0,
+                         start=g + 10)
+    ch = 2
+    case.zones[ch] = parked_zone(case, 0, 58)
+    first = done - 1
+    case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=10)
+    for f in (first + 2, first + 3, first + 4):
+        case.photon(ch, 16 * f + 48)
+    case.window(ch, 1, first, 10)
+    case.emit_issued()
+    case.prog.emit("HALT")
+
+    # Every DAC holds ready low until the tables are loaded. The swap that
+    # brings calibration into play waits for a tick after that.
+    case.host_and_script()
+    ready = case.setup_ticks(case.setup_words, case.setup_ops)
+    case.run_at = ready + 320
+    case.keys["dac_ready_tick"] = ready
+    case.end_state.update({0: LANE_HOLD})
+    return first + 30
+
+
+def build_ttl_latency(case):
+    g = case.f0 + 10
+    shp = span_shape(case, "rest0", 40, 51, 40, 51)
+    r0 = prim(case, shp, "linear", hold(elec_x(45)))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.emit_issued()
+    ch = 16
+    ttl = 40
+    case.zones[ch] = parked_zone(case, 0, 45)
+    case.ttl_delay[ttl] = 0
+    prog = case.prog
+
+    def window_at(frame, number, photons):
+        prog.wait_time(16 * frame - 20)
+        prog.emit("DELAY", imm=16 * frame - prog.cursor)
+        prog.emit("WINDOW", a=ch, imm=20)
+        for f in photons:
+            case.photon(ch, 16 * (frame + f) + 48)
+        return case.window(ch, number, frame, 20)
+
+    # Each decision is waited on and followed by a TTL event with no
+    # delay. The wait resolves 1 to 8 ticks after the interval ends and the
+    # edge follows 12 ticks later, inside the 16-cycle budget.
+    f1 = g + 20
+    edges = []
+    for number, (frame, photons, level) in enumerate(
+            ((f1, (1, 2, 3), 1), (f1 + 30, (), 0)), 1):
+        _, tick = window_at(frame, number, photons)
+        prog.emit("WAIT_RESULT", a=ch)
+        prog.emit("TTL", a=ttl, b=level)
+        edges.append((level, tick))
+    _, tick = window_at(f1 + 60, 3, (1, 2, 3))
+    prog.emit_jump("BRANCH", "bright", a=ch, d=1 << RES_BRIGHT)
+    prog.emit("HALT")
+    prog.label("bright")
+    prog.emit("TTL", a=ttl, b=1)
+    prog.emit("HALT")
+    edges.append((1, tick))
+    for level, tick in edges:
+        case.expect.append("ttl %d %d %d %d" % (ttl, level, tick + 13,
+                                                tick + 20))
+    case.keys["latency_ttl"] = ttl
+    case.end_state.update({0: LANE_HOLD})
+    return f1 + 90
+
+
+DIRECTED = {"junction_tie", "junction_cross", "convoy", "convoy_same",
+            "collision", "gate_close", "gate_delay",
+            "swap_mid", "dma_error", "abort_pass",
+            "arm", "window_overlap", "split_merge", "pass_refused",
+            "early_backpressure", "ttl_latency"}
+
 BUILDERS = {
+    "junction_tie": build_junction_tie,
+    "junction_cross": build_junction_cross,
+    "convoy": build_convoy,
+    "convoy_same": build_convoy_same,
+    "collision": build_collision,
+    "gate_close": build_gate_close,
+    "gate_delay": build_gate_delay,
+    "swap_mid": build_swap_mid,
+    "dma_error": build_dma_error,
+    "abort_pass": build_abort_pass,
+    "arm": build_arm,
+    "window_overlap": build_window_overlap,
+    "split_merge": build_split_merge,
+    "pass_refused": build_pass_refused,
+    "early_backpressure": build_early_backpressure,
+    "ttl_latency": build_ttl_latency,
     "smoke": build_smoke,
     "lanes8": build_lanes8,
     "accuracy": build_accuracy,
@@ -992,13 +2084,13 @@ def main():
 
     # Rebuild with a later first frame until the set-up fits before it;
     # the same seed gives the same draws every time
-    f0 = 400
+    f0 = 100 if args.case in DIRECTED else 400
     while True:
         case = Case(args.case, args.seed)
+        case.directed = args.case in DIRECTED
         case.f0 = f0
         frames = BUILDERS[args.case](case)
-        words, _, script = case.host_and_script()
-        need = case.setup_ticks(len(words), len(script)) + 512
+        need = case.run_by() + 512
         if case.prog.code[0][7] >= need:
             break
         f0 += (need - case.prog.code[0][7]) // 16 + 16

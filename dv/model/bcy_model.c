@@ -44,6 +44,9 @@
 #define TRIG_MAX       5    /* trigger rise to pending flag, latest      */
 #define ARM_TICKS      2    /* decision to armed lane selection          */
 #define BRANCH_TICKS   3    /* taken branch or jump                      */
+#define WAIT_SLACK     2    /* frames around a request's first wait      */
+#define DMA_TICKS      3    /* DMA word, bound for fault windows         */
+#define SCRIPT_TICKS   12   /* register operation, same bound            */
 
 enum {
   KIND_LINEAR, KIND_APPROACH, KIND_PASS, KIND_EXIT, KIND_SPLIT, KIND_MERGE
@@ -250,6 +253,7 @@ typedef struct {
   int     mask;
   int64_t value;
   int64_t time;      /* tick the model applies it at, -1 during set-up */
+  int64_t late;      /* ticks the testbench may take to get there */
 } reg_op_t;
 
 typedef struct {
@@ -452,6 +456,7 @@ typedef struct {
   int     bank;
   int     first;
   int     swap;
+  int64_t push_hi;   /* latest tick of the push */
 } dma_desc_t;
 
 /* ============================================================================
@@ -493,6 +498,9 @@ typedef struct {
   dma_desc_t dma_q[64];
   int       dma_count;
   int       dma_discard;
+  int64_t   dma_err_addr;    /* host byte address answered with an error */
+  int64_t   write_hi;        /* latest tick of the write being applied */
+  int       dma_err_used;
   int       seq_start;
   int       acq_timeout;
   zone_t    zone_sh[N_DET];
@@ -508,6 +516,7 @@ typedef struct {
   int       seq_running;
   int       pc;
   int64_t   exec_t;
+  int64_t   exec_slack;      /* exec_t may be this many ticks later */
   int64_t   cursor_lo;
   int64_t   cursor_hi;
   uint32_t  loops[N_LOOPS];
@@ -743,6 +752,7 @@ static int read_regs(void)
   char line[256];
   int cap = 0;
   int64_t time = -1;
+  int64_t since = 0;
   if (!fp) {
     set_error("cannot open %s/regs.txt", M->dir);
     return -1;
@@ -785,11 +795,13 @@ static int read_regs(void)
         r.kind = BCY_OP_TIME;
         r.value = v;
         time = v;
+        since = -1;
         break;
       default:
         goto bad;
     }
     r.time = time;
+    r.late = SCRIPT_TICKS * since++;
     M->regs = (reg_op_t *)grow(M->regs, &cap, M->n_regs, sizeof r);
     M->regs[M->n_regs++] = r;
   }
@@ -944,14 +956,22 @@ static int cal_complete(int bank)
          (M->cal_loaded[bank][1] & 0xffffffffull) == 0xffffffffull;
 }
 
-/* Runs the DMA queue head as far as it can go at this sample point */
-static void dma_service(int64_t frame, int setup)
+/* Runs the DMA queue head as far as it can go. Loads run at once, a swap
+ * waits for a sample point (or the set-up), and fault windows grow with the
+ * words the DMA has to move before reaching the descriptor. */
+static void dma_service(int64_t frame, int setup, int sample)
 {
+  int64_t words = 0;
   while (M->dma_count > 0) {
     dma_desc_t *d = &M->dma_q[0];
     int64_t flo = setup ? 0 : frame;
-    int64_t fhi = setup ? M->frames : frame + 2;
+    int64_t from = imax64(frame, d->push_hi / 16);
+    int64_t fhi = setup ? M->frames
+                        : from + 2 + (words * DMA_TICKS + 15) / 16;
     if (d->swap) {
+      if (!setup && !sample) {
+        return;
+      }
       if (M->dma_discard) {
         post_fault(FLT_SWAP_CANCELLED, 0, flo, fhi);
         M->dma_discard = 0;
@@ -981,6 +1001,17 @@ static void dma_service(int64_t frame, int setup)
         int64_t off = (d->addr - M->host_base) / 32 + i;
         static const uint64_t zero[4] = {0, 0, 0, 0};
         const uint64_t *w = zero;
+        words++;
+        if (!M->dma_err_used && M->dma_err_addr >= 0 &&
+            d->addr + 32 * (int64_t)i == M->dma_err_addr) {
+          /* the error beat ends the load, later beats are dropped */
+          M->dma_err_used = 1;
+          fhi = setup ? M->frames
+                      : from + 2 + (words * DMA_TICKS + 15) / 16;
+          post_fault(FLT_DMA_ERROR, d->table, flo, fhi);
+          M->dma_discard = 1;
+          break;
+        }
         if (off >= 0 && off < M->host_words) {
           w = M->host[off];
         } else {
@@ -1059,7 +1090,7 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
       if ((v & CTRL_HALT) && M->seq_running) {
         M->seq_running = 0;
       }
-      if ((v & CTRL_RUN) && !M->seq_running) {
+      if ((v & CTRL_RUN) && !M->seq_running && !M->aborted) {
         seq_run(tick);
       }
       break;
@@ -1089,8 +1120,9 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
         d->table = M->dma_dest & 7;
         d->bank = (M->dma_dest >> 4) & 1;
         d->first = (M->dma_dest >> 16) & 0x1fff;
+        d->push_hi = M->write_hi;
       }
-      dma_service(frame, setup);
+      dma_service(frame, setup, 0);
       break;
     case REG_ABORT_ENABLE:
       M->abort_en_sh = v;
@@ -1112,6 +1144,7 @@ static void script_advance(int64_t tick, int setup)
       return;
     }
     if (r->kind == BCY_OP_WRITE) {
+      M->write_hi = imax64(r->time, 0) + 2 + r->late;
       reg_write(r->addr, (uint32_t)r->data,
                 setup ? 0 : imax64(r->time, 0) + 2, setup);
     }
@@ -1130,6 +1163,7 @@ static void seq_run(int64_t tick)
   M->seq_running = 1;
   M->pc = M->seq_start;
   M->exec_t = tick + 1;
+  M->exec_slack = 0;
   M->cursor_lo = tick + ISSUE_LATENCY;
   M->cursor_hi = tick + ISSUE_LATENCY;
   memset(M->loops, 0, sizeof M->loops);
@@ -1155,10 +1189,13 @@ static void chan_push(int ch, int number, int length, int64_t ts_lo,
 static void ttl_push(int ch, int level, int64_t ts, int64_t ts_hi,
                      int64_t queued);
 
-static void late_check(int unit, int64_t ts)
+static void late_check(int unit, int64_t ts_lo, int64_t ts_hi)
 {
-  if (M->exec_t > ts) {
-    post_fault(FLT_LATE_CMD, unit, M->exec_t / 16, M->exec_t / 16 + 1);
+  if (M->exec_t > ts_hi) {
+    post_fault(FLT_LATE_CMD, unit, M->exec_t / 16,
+               (M->exec_t + M->exec_slack) / 16 + 1);
+  } else if (M->exec_t + M->exec_slack > ts_lo) {
+    M->ambiguous++;
   }
 }
 
@@ -1180,6 +1217,15 @@ static int named_result(int ch, int window, int64_t at, int *result,
   *when_lo = e->tick_lo;
   *when_hi = e->tick_hi;
   return 1;
+}
+
+/* Moves the earliest execution tick forward while the sequencer waits */
+static void exec_wait_until(int64_t t)
+{
+  if (t > M->exec_t) {
+    M->exec_slack = imax64(0, M->exec_t + M->exec_slack - t);
+    M->exec_t = t;
+  }
 }
 
 /* Runs instructions until the sequencer reaches tick limit or blocks */
@@ -1212,11 +1258,12 @@ static void seq_advance(int64_t limit)
         int64_t t = (int64_t)imm;
         int64_t r = imax64(M->exec_t, t);
         if (r >= limit) {
-          M->exec_t = imax64(M->exec_t, imin64(r, limit));
+          exec_wait_until(imin64(r, limit));
           return;
         }
+        M->exec_slack = imax64(M->exec_t + M->exec_slack, t) - r;
         M->cursor_lo = r + ISSUE_LATENCY;
-        M->cursor_hi = r + ISSUE_LATENCY;
+        M->cursor_hi = r + M->exec_slack + ISSUE_LATENCY;
         M->exec_t = r;
         break;
       }
@@ -1228,19 +1275,21 @@ static void seq_advance(int64_t limit)
           M->trig_next++;
         }
         if (M->trig_next >= M->n_pulses) {
-          M->exec_t = limit;
+          exec_wait_until(limit);
           return;
         }
         lo = M->pulses[M->trig_next].rise + TRIG_MIN;
         hi = M->pulses[M->trig_next].rise + TRIG_MAX;
         if (imax64(lo, M->exec_t) >= limit) {
-          M->exec_t = imax64(M->exec_t, imin64(lo, limit));
+          exec_wait_until(imin64(lo, limit));
           return;
         }
         M->trig_next++;
-        M->cursor_lo = imax64(M->exec_t, lo) + ISSUE_LATENCY;
-        M->cursor_hi = imax64(M->exec_t, hi) + ISSUE_LATENCY;
+        hi = imax64(M->exec_t + M->exec_slack, hi);
         M->exec_t = imax64(M->exec_t, lo);
+        M->exec_slack = hi - M->exec_t;
+        M->cursor_lo = M->exec_t + ISSUE_LATENCY;
+        M->cursor_hi = hi + ISSUE_LATENCY;
         break;
       }
       case OP_WAIT_RESULT:
@@ -1253,23 +1302,25 @@ static void seq_advance(int64_t limit)
         int st = named_result(ch, window, limit, &result, &lo, &hi);
         if (st < 0) {
           post_fault(FLT_RESULT_LOST, ch, M->exec_t / 16,
-                     M->exec_t / 16 + 1);
+                     (M->exec_t + M->exec_slack) / 16 + 1);
           M->seq_running = 0;
           return;
         }
         if (st == 0) {
-          M->exec_t = limit;
+          exec_wait_until(limit);
           return;
         }
         lo += SEE_MIN;
         hi += SEE_MAX;
         if (lo >= limit) {
-          M->exec_t = imax64(M->exec_t, limit);
+          exec_wait_until(limit);
           return;
         }
-        M->cursor_lo = imax64(M->exec_t, lo) + ISSUE_LATENCY;
-        M->cursor_hi = imax64(M->exec_t, hi) + ISSUE_LATENCY;
+        hi = imax64(M->exec_t + M->exec_slack, hi);
         M->exec_t = imax64(M->exec_t, lo);
+        M->exec_slack = hi - M->exec_t;
+        M->cursor_lo = M->exec_t + ISSUE_LATENCY;
+        M->cursor_hi = hi + ISSUE_LATENCY;
         if (op == OP_BRANCH && ((fd >> result) & 1)) {
           next = target;
           cost = BRANCH_TICKS;
@@ -1299,7 +1350,7 @@ static void seq_advance(int64_t limit)
         int l = fa & 7;
         memset(&c, 0, sizeof c);
         if (M->lane[l].qcount >= 2) {
-          M->exec_t = limit;
+          exec_wait_until(limit);
           return;
         }
         c.op = op == OP_LANE_START ? LCMD_START
@@ -1316,7 +1367,7 @@ static void seq_advance(int64_t limit)
         c.ts_lo = M->cursor_lo;
         c.ts_hi = M->cursor_hi;
         c.arrive = M->exec_t + ARRIVE_TICKS;
-        late_check(0, c.ts_hi);
+        late_check(0, c.ts_lo, c.ts_hi);
         lane_push(l, &c);
         break;
       }
@@ -1325,24 +1376,24 @@ static void seq_advance(int64_t limit)
         int len = (int)(imm & 0xffff);
         int number;
         if (!chan_can_accept(ch)) {
-          M->exec_t = limit;
+          exec_wait_until(limit);
           return;
         }
         number = (M->win_num[ch] + 1) & 0xff;
         M->win_num[ch] = number;
         M->rfile[ch][number & 3].window = number;
         M->rfile[ch][number & 3].state = RES_PENDING;
-        late_check(1, M->cursor_hi);
+        late_check(1, M->cursor_lo, M->cursor_hi);
         chan_push(ch, number, len, M->cursor_lo, M->cursor_hi);
         break;
       }
       case OP_TTL: {
         int ch = fa & 63;
         if (M->ttl_qn[ch] >= 4) {
-          M->exec_t = limit;
+          exec_wait_until(limit);
           return;
         }
-        late_check(2, M->cursor_hi);
+        late_check(2, M->cursor_lo, M->cursor_hi);
         ttl_push(ch, fb & 1, M->cursor_lo, M->cursor_hi,
                  M->exec_t + ARRIVE_TICKS);
         break;
@@ -1475,7 +1526,8 @@ static void readout_frame(int64_t f)
     int n;
     uint64_t av;
 
-    if (c->open && f >= c->f_open + c->length) {
+    /* a window ends at its decision or after its last frame */
+    if (c->open && (c->decided || f >= c->f_open + c->length)) {
       c->open = 0;
     }
     if (!c->open && c->wait_valid) {
@@ -1791,7 +1843,8 @@ static void arbitrate(int64_t frame)
       }
     }
     if (mask && report) {
-      post_fault(FLT_DEADLOCK, mask, frame, frame + 1);
+      post_fault(FLT_DEADLOCK, mask, frame - WAIT_SLACK,
+                 frame + WAIT_SLACK + 1);
       for (i = 0; i < N_LANES; i++) {
         if ((mask >> i) & 1) {
           M->lane[i].staged.deadlock_reported = 1;
@@ -1813,7 +1866,8 @@ static void arbitrate(int64_t frame)
     if (blocked) {
       s->wait_frames++;
       if (M->acq_timeout && s->wait_frames >= M->acq_timeout) {
-        post_fault(FLT_ACQUIRE_TIMEOUT, i, frame, frame + 1);
+        post_fault(FLT_ACQUIRE_TIMEOUT, i, frame - WAIT_SLACK,
+                   frame + WAIT_SLACK + 1);
         if (s->cmd.op == LCMD_SPLIT || s->cmd.op == LCMD_MERGE) {
           M->lane[s->cmd.partner].reserved_by = -1;
         }
@@ -2147,11 +2201,15 @@ static void frame_datapath(int64_t frame)
     }
     ln = &M->lane[o];
     d = &ln->desc;
-    active = 1;
+
+    /* Granted for a staged command while the lane still plays: held, and
+     * counted because the specification does not say. */
     if (e < d->win_lo || e > d->win_hi) {
-      warn("frame %lld: lane %d evaluates electrode %d outside its window",
-           (long long)frame, o, e);
+      M->ambiguous++;
+      code[e] = (int16_t)M->last[e];
+      continue;
     }
+    active = 1;
     rank = s - ((d->win_lo + 15 - p) >> 4);
     row = (d->row_base[p] + rank * (d->segments + 1) + ln->loc_k) &
           (COEF_ROWS - 1);
@@ -2325,7 +2383,7 @@ static void run_model(void)
     if (M->abort_req && M->abort_req_tick < tick) {
       abort_start(f);
     }
-    dma_service(f, 0);
+    dma_service(f, 0, 1);
     if (!M->aborted) {
       lanes_sample(f);
     }
@@ -2431,6 +2489,7 @@ int bcy_model_open(const char *case_dir)
   for (e = 0; e < N_JUNC; e++) {
     M->junc_owner[e] = -1;
   }
+  M->dma_err_addr = bcy_model_param("dma_err_addr");
 
   run_model();
 

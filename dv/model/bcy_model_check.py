@@ -17,7 +17,6 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 U_ONE = 1 << 20
 N_ELEC = 192
-FLT_ENDPOINT = 12
 
 
 class Checks:
@@ -194,7 +193,7 @@ def plan(case_dir):
                 starts.append(dict(lane=int(f[2]), frame=int(f[8]),
                                    end=int(f[16], 16)))
             elif f[0] == "expect":
-                expect.append((f[1], [int(v) for v in f[2:]]))
+                expect.append((f[1], [int(v, 0) for v in f[2:]]))
     return starts, expect
 
 
@@ -212,6 +211,8 @@ def check_case(model, checks, case_dir):
     name = os.path.basename(case_dir)
     checks.check(model.bcy_model_open(case_dir.encode()) == 0,
                  "%s: model opens the case" % name)
+    sys.stdout.flush()
+    model.bcy_model_summary()
     frames = model.bcy_model_frames()
     wave = np.fromfile(os.path.join(case_dir, "wave.bin"),
                        "<f8").reshape(frames, N_ELEC)
@@ -249,22 +250,51 @@ def check_case(model, checks, case_dir):
                          3, 2)
     edges = model_list(model, "bcy_model_ttl_count", "bcy_model_ttl_edge",
                        2, 2)
+    faults = model_list(model, "bcy_model_fault_count", "bcy_model_fault",
+                        4, 0)
+    want_results = []
+    want_edges = []
+    want_faults = []
+    want_end = {}
     for kind, v in expect:
         if kind == "result":
             ch, window, result, tick = v
-            checks.check([ch, window, result, tick, tick + 4] in results,
-                         "%s: result %s expected, model has %s" %
-                         (name, v, results))
+            want_results.append([ch, window, result, tick, tick + 4])
         elif kind == "ttl":
-            checks.check(v in edges, "%s: TTL edge %s expected, model has %s"
-                         % (name, v, edges))
+            want_edges.append(v)
+        elif kind == "fault":
+            want_faults.append(v)
+        elif kind == "end":
+            want_end[v[0]] = v[1]
+        elif kind == "state":
+            got = model.bcy_model_end_state(v[0])
+            checks.check(got == v[1], "%s: lane %d ends in state %d, "
+                         "planned %d" % (name, v[0], got, v[1]))
+        elif kind == "aborted":
+            got = model.bcy_model_aborted()
+            checks.check(got == v[0], "%s: model aborted %d, planned %d" %
+                         (name, got, v[0]))
+    checks.check(sorted(results) == sorted(want_results),
+                 "%s: results %s, planned %s" % (name, results, want_results))
+    checks.check(sorted(edges) == sorted(want_edges),
+                 "%s: TTL edges %s, planned %s" % (name, edges, want_edges))
+
+    # faults in order, each model window inside the planned one
+    same = len(faults) == len(want_faults)
+    for got, want in zip(faults, want_faults):
+        same &= got[:2] == want[:2] and want[2] <= got[2] and \
+            got[3] <= want[3]
+    checks.check(same, "%s: faults %s, planned %s" % (name, faults,
+                                                       want_faults))
+
     last = {}
     for st in starts:
-        last[st["lane"]] = st
-    for lane, st in last.items():
+        last[st["lane"]] = st["end"]
+    last.update(want_end)
+    for lane, end in last.items():
         got = model.bcy_model_end_pos(lane) & ((1 << 64) - 1)
-        checks.check(got == st["end"], "%s: lane %d ends at %x, planned %x" %
-                     (name, lane, got, st["end"]))
+        checks.check(got == end, "%s: lane %d ends at %x, planned %x" %
+                     (name, lane, got, end))
     frames_seen = {}
     for lane in range(8):
         frames_seen[lane] = [model.bcy_model_lane_start_frame(lane, i)
@@ -275,13 +305,6 @@ def check_case(model, checks, case_dir):
         checks.check(frames_seen[lane] == want,
                      "%s: lane %d starts %s, planned %s" %
                      (name, lane, frames_seen[lane], want))
-    codes = []
-    for i in range(model.bcy_model_fault_count()):
-        v = [ctypes.c_int() for _ in range(4)]
-        model.bcy_model_fault(i, *[ctypes.byref(x) for x in v])
-        codes.append(v[0].value)
-    checks.check(FLT_ENDPOINT not in codes, "%s: no endpoint fault" % name)
-    checks.check(not codes, "%s: no fault at all (%s)" % (name, codes))
 
 
 def main():
@@ -289,7 +312,13 @@ def main():
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "model"))
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--cases", nargs="*",
-                    default=["smoke", "knots", "lanes8", "accuracy"])
+                    default=["smoke", "knots", "lanes8", "accuracy",
+                             "junction_tie", "junction_cross", "convoy",
+                             "convoy_same", "collision", "gate_close",
+                             "gate_delay", "swap_mid", "dma_error",
+                             "abort_pass", "arm", "window_overlap",
+                             "split_merge", "pass_refused",
+                             "early_backpressure", "ttl_latency"])
     args = ap.parse_args()
     os.makedirs(args.build, exist_ok=True)
     model = build_model(args.build)
