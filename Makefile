@@ -21,25 +21,31 @@ MODEL_SRC      := dv/model/bcy_model.c
 # Unit testbenches in dv/unit/<name>/ with top tb_bcy_<name>
 UNIT_TESTS     := locate horner
 
-# Top-level cases generated into $(BUILD)/cases/<name>; name:seed:plusargs
-TOP_TESTS      := smoke:1: \
-                  lanes8:2: \
-                  knots:3: \
-                  accuracy:4: \
-                  throughput:5: \
-                  smoke:6:+reset_mid=1 \
-                  smoke:7:+dac_stress=1
+# Top-level runs as case.seed; plusargs of a run in ARGS.<case>.<seed>
+TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke.7 \
+                  junction_tie.11 junction_cross.12 convoy.13 convoy_same.14 \
+                  collision.15 gate_close.16 gate_delay.17 swap_mid.18 \
+                  dma_error.19 abort_pass.20 arm.21 window_overlap.22 \
+                  split_merge.23 pass_refused.24 early_backpressure.25 \
+                  ttl_latency.26
+ARGS.smoke.6   := +reset_mid=1
+ARGS.smoke.7   := +dac_stress=1
 
-# Tests that fail today and are listed in the README's known issues; they
+# Runs that fail today and are listed in the README's known issues; they
 # run and are reported, but do not fail the suite
-KNOWN_FAIL     :=
+KNOWN_FAIL     := top_dma_error.19
 
-.PHONY: all lint elab test unit top cases verilate clean help
+CASES          := $(sort $(basename $(TOP_RUNS)))
+CASE_FILES     := $(foreach c,$(CASES),$(BUILD)/cases/$(c)/case.txt)
+UNIT_RCS       := $(foreach u,$(UNIT_TESTS),$(BUILD)/test/unit_$(u).rc)
+TOP_RCS        := $(foreach r,$(TOP_RUNS),$(BUILD)/test/top_$(r).rc)
+
+.PHONY: all lint elab test unit top cases verilate mutants clean help FORCE
 
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | unit | top | synth | pnr | clean"
+	@echo "make lint | elab | test | unit | top | mutants | clean"
 
 # ============================================================================
 # Lint
@@ -63,43 +69,55 @@ elab:
 $(BUILD)/test:
 	mkdir -p $@
 
-cases:
-	@for t in $(sort $(foreach t,$(TOP_TESTS),$(word 1,$(subst :, ,$(t))))); do \
-	  $(PYTHON) dv/gen/bcy_gen.py --case $$t --out $(BUILD)/cases/$$t --seed $(SEED) || exit 1; \
-	done
+cases: $(CASE_FILES)
 
-unit: | $(BUILD)/test
-	@for u in $(UNIT_TESTS); do \
-	  echo "== unit $$u"; \
-	  $(call sim_cmd,tb_bcy_$$u,$(SEED),-f dv/unit/$$u/files.f $(MODEL_SRC)) \
-	    > $(BUILD)/test/unit_$$u.log 2>&1; \
-	  echo $$? > $(BUILD)/test/unit_$$u.rc; \
-	  tail -n 3 $(BUILD)/test/unit_$$u.log; \
-	done
+$(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py
+	$(PYTHON) dv/gen/bcy_gen.py --case $* --out $(BUILD)/cases/$* --seed $(SEED) > /dev/null
 
-top: cases | $(BUILD)/test
-	@for spec in $(TOP_TESTS); do \
-	  name=$$(echo $$spec | cut -d: -f1); seed=$$(echo $$spec | cut -d: -f2); \
-	  args=$$(echo $$spec | cut -d: -f3- | tr ':' ' '); \
-	  tag=$$name.$$seed; \
-	  echo "== top $$tag $$args"; \
-	  $(call sim_cmd,tb,$$seed,-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) +case=$(BUILD)/cases/$$name $$args) \
-	    > $(BUILD)/test/top_$$tag.log 2>&1; \
-	  echo $$? > $(BUILD)/test/top_$$tag.rc; \
-	  tail -n 3 $(BUILD)/test/top_$$tag.log; \
-	done
+unit: $(UNIT_RCS)
 
-verilate: cases | $(BUILD)/test
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+$(BUILD)/test/unit_%.rc: FORCE | $(BUILD)/test
+	-$(call sim_cmd,tb_bcy_$*,$(SEED),-f dv/unit/$*/files.f $(MODEL_SRC)) \
+	  > $(BUILD)/test/unit_$*.log 2>&1; echo $$? > $@
+	@echo "unit $*: $$(tail -n 1 $(BUILD)/test/unit_$*.log)"
+
+top: $(TOP_RCS)
+
+$(BUILD)/test/top_%.rc: FORCE $(CASE_FILES) | $(BUILD)/test
+	-$(call sim_cmd,tb,$(subst .,,$(suffix $*)),-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) \
+	  +case=$(BUILD)/cases/$(basename $*) $(ARGS.$*)) > $(BUILD)/test/top_$*.log 2>&1; echo $$? > $@
+	@echo "top $*: $$(tail -n 1 $(BUILD)/test/top_$*.log)"
+
+$(BUILD)/verilator/vtb: FORCE | $(BUILD)/test
+	-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	  --top-module tb -Mdir $(BUILD)/verilator -o vtb \
 	  -f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) -CFLAGS -O1 \
 	  > $(BUILD)/test/verilate.log 2>&1; echo $$? > $(BUILD)/test/verilate.rc
-	$(BUILD)/verilator/vtb +case=$(BUILD)/cases/smoke +seed=$(SEED) \
-	  > $(BUILD)/test/verilator_smoke.log 2>&1; echo $$? > $(BUILD)/test/verilator_smoke.rc
-	@tail -n 3 $(BUILD)/test/verilator_smoke.log
 
-test: unit top verilate
+$(BUILD)/test/verilator_smoke.rc: $(BUILD)/verilator/vtb $(CASE_FILES)
+	-$(BUILD)/verilator/vtb +case=$(BUILD)/cases/smoke +seed=$(SEED) \
+	  > $(BUILD)/test/verilator_smoke.log 2>&1; echo $$? > $@
+	@echo "verilator smoke: $$(tail -n 5 $(BUILD)/test/verilator_smoke.log | grep passed)"
+
+verilate: $(BUILD)/test/verilator_smoke.rc
+
+test:
+	rm -f $(BUILD)/test/*.rc
+	$(MAKE) -j$(JOBS) unit top verilate
 	@$(PYTHON) dv/summarize.py $(BUILD)/test $(KNOWN_FAIL)
+
+# ============================================================================
+# Mutants (deliberate test bugs, applied to copies)
+# ============================================================================
+
+# Units whose own tests pass; their rows of the mutant table run
+MUTANT_UNITS   := regs,seq,junction,traj,locate,horner,post,dacout,readout,fb,ttl
+
+mutants: cases
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) \
+	  --unit-cmd '$(call sim_cmd,tb_bcy_{unit},1,-f dv/unit/{unit}/files.f $(MODEL_SRC))' \
+	  --top-cmd '$(call sim_cmd,tb,1,-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) +case=$(BUILD)/cases/{case})' \
+	  --build-cmd '$(MUTANT_BUILD)'
 
 # ============================================================================
 # Housekeeping
