@@ -1,0 +1,460 @@
+.. ===========================================================================
+.. testplan.rst : Boracay-ISS top-level test plan
+.. ===========================================================================
+
+=================================
+Boracay-ISS Top-Level Test Plan
+=================================
+
+1 Testbench
+===========
+
+The top-level testbench (top module ``tb``, files in ``dv/tb/``, list
+``dv/tb/tb.f``) drives ``bcy_top`` at its pins from a case directory written
+by the case generator. The reference model reads the same directory and
+returns every expected output over DPI-C. Expected values come from the
+model, from the generator's plan or from a rule of the interface
+specification, and never from the design. Every check adds to one pair of
+counters, and a test ends with the line ``N passed, N failed``. A test with
+a failure ends through ``$fatal``, so the simulator exits non-zero.
+
+1.1 Components
+--------------
+
+The testbench is made of the modules listed below.
+
+.. list-table:: Components
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - ``tb``
+     - Clock, reset, tick counter, watchdog, register script and the closing
+       summary. The directed tests are in ``tb_tests.svh``, included in
+       ``tb``
+   * - ``tb_pkg``
+     - Constants, check counters, the random number stream and the model's
+       DPI-C imports
+   * - ``tb_axil_master``
+     - AXI4-Lite master. Write address and data go together, address first or
+       data first at random, with random byte strobes and response delays
+   * - ``tb_host_mem``
+     - AXI4 host memory slave. Sparse 256-bit words fetched from the model's
+       host image, random ``arready``, first-beat latency and gaps, and one
+       beat answered SLVERR or DECERR on request
+   * - ``tb_dac_stream``
+     - One DAC array (12 instances). Ready profile, beat loading by
+       ``o_dac_pair``, transfer on ``o_dac_update``, the board's single-pole
+       line filter, stream rule checks
+   * - ``tb_det_driver``
+     - Detector and trigger pulses of the case, each edge placed at random
+       inside its cycle
+   * - ``tb_scoreboard``
+     - Frame comparison, accuracy, results, faults, TTL edges, lane starts,
+       endpoints, abort ramp and feedback latencies
+   * - ``tb_cover``
+     - Covergroups, cover properties and hit counters of the corner cases
+
+1.2 Timing
+----------
+
+The clock period is 1,739 ps with a 1 ps time unit. The testbench counts
+ticks from the first cycle after reset, as the block's timebase does, so
+frame ``F`` is strobed at tick ``16F + 41``. Inputs are driven by
+nonblocking assignments at the rising edge and outputs are sampled at the
+rising edge. A detector or trigger edge of the case, given as a tick, is
+placed at least 300 ps away from either clock edge of that tick's cycle.
+With the generator's minimum of three cycles, every pulse and gap is then
+at least 4 ns wide, which the driver checks again.
+
+Settings that the tests change at time zero are given as declaration
+initializers, so that no ``initial`` block of a component races the test.
+The testbench holds no state that depends on the simulator's initial
+values, and it runs with the design's registers and memories started at
+random values.
+
+1.3 Probes
+----------
+
+Codes, records and TTL edges are taken at the pins and through the
+registers. A few nets of ``bcy_top`` are read as well, for quantities that
+the pins do not show. They are listed below.
+
+.. list-table:: Nets read inside ``bcy_top``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Net
+     - Use
+   * - ``dec_valid``, ``dec``
+     - Decision ticks against the model's windows, feedback latencies, gate
+       coverage
+   * - ``lane_go``
+     - Lane start frames against the model, branch latency
+   * - ``pos``, ``vel``, ``loc``, ``lane_ctx``
+     - Planned endpoints, end positions, locate and reversal coverage
+   * - ``lane_state``, ``lane_cmd*``, ``win_cmd*``, ``zone_cfg``
+     - Junction and gate coverage
+   * - ``bank``, ``abort``, ``tbl_wr``
+     - Calibration snoop for the ramp check and line filter, swap and abort
+       coverage
+
+2 Running
+=========
+
+A test is selected by plusargs. The simulator compiles ``rtl/bcy_sim.f``,
+``dv/tb/tb.f`` and ``dv/model/bcy_model.c`` with top ``tb``, and the
+``top`` and ``verilate`` targets of the Makefile run it (see ``tools/`` for
+the simulator's command line). The same files build in Verilator 5 with
+``--binary --timing --assert``, which is used for line, branch and
+covergroup coverage. ``dv/tb/tb.f`` sets a 1 ps time scale and the include
+path of the model's imports. Verilator's lint takes ``dv/tb/tb.vlt`` ahead
+of ``dv/tb/tb.f``; it holds the testbench's waivers, each with its reason.
+The plusargs are listed below.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Plusarg
+     - Effect
+   * - ``+case=DIR``
+     - Case directory. Without ``+test`` the case is run and checked
+   * - ``+test=NAME``
+     - ``regs`` or ``dma_error``, which need no case
+   * - ``+seed=N``
+     - Seed of the testbench's random stream. Without it the seed is drawn
+       from ``$urandom``, so it follows the simulator's seed
+   * - ``+cycles=N``
+     - Cycle budget of the watchdog. The default is the case's run length
+       (three times that with ``+reset_mid``) plus 400,000 cycles
+   * - ``+dac_stress=M``
+     - 0 every DAC ready, 1 random backpressure inside the slack, 2 one frame
+       stalled beyond it (underrun test)
+   * - ``+stall_pct=P``
+     - Chance in percent of a stall cycle with ``+dac_stress=1`` (default 30)
+   * - ``+underrun_streams=HEX``
+     - Streams stalled by ``+dac_stress=2`` (default a random nonempty set)
+   * - ``+reset_mid=1``
+     - Reset during DMA traffic and again while frames stream, then a full run
+   * - ``+lat_ttl=CH``, ``+lat_lane=L``
+     - Measure and check the feedback latencies to TTL channel ``CH`` and to
+       the starts of lane ``L``, in place of the case's keys
+   * - ``+host_err_resp=R``
+     - Response of the failing beat in ``dma_error`` (2 SLVERR, 3 DECERR)
+   * - ``+axi_fixed=1``
+     - AXI4-Lite transfers without random timing
+   * - ``+max_fail=N``
+     - Stop after ``N`` failed checks (default 50)
+   * - ``+verbose=1``
+     - Print notes
+
+A case can ask for a testbench feature with an optional key of its
+``case.txt``, read through the model. The keys are listed below.
+
+.. list-table:: Case keys
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Key
+     - Effect
+   * - ``latency_ttl``, ``latency_lane``
+     - As ``+lat_ttl`` and ``+lat_lane``
+   * - ``dma_err_addr``
+     - The first read beat at this host address is answered SLVERR
+   * - ``dac_ready_tick``
+     - Every DAC stream holds ready low from reset until this tick
+   * - ``run_by``
+     - The set-up must write ``CTRL.RUN`` by this tick, or the test fails
+
+3 Tests
+=======
+
+The tests are listed below with the section of the interface specification
+that each one checks. Every test also runs the reset checks of section 4.1.
+The case tests run the whole case (section 4.2), with frames, results,
+faults, TTL edges, lane starts, endpoints and register state compared.
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 18 30 34 8 10
+
+   * - Test
+     - Stimulus
+     - Checks beyond the case checks
+     - Spec
+     - State
+   * - ``smoke``
+     - One lane on one linear primitive, one window on one detector, a branch
+       on its result and a TTL edge after the branch
+     - With ``+lat_ttl=6``, decision to TTL edge at most 16 cycles
+     - 3, 8, 12
+     - Passes
+   * - ``lanes8``
+     - All 8 lanes move on disjoint windows
+     - Every electrode evaluated in one frame
+     - 3.3, 8.2
+     - Passes
+   * - ``knots``
+     - Positions on a knot, one ulp below, first and last knot, a reversal
+     - Locate corners hit (section 5)
+     - 4.2, 4.3
+     - Passes
+   * - ``accuracy``
+     - Random trajectories over several primitives
+     - Accuracy figures
+     - 4.6
+     - Passes
+   * - ``throughput``
+     - All 8 lanes moving for 10,000 frames
+     - No missing strobe, frames with all 192 electrodes evaluated
+     - 3.3
+     - Passes
+   * - ``smoke +dac_stress=1``
+     - Up to five stall cycles per stream and frame
+     - No underrun, same results as without stalls
+     - 3.3
+     - Passes
+   * - ``smoke +dac_stress=2``
+     - The last beats of one frame stalled past the strobe on a random set of
+       streams
+     - Strobe of that frame withheld, ``UNDERRUN`` with the lowest stalled
+       stream, every later frame one ramp step from the codes last applied,
+       ``ABORT_DONE``, ``ABORT_CLEAR`` returns every lane to IDLE
+     - 3.3, 11
+     - Passes
+   * - ``smoke +reset_mid=1``
+     - Reset with a DMA burst outstanding, reset while a lane moves, then a
+       full run
+     - Reset checks after each reset, full case checks on the last run
+     - 2.2, 7.2
+     - Passes
+   * - ``regs``
+     - Register accesses in random AW/W order
+     - Reset values, read back of every RW field, unmapped reads and writes
+       answer SLVERR and change nothing, a read in the cycle of a write
+       returns the old value, ``TICK_LO`` within the transfer, a full DMA
+       queue refuses a push, ``DMA_DONE`` and ``o_irq``
+     - 7.1, 9
+     - Passes
+   * - ``dma_error``
+     - A load across a 4 KB page with one beat answered SLVERR or DECERR, a
+       load into the playing bank
+     - ``DMA_ERROR`` and ``DMA_REFUSED`` with the table, loads discarded
+       until a swap, ``SWAP_CANCELLED``, bank unchanged, the load then
+       completes
+     - 7.2, 7.3, 10
+     - Passes
+   * - Random start state
+     - Any case with the design's registers and memories started at random
+     - As the case
+     - 2.2
+     - Passes on ``smoke``
+   * - ``junction_tie``, ``junction_cross``, ``convoy``, ``convoy_same``
+     - Two approaches on one junction in one frame, a later request behind a
+       waiting one, convoys that ask for electrodes they already hold
+     - Grant order through the lane start frames and the frames
+     - 8.2, 13
+     - Passes
+   * - ``collision``
+     - Two resting lanes ask for electrodes under each other, then
+       ``CTRL.ABORT`` and ``ABORT_CLEAR``
+     - ``DEADLOCK`` with both lanes in the mask, ramp frames
+     - 8.2, 11
+     - Passes
+   * - ``gate_close``, ``gate_delay``
+     - The zone's lane leaves the zone mid-window with one channel at its
+       threshold, a gate delay lowered between back-to-back windows
+     - Decisions and counts through the model's results
+     - 8.4, 8.5
+     - Passes
+   * - ``swap_mid``, ``dma_error`` (case)
+     - A swap while a lane plays, loads and a swap behind it, a load whose
+       17th beat fails
+     - Lanes keep their bank, ``DMA_ERROR``, ``SWAP_CANCELLED``
+     - 7.3, 7.4
+     - Passes
+   * - ``abort_pass``
+     - ``CTRL.ABORT`` during a junction pass with windows and TTL events
+       pending, then a clear and a restart
+     - ABORTED results, TTL safe levels, ramp, lanes IDLE
+     - 11
+     - Passes
+   * - ``arm``, ``window_overlap``, ``ttl_latency``
+     - Armed lanes on BRIGHT and DARK, a branch on an overwritten window,
+       waits followed by TTL events
+     - ``RESULT_LOST``, decision to TTL edge at most 16 cycles
+     - 6.2, 8.3, 12
+     - Passes
+   * - ``split_merge``, ``pass_refused``
+     - A split with a refused start on the partner and a merge back, a pass
+       and an exit without their junctions
+     - ``ILLEGAL_LANE``, partner position and gating
+     - 8.2, 8.3
+     - Passes
+   * - ``early_backpressure``
+     - Every DAC ready low until the tables are loaded
+     - No beat before calibration is valid, no underrun
+     - 3.3, 7.4
+     - Passes
+   * - Sequencer timing
+     - Late commands and late TTL events, a shadow write in the cycle of a
+       commit, ``ACQUIRE_TIMEOUT``
+     - ``LATE_CMD``, ``LATE_TTL``, ``LATE_COUNT``, commit timing
+     - 6.1, 8.6, 9.1
+     - Not written
+
+4 Checks
+========
+
+4.1 Reset
+---------
+
+The checks of every reset are listed below.
+
+.. list-table:: Reset checks
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Rule
+   * - From the second reset edge on, every ready and valid output,
+       ``o_dac_update``, ``o_ttl`` and ``o_irq`` are low, while a write and a
+       read are offered throughout
+     - No port accepts a transfer in reset (2.2)
+   * - The write and read offered during reset complete in the first cycle
+       after reset ends, and ``ID`` reads 0x42435931
+     - A transfer offered in that cycle is accepted normally (2.2)
+   * - ``SEQ_START`` reads back what was written in that cycle, ``STATUS``
+       reads 0x02
+     - Reset values (9.2)
+
+4.2 Case
+--------
+
+The checks of a case run are listed below.
+
+.. list-table:: Case checks
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Rule
+   * - Every strobe at ``16F + 41``, every 16 cycles once the first has come,
+       and none missing after that
+     - 3.1, 3.3
+   * - No strobe later than the first frame in which the model evaluates an
+       electrode
+     - 3.3
+   * - Every stream: pairs 0 to 7 in order between strobes, eight beats per
+       strobe, valid held with stable data and pair until ready, no beat
+       accepted in a strobe cycle
+     - 3.3
+   * - All 192 applied codes equal the model's codes of frame ``F``
+     - 3.2, 4
+   * - Every evaluated, unclamped code within 1 LSB of the model's double
+       value, and at least 99.5% equal to its round half up
+     - 4.6
+   * - Popped results equal the model's results in order, and each decision
+       falls in the model's tick window
+     - 8.5
+   * - Popped faults equal the model's faults in order, each frame stamp in
+       the model's frame window
+     - 10
+   * - TTL edges per channel equal the model's, each in its tick window, and
+       the final levels match
+     - 8.6
+   * - Lane starts equal the model's start frames
+     - 3.4, 8.1
+   * - Each lane sits on its planned endpoint in its endpoint frame, taken
+       from the generator's plan
+     - 4.2
+   * - End positions, ``LANE_STATE``, ``CLAMP_COUNT`` and ``STATUS.ABORT``
+       equal the model's state at the end of the run
+     - 8.1, 4.5, 11
+   * - The DMA reads as many words as the pushed loads hold, each inside one
+       of them
+     - 7.1
+   * - Read bursts: ``arsize`` 5, INCR, at most 16 beats, 32-byte aligned,
+       no 4 KB crossing, at most four outstanding, ID 0, ``arcache`` and
+       ``arprot`` 0, ``rready`` high whenever ``rvalid`` is
+     - 7.2
+   * - AXI4-Lite responses held until taken, and never without a request
+     - 9.1
+   * - Decision to TTL edge at most 16 cycles, decision to the first strobe
+       of the branch-selected primitive at most 64 cycles, where asked
+     - 12
+
+5 Cover points
+==============
+
+The cover points are listed below. Each covergroup is read from the
+coverage data. The testbench also counts each hit and prints the counts in
+its ``cover:`` line at the end of every test.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Cover point
+     - Where
+     - Definition
+   * - Knot exact, one ulp below, first and last knot, outside
+     - ``cg_locate``
+     - Located ``u`` of an evaluating lane at its fan-out cycle: 0 inside the
+       grid, all ones, 0 at knot 0, 0 at knot ``N``, outside flag
+   * - Reversal in a segment
+     - Hit counter
+     - Step changes sign between two frames of a lane that keeps moving
+   * - Two lanes, one junction, one frame
+     - ``cg_junction``
+     - Two approach commands with timestamps in one frame whose descriptors
+       share a junction
+   * - Crossing requests
+     - ``cg_junction``
+     - An approach naming a junction of another lane's approach while that
+       lane approaches, passes or exits
+   * - Deadlock
+     - ``cg_record``
+     - ``DEADLOCK`` fault popped
+   * - Gate closing mid-window
+     - ``cg_gate``
+     - Gate open in frame ``f`` and closed in ``f + 1`` inside a window
+   * - Gate closing with the count at threshold
+     - ``cg_gate``
+     - BRIGHT or DARK decided on the interval of the last open frame before
+       the gate closes inside the window
+   * - Bank swap mid-transport
+     - ``c_swap_mid_transport``
+     - Bank pointer toggles while a lane moves
+   * - Abort during a junction pass
+     - ``c_abort_in_pass``
+     - Abort rises while a lane is in PASS
+   * - Backpressure inside and beyond the slack
+     - ``cg_stall``
+     - Cycles of valid without ready between two strobes of a stream: none,
+       1 to 4, 5, more than 5
+   * - Reset in mid-traffic
+     - Hit counter
+     - Reset with a DMA burst outstanding or while frames stream
+   * - Read and write of one register in one cycle
+     - Hit counter
+     - AR handshake in the cycle of the write's last handshake
+   * - Result and fault kinds
+     - ``cg_record``
+     - Every result code and every fault code popped
+   * - Lanes in motion
+     - ``cg_lanes``, ``c_all_lanes_go``
+     - 0, 1, 2 to 7 or 8 lanes moving, all eight started in one frame
+   * - Simultaneous decisions
+     - ``c_two_decisions``
+     - Two channels decide in one cycle
+
+Every corner case above is hit by at least one test: the locate corners
+by ``knots``, the junction points by ``junction_tie`` and
+``junction_cross``, the deadlock by ``collision``, the gate points by
+``gate_close``, the swap by ``swap_mid``, the abort in a pass by
+``abort_pass``, backpressure by ``+dac_stress=1`` and ``+dac_stress=2``,
+reset in mid-traffic by ``+reset_mid=1``, and the same-cycle access by
+``regs``.

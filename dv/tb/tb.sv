@@ -1,0 +1,931 @@
+// ============================================================================
+// tb.sv : Boracay-ISS top-level testbench
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module tb;
+
+  import bcy_pkg::*;
+  import tb_pkg::*;
+
+  // ==========================================================================
+  // Pins
+  // ==========================================================================
+
+  logic                                         clk;
+  logic                                         rst_n;
+
+  logic                                         s_awvalid;
+  logic                                         s_awready;
+  logic            [REG_ADDR_W-1:0]             s_awaddr;
+  logic            [           2:0]             s_awprot;
+  logic                                         s_wvalid;
+  logic                                         s_wready;
+  logic            [          31:0]             s_wdata;
+  logic            [           3:0]             s_wstrb;
+  logic                                         s_bvalid;
+  logic                                         s_bready;
+  logic            [           1:0]             s_bresp;
+  logic                                         s_arvalid;
+  logic                                         s_arready;
+  logic            [REG_ADDR_W-1:0]             s_araddr;
+  logic            [           2:0]             s_arprot;
+  logic                                         s_rvalid;
+  logic                                         s_rready;
+  logic            [          31:0]             s_rdata;
+  logic            [           1:0]             s_rresp;
+
+  logic                                         m_arvalid;
+  logic                                         m_arready;
+  logic            [          63:0]             m_araddr;
+  logic            [           7:0]             m_arlen;
+  logic            [           2:0]             m_arsize;
+  logic            [           1:0]             m_arburst;
+  logic            [  AXI_ID_W-1:0]             m_arid;
+  logic            [           3:0]             m_arcache;
+  logic            [           2:0]             m_arprot;
+  logic                                         m_rvalid;
+  logic                                         m_rready;
+  logic            [    WORD_W-1:0]             m_rdata;
+  logic            [           1:0]             m_rresp;
+  logic                                         m_rlast;
+  logic            [  AXI_ID_W-1:0]             m_rid;
+
+  logic            [     N_DET-1:0]             det;
+  logic                                         trigger;
+
+  logic            [ N_STREAMS-1:0]             dac_valid;
+  logic            [ N_STREAMS-1:0]             dac_ready;
+  logic            [ N_STREAMS-1:0][      31:0] dac_data;
+  logic            [ N_STREAMS-1:0][BEAT_W-1:0] dac_pair;
+  logic                                         dac_update;
+
+  logic            [     N_TTL-1:0]             ttl;
+  logic                                         irq;
+
+  // ==========================================================================
+  // Clock, reset and tick
+  // ==========================================================================
+
+  // tick counts cycles from the end of reset, as the block's timebase does.
+  // Read at a rising edge it is the tick of the cycle that edge ends.
+  logic            [          63:0]             tick;
+  longint unsigned                              cycles;
+  longint unsigned                              cycle_budget;
+  longint unsigned                              start_ps;
+  int unsigned                                  reset_count;
+  int unsigned                                  reset_edges;
+  bit                                           reset_clean;
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(CLK_LOW_PS) clk = 1'b1;
+      #(CLK_HIGH_PS) clk = 1'b0;
+    end
+  end
+
+  initial begin
+    rst_n       = 1'b0;
+    tick        = '0;
+    cycles      = 0;
+    start_ps    = 0;
+    reset_count = 0;
+    reset_edges = 0;
+    reset_clean = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (!rst_n) begin
+      tick <= '0;
+      start_ps = longint'($time);
+    end else begin
+      tick <= tick + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycles > cycle_budget) begin
+      fail($sformatf("watchdog: cycle budget of %0d spent", cycle_budget));
+      finish_test();
+    end
+    if (stop_requested) begin
+      $display("too many failures, stopping");
+      finish_test();
+    end
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  bcy_top u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_s_awvalid (s_awvalid),
+      .o_s_awready (s_awready),
+      .i_s_awaddr  (s_awaddr),
+      .i_s_awprot  (s_awprot),
+      .i_s_wvalid  (s_wvalid),
+      .o_s_wready  (s_wready),
+      .i_s_wdata   (s_wdata),
+      .i_s_wstrb   (s_wstrb),
+      .o_s_bvalid  (s_bvalid),
+      .i_s_bready  (s_bready),
+      .o_s_bresp   (s_bresp),
+      .i_s_arvalid (s_arvalid),
+      .o_s_arready (s_arready),
+      .i_s_araddr  (s_araddr),
+      .i_s_arprot  (s_arprot),
+      .o_s_rvalid  (s_rvalid),
+      .i_s_rready  (s_rready),
+      .o_s_rdata   (s_rdata),
+      .o_s_rresp   (s_rresp),
+      .o_m_arvalid (m_arvalid),
+      .i_m_arready (m_arready),
+      .o_m_araddr  (m_araddr),
+      .o_m_arlen   (m_arlen),
+      .o_m_arsize  (m_arsize),
+      .o_m_arburst (m_arburst),
+      .o_m_arid    (m_arid),
+      .o_m_arcache (m_arcache),
+      .o_m_arprot  (m_arprot),
+      .i_m_rvalid  (m_rvalid),
+      .o_m_rready  (m_rready),
+      .i_m_rdata   (m_rdata),
+      .i_m_rresp   (m_rresp),
+      .i_m_rlast   (m_rlast),
+      .i_m_rid     (m_rid),
+      .i_det       (det),
+      .i_trigger   (trigger),
+      .o_dac_valid (dac_valid),
+      .i_dac_ready (dac_ready),
+      .o_dac_data  (dac_data),
+      .o_dac_pair  (dac_pair),
+      .o_dac_update(dac_update),
+      .o_ttl       (ttl),
+      .o_irq       (irq)
+  );
+
+  // ==========================================================================
+  // Register master and host memory
+  // ==========================================================================
+
+  tb_axil_master u_axil (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_awvalid(s_awvalid),
+      .i_awready(s_awready),
+      .o_awaddr (s_awaddr),
+      .o_awprot (s_awprot),
+      .o_wvalid (s_wvalid),
+      .i_wready (s_wready),
+      .o_wdata  (s_wdata),
+      .o_wstrb  (s_wstrb),
+      .i_bvalid (s_bvalid),
+      .o_bready (s_bready),
+      .i_bresp  (s_bresp),
+      .o_arvalid(s_arvalid),
+      .i_arready(s_arready),
+      .o_araddr (s_araddr),
+      .o_arprot (s_arprot),
+      .i_rvalid (s_rvalid),
+      .o_rready (s_rready),
+      .i_rdata  (s_rdata),
+      .i_rresp  (s_rresp)
+  );
+
+  tb_host_mem u_host (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_arvalid(m_arvalid),
+      .o_arready(m_arready),
+      .i_araddr (m_araddr),
+      .i_arlen  (m_arlen),
+      .i_arsize (m_arsize),
+      .i_arburst(m_arburst),
+      .i_arid   (m_arid),
+      .i_arcache(m_arcache),
+      .i_arprot (m_arprot),
+      .o_rvalid (m_rvalid),
+      .i_rready (m_rready),
+      .o_rdata  (m_rdata),
+      .o_rresp  (m_rresp),
+      .o_rlast  (m_rlast),
+      .o_rid    (m_rid)
+  );
+
+  // ==========================================================================
+  // DAC arrays
+  // ==========================================================================
+
+  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][CODE_W-1:0] dac_code;
+  logic        [   N_ELEC-1:0][     CODE_W-1:0]             applied;
+  logic        [   N_ELEC-1:0][      FIR_W-1:0]             fir0;
+  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][ FIR_W-1:0] stream_fir0;
+
+  int unsigned                                              dac_mode;
+  int unsigned                                              dac_stall_pct;
+  longint                                                   dac_ready_tick;
+  longint                                                   overrun_frame;
+  logic        [N_STREAMS-1:0]                              overrun_streams;
+
+  int unsigned                                              windows_within  [N_STREAMS];
+  int unsigned                                              windows_beyond  [N_STREAMS];
+  int unsigned                                              stall_max       [N_STREAMS];
+  real                                                      line_step_max   [N_STREAMS];
+
+  for (genvar t = 0; t < N_STREAMS; t++) begin : g_dac
+    tb_dac_stream #(
+        .STREAM(t)
+    ) u_dac (
+        .i_clk           (clk),
+        .i_rst_n         (rst_n),
+        .i_tick          (tick),
+        .i_valid         (dac_valid[t]),
+        .o_ready         (dac_ready[t]),
+        .i_data          (dac_data[t]),
+        .i_pair          (dac_pair[t]),
+        .i_update        (dac_update),
+        .o_code          (dac_code[t]),
+        .i_mode          (dac_mode),
+        .i_stall_pct     (dac_stall_pct),
+        .i_overrun_frame (overrun_frame),
+        .i_overrun_enable(overrun_streams[t]),
+        .i_fir0          (stream_fir0[t]),
+        .i_ready_tick    (dac_ready_tick)
+    );
+
+    always @(u_sb.withheld_event) begin
+      u_dac.withheld();
+    end
+
+    always_comb begin
+      windows_within[t] = u_dac.windows_within;
+      windows_beyond[t] = u_dac.windows_beyond;
+      stall_max[t]      = u_dac.stall_max;
+      line_step_max[t]  = u_dac.line_step_max;
+    end
+  end
+
+  // Electrode e is channel e / 12 of stream e % 12
+  for (genvar e = 0; e < N_ELEC; e++) begin : g_applied
+    assign applied[e]                            = dac_code[e%N_STREAMS][e/N_STREAMS];
+    assign stream_fir0[e%N_STREAMS][e/N_STREAMS] = fir0[e];
+  end
+
+  // ==========================================================================
+  // Detectors
+  // ==========================================================================
+
+  tb_det_driver u_det (
+      .o_det    (det),
+      .o_trigger(trigger)
+  );
+
+  // ==========================================================================
+  // Probes inside the top level
+  // ==========================================================================
+
+  // Used for decision and start times, end positions and coverage only
+  logic        [  N_DET-1:0] probe_dec_valid;
+  result_t     [  N_DET-1:0] probe_dec;
+  logic        [N_LANES-1:0] probe_go;
+  pos_t        [N_LANES-1:0] probe_pos;
+  pos_t        [N_LANES-1:0] probe_vel;
+  loc_t        [N_LANES-1:0] probe_loc;
+  lane_ctx_t   [N_LANES-1:0] probe_lane_ctx;
+  lane_state_e [N_LANES-1:0] probe_lane_state;
+  logic                      probe_abort;
+  logic                      probe_bank;
+  tbl_wr_t                   probe_tbl_wr;
+  logic                      probe_lane_cmd_valid;
+  logic                      probe_lane_cmd_ready;
+  lane_cmd_t                 probe_lane_cmd;
+  logic                      probe_win_cmd_valid;
+  logic                      probe_win_cmd_ready;
+  win_cmd_t                  probe_win_cmd;
+  zone_cfg_t   [  N_DET-1:0] probe_zone_cfg;
+
+  assign probe_dec_valid      = u_dut.dec_valid;
+  assign probe_dec            = u_dut.dec;
+  assign probe_go             = u_dut.lane_go;
+  assign probe_pos            = u_dut.pos;
+  assign probe_vel            = u_dut.vel;
+  assign probe_loc            = u_dut.loc;
+  assign probe_lane_ctx       = u_dut.lane_ctx;
+  assign probe_lane_state     = u_dut.lane_state;
+  assign probe_abort          = u_dut.abort;
+  assign probe_bank           = u_dut.bank;
+  assign probe_tbl_wr         = u_dut.tbl_wr;
+  assign probe_lane_cmd_valid = u_dut.lane_cmd_valid;
+  assign probe_lane_cmd_ready = u_dut.lane_cmd_ready;
+  assign probe_lane_cmd       = u_dut.lane_cmd;
+  assign probe_win_cmd_valid  = u_dut.win_cmd_valid;
+  assign probe_win_cmd_ready  = u_dut.win_cmd_ready;
+  assign probe_win_cmd        = u_dut.win_cmd;
+  assign probe_zone_cfg       = u_dut.zone_cfg;
+
+  // ==========================================================================
+  // Scoreboard and coverage
+  // ==========================================================================
+
+  tb_scoreboard u_sb (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_tick     (tick),
+      .i_update   (dac_update),
+      .i_applied  (applied),
+      .i_ttl      (ttl),
+      .i_dec_valid(probe_dec_valid),
+      .i_dec      (probe_dec),
+      .i_go       (probe_go),
+      .i_pos      (probe_pos),
+      .i_abort    (probe_abort),
+      .i_bank     (probe_bank),
+      .i_tbl_wr   (probe_tbl_wr),
+      .o_fir0     (fir0)
+  );
+
+  tb_cover u_cover (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_tick          (tick),
+      .i_lane_state    (probe_lane_state),
+      .i_lane_ctx      (probe_lane_ctx),
+      .i_loc           (probe_loc),
+      .i_pos           (probe_pos),
+      .i_vel           (probe_vel),
+      .i_go            (probe_go),
+      .i_lane_cmd_valid(probe_lane_cmd_valid),
+      .i_lane_cmd_ready(probe_lane_cmd_ready),
+      .i_lane_cmd      (probe_lane_cmd),
+      .i_win_cmd_valid (probe_win_cmd_valid),
+      .i_win_cmd_ready (probe_win_cmd_ready),
+      .i_win_cmd       (probe_win_cmd),
+      .i_zone_cfg      (probe_zone_cfg),
+      .i_dec_valid     (probe_dec_valid),
+      .i_dec           (probe_dec),
+      .i_bank          (probe_bank),
+      .i_abort         (probe_abort),
+      .i_tbl_wr        (probe_tbl_wr)
+  );
+
+  // ==========================================================================
+  // Outputs in reset
+  // ==========================================================================
+
+  // From the second reset edge on, nothing may be accepted or offered
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reset_edges = 0;
+    end else begin
+      if (reset_edges > 0) begin
+        logic [15:0] bad;
+        bad = {
+          s_awready,
+          s_wready,
+          s_arready,
+          s_bvalid,
+          s_rvalid,
+          m_arvalid,
+          m_rready,
+          |dac_valid,
+          dac_update,
+          |ttl,
+          irq,
+          5'b0
+        };
+        if (bad != '0 && reset_clean) begin
+          reset_clean = 1'b0;
+          fail($sformatf(
+               {
+                 "outputs not quiet in reset, awready wready arready bvalid rvalid ",
+                 "m_arvalid m_rready dac_valid update ttl irq = %b"
+               },
+               bad[15:5]
+               ));
+        end
+      end
+      reset_edges++;
+    end
+  end
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
+                           input logic [1:0] expected = RESP_OKAY);
+    logic [1:0] resp;
+    bit         done;
+    u_axil.write(addr, data, resp, done);
+    if (done) begin
+      check(resp == expected, $sformatf(
+            "write 0x%04h: response %0d, expected %0d", addr, resp, expected));
+    end
+  endtask
+
+  task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data,
+                          input logic [1:0] expected = RESP_OKAY);
+    logic [1:0] resp;
+    bit         done;
+    u_axil.read(addr, data, resp, done);
+    if (done) begin
+      check(resp == expected, $sformatf(
+            "read 0x%04h: response %0d, expected %0d", addr, resp, expected));
+    end
+  endtask
+
+  task automatic reg_expect(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] mask,
+                            input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    int unsigned epoch;
+    epoch = reset_count;
+    reg_read(addr, data);
+    if (reset_count != epoch) begin
+      return;
+    end
+    check((data & mask) == (expected & mask), $sformatf(
+          "%s: 0x%04h reads %s, expected %s under mask %s",
+          what,
+          addr,
+          hex32(
+              data
+          ),
+          hex32(
+              expected
+          ),
+          hex32(
+              mask
+          )
+          ));
+  endtask
+
+  // Next rising edge that starts cycle `value`; the caller sits at an edge
+  task automatic wait_cycle_of(input longint unsigned value, input int unsigned epoch);
+    while (longint'(tick) + 1 < longint'(value) && reset_count == epoch) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  // Reset for hold cycles with a write and a read offered throughout, then
+  // complete both in the first cycle after reset
+  task automatic apply_reset(input int unsigned hold);
+    logic [31:0] id;
+    logic [ 1:0] rresp;
+    logic [ 1:0] wresp;
+    bit          rdone;
+    bit          wdone;
+    logic [31:0] start_value;
+
+    @(posedge clk);
+    rst_n <= 1'b0;
+    reset_count++;
+    reset_clean = 1'b1;
+    u_sb.disarm();
+    u_det.stop();
+    repeat (2) @(posedge clk);
+    start_value = 32'(1 + rnd(16383));
+    u_axil.offer(REG_SEQ_START, start_value, REG_ID);
+    repeat (hold) @(posedge clk);
+    rst_n <= 1'b1;
+
+    fork
+      u_axil.read(REG_ID, id, rresp, rdone, 1'b1);
+      u_axil.write(REG_SEQ_START, start_value, wresp, wdone, 1'b1);
+    join
+    check(reset_clean, "outputs quiet and nothing accepted in reset");
+    check(rdone && rresp == RESP_OKAY && id == ID_VALUE, $sformatf(
+          "ID offered in the first cycle after reset reads %s resp %0d", hex32(id), rresp));
+    check(wdone && wresp == RESP_OKAY, $sformatf(
+          "write offered in the first cycle after reset answered %0d", wresp));
+    reg_expect(REG_SEQ_START, 32'h3fff, start_value, "SEQ_START written in the first cycle");
+    reg_write(REG_SEQ_START, 32'h0);
+    reg_expect(REG_STATUS, 32'hff, STATUS_RESET, "STATUS after reset");
+  endtask
+
+  // ==========================================================================
+  // Case
+  // ==========================================================================
+
+  string                  case_dir;
+  longint unsigned        run_ticks;
+  bit                     case_running;
+  bit                     test_done;
+
+  logic            [31:0] dma_addr_lo;
+  logic            [31:0] dma_addr_hi;
+  logic            [31:0] dma_length;
+  longint unsigned        dma_words_pushed;
+  longint                 run_by;
+
+  result_rec_t            popped_results   [$];
+  fault_rec_t             popped_faults    [$];
+
+  // Optional keys of the case; plusargs given on the command line win
+  function automatic void read_case_keys();
+    longint value;
+    value = bcy_model_param("latency_ttl");
+    if (value >= 0 && u_sb.latency_ttl < 0) begin
+      u_sb.latency_ttl = int'(value);
+    end
+    value = bcy_model_param("latency_lane");
+    if (value >= 0 && u_sb.latency_lane < 0) begin
+      u_sb.latency_lane = int'(value);
+    end
+    value = bcy_model_param("dma_err_addr");
+    if (value >= 0) begin
+      u_host.err_addr = value;
+      u_host.err_resp = RESP_SLVERR;
+    end
+    value = bcy_model_param("dac_ready_tick");
+    if (value >= 0) begin
+      dac_ready_tick = value;
+    end
+    run_by = bcy_model_param("run_by");
+  endfunction
+
+  // Planned endpoints from the generator's plan, independent of the model
+  function automatic void read_plan();
+    int fd;
+    u_sb.endpoints.delete();
+    fd = $fopen({case_dir, "/plan.txt"}, "r");
+    if (fd == 0) begin
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      string  line;
+      string  op;
+      int     lane;
+      int     desc;
+      longint frame;
+      longint steps;
+      longint settle;
+      pos_t   first;
+      pos_t   last;
+      if ($fgets(line, fd) == 0) begin
+        break;
+      end
+      if ($sscanf(
+              line,
+              "start lane %d desc %d op %s frame %d steps %d settle %d start %h end %h",
+              lane,
+              desc,
+              op,
+              frame,
+              steps,
+              settle,
+              first,
+              last
+          ) == 8) begin
+        u_sb.add_endpoint(lane, frame + steps, last);
+        note($sformatf(
+             "plan: lane %0d %s desc %0d frame %0d from 0x%016h to 0x%016h, settle %0d",
+             lane,
+             op,
+             desc,
+             frame,
+             first,
+             last,
+             settle
+             ));
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void load_pulses();
+    int count;
+    count = bcy_model_pulse_count();
+    for (int i = 0; i < count; i++) begin
+      int     channel;
+      longint rise_tick;
+      longint fall_tick;
+      void'(bcy_model_pulse(i, channel, rise_tick, fall_tick));
+      u_det.add(channel, rise_tick, fall_tick, start_ps);
+    end
+    u_det.prepare();
+  endfunction
+
+  // Track DMA descriptors, so the host memory can check every read address
+  function automatic void snoop_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
+    case (addr)
+      REG_DMA_ADDR_LO: dma_addr_lo = data;
+      REG_DMA_ADDR_HI: dma_addr_hi = data;
+      REG_DMA_LENGTH: dma_length = data;
+      REG_DMA_PUSH: begin
+        if (!data[0]) begin
+          u_host.add_range({dma_addr_hi, dma_addr_lo}, int'(dma_length[13:0]));
+          dma_words_pushed += longint'(dma_length[13:0]);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  task automatic run_script(input int unsigned epoch);
+    int count;
+    bit timed;
+    count = bcy_model_reg_count();
+    timed = 1'b0;
+    for (int i = 0; i < count && reset_count == epoch; i++) begin
+      int            kind;
+      int            addr;
+      int            data;
+      int            mask;
+      longint        value;
+      logic   [31:0] rdata;
+      void'(bcy_model_reg_op(i, kind, addr, data, mask, value));
+      case (kind)
+        BCY_OP_WRITE: begin
+          snoop_write(REG_ADDR_W'(addr), data);
+          reg_write(REG_ADDR_W'(addr), data);
+          // The model's start frames hold only if the set-up starts the
+          // sequencer in time
+          if (!timed && REG_ADDR_W'(addr) == REG_CTRL && data[0] && run_by >= 0 &&
+              reset_count == epoch) begin
+            check(longint'(tick) <= run_by, $sformatf(
+                  "set-up wrote CTRL.RUN at tick %0d, after run_by %0d", tick, run_by));
+          end
+        end
+        BCY_OP_READ: begin
+          reg_expect(REG_ADDR_W'(addr), mask, data, $sformatf("script line %0d", i));
+        end
+        BCY_OP_POLL: begin
+          longint unsigned limit;
+          limit = cycles + POLL_LIMIT;
+          forever begin
+            reg_read(REG_ADDR_W'(addr), rdata);
+            if ((rdata & mask) == (data & mask) || reset_count != epoch) begin
+              break;
+            end
+            if (cycles > limit) begin
+              fail($sformatf(
+                   "script line %0d: 0x%04h still %s after %0d cycles",
+                   i,
+                   addr,
+                   hex32(
+                       rdata
+                   ),
+                   POLL_LIMIT
+                   ));
+              break;
+            end
+          end
+        end
+        BCY_OP_IDLE: begin
+          repeat (int'(value)) @(posedge clk);
+        end
+        BCY_OP_TIME: begin
+          timed = 1'b1;
+          check(longint'(tick) + 1 <= value, $sformatf(
+                "script line %0d: set-up still running at tick %0d, due by %0d", i, tick, value));
+          wait_cycle_of(value, epoch);
+        end
+        default: fail($sformatf("script line %0d: unknown operation %0d", i, kind));
+      endcase
+    end
+  endtask
+
+  // Pop both queues dry
+  task automatic drain_queues();
+    logic [31:0] data;
+    popped_results.delete();
+    popped_faults.delete();
+    for (int i = 0; i < 4096; i++) begin
+      result_rec_t record;
+      reg_read(REG_RESULT_POP, data);
+      if (!data[31]) begin
+        break;
+      end
+      record.channel = data[28:24];
+      record.window  = data[7:0];
+      record.result  = result_e'(data[18:16]);
+      popped_results.push_back(record);
+      u_cover.sample_result(int'(data[18:16]));
+    end
+    for (int i = 0; i < 4096; i++) begin
+      fault_rec_t record;
+      reg_read(REG_FAULT_POP, data);
+      if (!data[31]) begin
+        break;
+      end
+      record.code  = fault_e'(data[28:24]);
+      record.index = data[23:16];
+      record.frame = data[15:0];
+      popped_faults.push_back(record);
+      u_cover.sample_fault(int'(data[28:24]));
+    end
+  endtask
+
+  task automatic end_of_case();
+    logic [31:0] data;
+    bit          dma_faults;
+
+    u_sb.disarm();
+    drain_queues();
+
+    u_sb.check_results(popped_results);
+    u_sb.check_faults(popped_faults);
+    u_sb.check_ttl();
+    u_sb.check_lanes();
+    u_sb.check_latency();
+    u_sb.report_frames();
+
+    reg_read(REG_STATUS, data);
+    if (u_sb.withheld_seen) begin
+      check(data[2], "STATUS.ABORT clear after an underrun");
+    end else begin
+      check(int'(data[2]) == bcy_model_aborted(), $sformatf(
+            "STATUS.ABORT %0d, model %0d", data[2], bcy_model_aborted()));
+      reg_expect(REG_CLAMP_COUNT, 32'hffff, 32'(bcy_model_clamp_count()), "CLAMP_COUNT");
+      for (int l = 0; l < N_LANES; l++) begin
+        reg_expect(REG_LANE_STATE + REG_ADDR_W'(4 * l), 32'hf, 32'(bcy_model_end_state(l)),
+                   $sformatf("LANE_STATE %0d", l));
+      end
+    end
+
+    dma_faults = 1'b0;
+    for (int i = 0; i < bcy_model_fault_count(); i++) begin
+      int code;
+      int index;
+      int frame_lo;
+      int frame_hi;
+      void'(bcy_model_fault(i, code, index, frame_lo, frame_hi));
+      if (code == int'(FLT_DMA_ERROR) || code == int'(FLT_DMA_REFUSED)) begin
+        dma_faults = 1'b1;
+        note($sformatf(
+             "model fault %0d index %0d in frames %0d to %0d", code, index, frame_lo, frame_hi));
+      end
+    end
+    if (!dma_faults) begin
+      check(u_host.beats == dma_words_pushed, $sformatf(
+            "DMA read %0d words, descriptors pushed %0d", u_host.beats, dma_words_pushed));
+    end
+    $display("dma: %0d bursts, %0d beats, at most %0d outstanding", u_host.bursts, u_host.beats,
+             u_host.max_outstanding);
+  endtask
+
+  // One run of the case from tick zero; returns early on a reset
+  task automatic run_case(output bit completed);
+    int unsigned epoch;
+    epoch            = reset_count;
+    completed        = 1'b0;
+    case_running     = 1'b1;
+    dma_words_pushed = 0;
+    u_host.restart();
+    u_sb.arm(1'b1);
+    read_plan();
+    load_pulses();
+    u_det.start();
+
+    run_script(epoch);
+    wait_cycle_of(run_ticks, epoch);
+    if (reset_count == epoch) begin
+      end_of_case();
+      completed = 1'b1;
+    end
+    case_running = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  `include "tb_tests.svh"
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  task automatic finish_test();
+    int unsigned worst_stall;
+    real         worst_step;
+
+    if (test_done) begin
+      return;
+    end
+    test_done   = 1'b1;
+    worst_stall = 0;
+    worst_step  = 0.0;
+    for (int t = 0; t < N_STREAMS; t++) begin
+      if (windows_within[t] > 0) begin
+        u_cover.hit(u_cover.HIT_STALL_WITHIN_SLACK);
+      end
+      if (windows_beyond[t] > 0) begin
+        u_cover.hit(u_cover.HIT_STALL_BEYOND_SLACK);
+      end
+      if (stall_max[t] > worst_stall) begin
+        worst_stall = stall_max[t];
+      end
+      if (line_step_max[t] > worst_step) begin
+        worst_step = line_step_max[t];
+      end
+    end
+    $display("dac: longest backpressure %0d cycles, largest line filter step %0.2f codes",
+             worst_stall, worst_step);
+    u_cover.report();
+    if (n_pass == 0 && n_fail == 0) begin
+      fail("no check ran");
+    end
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail > 0) begin
+      $fatal(1, "test failed");
+    end
+    $finish;
+  endtask
+
+  initial begin
+    string       test_name;
+    int unsigned seed;
+    int unsigned reset_mid;
+    longint      budget;
+    bit          completed;
+    int unsigned flag;
+
+    counters_init();
+    test_done       = 1'b0;
+    case_running    = 1'b0;
+    dac_mode        = 0;
+    dac_stall_pct   = 30;
+    overrun_frame   = -1;
+    overrun_streams = '0;
+    run_ticks       = 0;
+    dma_addr_lo     = '0;
+    dma_addr_hi     = '0;
+    dma_length      = '0;
+    dac_ready_tick  = -1;
+    run_by          = -1;
+    cycle_budget    = 2_000_000;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = $urandom();
+    end
+    rng_seed(seed);
+    if ($value$plusargs("verbose=%d", flag)) begin
+      verbose = flag != 0;
+    end
+    void'($value$plusargs("max_fail=%d", max_fail));
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "case";
+    end
+    if (!$value$plusargs("reset_mid=%d", reset_mid)) begin
+      reset_mid = 0;
+    end
+    void'($value$plusargs("dac_stress=%d", dac_mode));
+    void'($value$plusargs("stall_pct=%d", dac_stall_pct));
+    if ($value$plusargs("axi_fixed=%d", flag)) begin
+      u_axil.random_timing = flag == 0;
+    end
+    void'($value$plusargs("lat_ttl=%d", u_sb.latency_ttl));
+    void'($value$plusargs("lat_lane=%d", u_sb.latency_lane));
+
+    if ($value$plusargs("case=%s", case_dir)) begin
+      if (bcy_model_open(case_dir) != 0) begin
+        fail($sformatf("model cannot open case %s: %s", case_dir, bcy_model_error()));
+        finish_test();
+      end
+      bcy_model_summary();
+      run_ticks        = longint'(bcy_model_run_ticks());
+      u_host.use_model = 1'b1;
+      read_case_keys();
+      cycle_budget = (reset_mid != 0 ? 3 : 1) * run_ticks + 4 * POLL_LIMIT;
+    end else if (test_name == "case") begin
+      fail("no +case=DIR and no +test=NAME given");
+      finish_test();
+    end
+    if ($value$plusargs("cycles=%d", budget)) begin
+      cycle_budget = budget;
+    end
+    $display("test %s, seed %0d, dac_stress %0d, reset_mid %0d, budget %0d cycles", test_name,
+             seed, dac_mode, reset_mid, cycle_budget);
+
+    apply_reset(8 + rnd(8));
+
+    case (test_name)
+      "regs":      test_regs();
+      "dma_error": test_dma_error();
+      default: begin
+        if (dac_mode == 2) begin
+          test_underrun();
+        end else if (reset_mid != 0) begin
+          test_reset_mid();
+        end else begin
+          run_case(completed);
+          check(completed, "case did not complete");
+        end
+      end
+    endcase
+    finish_test();
+  end
+
+endmodule

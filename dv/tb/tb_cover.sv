@@ -1,0 +1,456 @@
+// ============================================================================
+// tb_cover.sv : cover points of the test plan's corner cases
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_cover
+  import bcy_pkg::*;
+  import tb_pkg::*;
+(
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic [63:0] i_tick,
+
+    // Probes inside bcy_top
+    input lane_state_e [N_LANES-1:0] i_lane_state,
+    input lane_ctx_t   [N_LANES-1:0] i_lane_ctx,
+    input loc_t        [N_LANES-1:0] i_loc,
+    input pos_t        [N_LANES-1:0] i_pos,
+    input pos_t        [N_LANES-1:0] i_vel,
+    input logic        [N_LANES-1:0] i_go,
+    input logic                      i_lane_cmd_valid,
+    input logic                      i_lane_cmd_ready,
+    input lane_cmd_t                 i_lane_cmd,
+    input logic                      i_win_cmd_valid,
+    input logic                      i_win_cmd_ready,
+    input win_cmd_t                  i_win_cmd,
+    input zone_cfg_t   [  N_DET-1:0] i_zone_cfg,
+    input logic        [  N_DET-1:0] i_dec_valid,
+    input result_t     [  N_DET-1:0] i_dec,
+    input logic                      i_bank,
+    input logic                      i_abort,
+    input tbl_wr_t                   i_tbl_wr
+);
+
+  // ==========================================================================
+  // Hit counts, printed at the end of every test
+  // ==========================================================================
+
+  typedef enum int {
+    HIT_KNOT_EXACT,
+    HIT_KNOT_ULP_BELOW,
+    HIT_FIRST_KNOT,
+    HIT_LAST_KNOT,
+    HIT_REVERSAL,
+    HIT_JUNCTION_SAME_FRAME,
+    HIT_JUNCTION_CROSSING,
+    HIT_DEADLOCK,
+    HIT_GATE_CLOSE_MID_WINDOW,
+    HIT_GATE_CLOSE_AT_THRESHOLD,
+    HIT_SWAP_MID_TRANSPORT,
+    HIT_ABORT_IN_PASS,
+    HIT_STALL_WITHIN_SLACK,
+    HIT_STALL_BEYOND_SLACK,
+    HIT_RESET_MID_TRAFFIC,
+    HIT_SAME_CYCLE_READ_WRITE,
+    HIT_DMA_ERROR,
+    HIT_COUNT
+  } hit_e;
+
+  longint unsigned hits[HIT_COUNT];
+
+  initial begin
+    foreach (hits[i]) begin
+      hits[i] = 0;
+    end
+  end
+
+  function automatic void hit(input hit_e which);
+    hits[which]++;
+  endfunction
+
+  function automatic void report();
+    string line;
+    line = "cover:";
+    for (int i = 0; i < HIT_COUNT; i++) begin
+      hit_e  which;
+      string name;
+      which = hit_e'(i);
+      name  = which.name();
+      line  = {line, $sformatf(" %s=%0d", name.substr(4, name.len() - 1).tolower(), hits[i])};
+    end
+    $display("%s", line);
+  endfunction
+
+  function automatic bit moving(input lane_state_e state);
+    return state inside {LANE_MOVE, LANE_APPROACH, LANE_PASS, LANE_EXIT, LANE_SPLIT, LANE_MERGE};
+  endfunction
+
+  function automatic bit fanout();
+    return i_tick[3:0] == PHASE_W'(PH_FANOUT);
+  endfunction
+
+  // ==========================================================================
+  // Locate corners
+  // ==========================================================================
+
+  covergroup cg_locate with function sample (int unsigned locate_corner);
+    option.per_instance = 1;
+    cp_corner: coverpoint locate_corner {
+      bins inside_segment = {0};
+      bins knot_exact = {1};
+      bins ulp_below = {2};
+      bins first_knot = {3};
+      bins last_knot = {4};
+      bins outside = {5};
+    }
+  endgroup
+
+  cg_locate    cov_locate = new();
+
+  pos_t        vel_prev           [N_LANES];
+  lane_state_e state_prev         [N_LANES];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (vel_prev[l]) begin
+        vel_prev[l]   = '0;
+        state_prev[l] = LANE_IDLE;
+      end
+    end else if (fanout()) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        if (i_lane_ctx[l].eval) begin
+          int unsigned corner;
+          int unsigned last_knot;
+          last_knot = int'(i_lane_ctx[l].stride) - 1;
+          if (i_loc[l].outside) begin
+            corner = 5;
+          end else if (i_loc[l].u == '1) begin
+            corner = 2;
+            hit(HIT_KNOT_ULP_BELOW);
+          end else if (i_loc[l].u == '0 && i_loc[l].k == '0) begin
+            corner = 3;
+            hit(HIT_FIRST_KNOT);
+          end else if (i_loc[l].u == '0 && int'(i_loc[l].k) == last_knot) begin
+            corner = 4;
+            hit(HIT_LAST_KNOT);
+          end else if (i_loc[l].u == '0) begin
+            corner = 1;
+            hit(HIT_KNOT_EXACT);
+          end else begin
+            corner = 0;
+          end
+          cov_locate.sample(corner);
+        end
+
+        // Reversal: the step changes sign while the lane keeps moving
+        if (moving(
+                i_lane_state[l]
+            ) && moving(
+                state_prev[l]
+            ) && vel_prev[l] != '0 && i_vel[l] != '0 && vel_prev[l][63] != i_vel[l][63]) begin
+          hit(HIT_REVERSAL);
+        end
+        vel_prev[l]   = i_vel[l];
+        state_prev[l] = i_lane_state[l];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Junction requests
+  // ==========================================================================
+
+  // Junction sets of the descriptors, from the table writes
+  logic   [        1:0][DESC_DEPTH-1:0][N_JUNC-1:0] desc_junctions;
+  logic   [        1:0][DESC_DEPTH-1:0][       3:0] desc_kind;
+
+  // Last approach of each lane
+  logic   [N_LANES-1:0][    N_JUNC-1:0]             lane_junctions;
+  longint                                           lane_request_frame[N_LANES];
+
+  covergroup cg_junction with function sample (int unsigned junction_contention);
+    option.per_instance = 1;
+    cp_contention: coverpoint junction_contention {
+      bins alone = {0}; bins same_frame = {1}; bins crossing = {2};
+    }
+  endgroup
+
+  cg_junction cov_junction = new();
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_tbl_wr.valid && i_tbl_wr.table_id == TBL_DESC &&
+        i_tbl_wr.addr[1:0] == 2'd0) begin
+      int index;
+      index = int'(i_tbl_wr.addr[TBL_ADDR_W-1:2]);
+      if (index < int'(DESC_DEPTH)) begin
+        desc_kind[i_tbl_wr.bank][index]      = i_tbl_wr.data[3:0];
+        desc_junctions[i_tbl_wr.bank][index] = i_tbl_wr.data[31:24];
+      end
+    end
+  end
+
+  // A lane claims the junctions of its approach from the command until its
+  // exit has played; a second approach on one of them meets the claim
+  lane_state_e junction_state_prev[N_LANES];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_junctions = '0;
+      foreach (lane_request_frame[l]) begin
+        lane_request_frame[l]  = -1;
+        junction_state_prev[l] = LANE_IDLE;
+      end
+    end else begin
+      for (int l = 0; l < N_LANES; l++) begin
+        if ((junction_state_prev[l] == LANE_EXIT && i_lane_state[l] != LANE_EXIT) ||
+            i_lane_state[l] == LANE_ABORT) begin
+          lane_junctions[l] = '0;
+        end
+        junction_state_prev[l] = i_lane_state[l];
+      end
+
+      if (i_lane_cmd_valid && i_lane_cmd_ready && i_lane_cmd.op inside {LCMD_START, LCMD_ARM}) begin
+        int unsigned              desc;
+        int unsigned              lane;
+        longint                   frame;
+        logic        [N_JUNC-1:0] junctions;
+        int unsigned              contention;
+        desc       = int'(i_lane_cmd.desc_a);
+        lane       = int'(i_lane_cmd.lane);
+        frame      = longint'(i_lane_cmd.time_stamp >> 4);
+        junctions  = desc_junctions[i_bank][desc];
+        contention = 0;
+        if (desc_kind[i_bank][desc] == KIND_APPROACH && junctions != '0) begin
+          for (int other = 0; other < N_LANES; other++) begin
+            if (other != lane && (lane_junctions[other] & junctions) != '0) begin
+              if (lane_request_frame[other] == frame) begin
+                contention = 1;
+                hit(HIT_JUNCTION_SAME_FRAME);
+              end else begin
+                contention = 2;
+                hit(HIT_JUNCTION_CROSSING);
+              end
+            end
+          end
+          lane_junctions[lane]     = junctions;
+          lane_request_frame[lane] = frame;
+          cov_junction.sample(contention);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Gates and decisions
+  // ==========================================================================
+
+  localparam longint GATE_HISTORY = 64;
+
+  // Gate of the last frames per channel, indexed by frame modulo the history
+  bit     gate        [N_DET] [GATE_HISTORY];
+  longint window_first[N_DET];
+  longint window_last [N_DET];
+
+  covergroup cg_gate with function sample (int unsigned gate_event);
+    option.per_instance = 1;
+    cp_event: coverpoint gate_event {
+      bins close_mid_window = {0}; bins decide_while_open = {1}; bins decide_at_close = {2};
+    }
+  endgroup
+
+  cg_gate cov_gate = new();
+
+  function automatic bit gate_open(input int ch);
+    zone_cfg_t zone;
+    pos_t      speed;
+    zone  = i_zone_cfg[ch];
+    speed = i_vel[zone.lane][63] ? -i_vel[zone.lane] : i_vel[zone.lane];
+    return $signed(
+        i_pos[zone.lane]
+    ) >= $signed(
+        zone.x_lo
+    ) && $signed(
+        i_pos[zone.lane]
+    ) <= $signed(
+        zone.x_hi
+    ) && $signed(
+        speed
+    ) < $signed(
+        zone.v_max
+    );
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (window_first[ch]) begin
+        window_first[ch] = -1;
+        window_last[ch]  = -1;
+      end
+    end else begin
+      longint frame;
+      frame = longint'(i_tick >> 4);
+
+      if (i_win_cmd_valid && i_win_cmd_ready) begin
+        int ch;
+        ch               = int'(i_win_cmd.channel);
+        window_first[ch] = longint'((i_win_cmd.time_stamp + 15) >> 4);
+        window_last[ch]  = window_first[ch] + longint'(i_win_cmd.length) - 1;
+      end
+
+      if (fanout()) begin
+        for (int ch = 0; ch < N_DET; ch++) begin
+          gate[ch][int'(frame%GATE_HISTORY)] = gate_open(ch);
+          if (frame > window_first[ch] && frame <= window_last[ch] &&
+              gate[ch][int'((frame-1)%GATE_HISTORY)] && !gate[ch][int'(frame%GATE_HISTORY)]) begin
+            hit(HIT_GATE_CLOSE_MID_WINDOW);
+            cov_gate.sample(0);
+          end
+        end
+      end
+
+      // A decision names the interval that ended up to 4 cycles before it
+      for (int ch = 0; ch < N_DET; ch++) begin
+        if (i_dec_valid[ch] && i_dec[ch].result inside {RES_BRIGHT, RES_DARK}) begin
+          longint ended;
+          longint interval;
+          ended    = longint'(i_tick) - STROBE_TICK - 16 - longint'(i_zone_cfg[ch].gate_delay);
+          interval = ended >= 0 ? ended / 16 : -1;
+          if (interval >= 0 && ended - 16 * interval <= 4 &&
+              frame - interval < GATE_HISTORY - 2) begin
+            if (gate[ch][int'(interval%GATE_HISTORY)] && interval + 1 <= window_last[ch] &&
+                !gate[ch][int'((interval+1)%GATE_HISTORY)] && interval + 1 < frame) begin
+              hit(HIT_GATE_CLOSE_AT_THRESHOLD);
+              cov_gate.sample(2);
+            end else begin
+              cov_gate.sample(1);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bank swap and abort
+  // ==========================================================================
+
+  logic bank_prev;
+  logic abort_prev;
+  logic pass_prev;
+  logic any_pass;
+  logic any_moving;
+
+  always_comb begin
+    any_pass   = 1'b0;
+    any_moving = 1'b0;
+    for (int l = 0; l < N_LANES; l++) begin
+      any_pass |= i_lane_state[l] == LANE_PASS;
+      any_moving |= moving(i_lane_state[l]);
+    end
+  end
+
+  // Lane states may change on the edge that raises abort, so the state of
+  // the cycle before counts too
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_prev  = 1'b0;
+      abort_prev = 1'b0;
+      pass_prev  = 1'b0;
+    end else begin
+      if (i_bank != bank_prev && any_moving) begin
+        hit(HIT_SWAP_MID_TRANSPORT);
+      end
+      if (i_abort && !abort_prev && (any_pass || pass_prev)) begin
+        hit(HIT_ABORT_IN_PASS);
+      end
+      bank_prev  = i_bank;
+      abort_prev = i_abort;
+      pass_prev  = any_pass;
+    end
+  end
+
+  // ==========================================================================
+  // Results and faults, sampled as they are popped
+  // ==========================================================================
+
+  covergroup cg_record with function sample (int unsigned record_kind, int unsigned record_code);
+    option.per_instance = 1;
+    cp_result: coverpoint record_code iff (record_kind == 0) {
+      bins bright = {RES_BRIGHT};
+      bins dark = {RES_DARK};
+      bins undecided = {RES_UNDECIDED};
+      bins timeout = {RES_TIMEOUT};
+      bins aborted = {RES_ABORTED};
+    }
+    cp_fault: coverpoint record_code iff (record_kind == 1) {bins codes[] = {[1 : 17]};}
+  endgroup
+
+  cg_record cov_record = new();
+
+  function automatic void sample_result(input int unsigned result);
+    cov_record.sample(0, result);
+  endfunction
+
+  function automatic void sample_fault(input int unsigned code);
+    cov_record.sample(1, code);
+    if (code == 32'(FLT_DEADLOCK)) begin
+      hit(HIT_DEADLOCK);
+    end
+    if (code == 32'(FLT_DMA_ERROR)) begin
+      hit(HIT_DMA_ERROR);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Lanes in motion
+  // ==========================================================================
+
+  covergroup cg_lanes with function sample (int unsigned moving_lanes);
+    option.per_instance = 1;
+    cp_moving: coverpoint moving_lanes {
+      bins none = {0}; bins one = {1}; bins some = {[2 : 7]}; bins all = {8};
+    }
+  endgroup
+
+  cg_lanes cov_lanes = new();
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && fanout()) begin
+      int unsigned count;
+      count = 0;
+      for (int l = 0; l < N_LANES; l++) begin
+        if (moving(i_lane_state[l])) begin
+          count++;
+        end
+      end
+      cov_lanes.sample(count);
+    end
+  end
+
+`ifndef SYNTHESIS
+
+  // ==========================================================================
+  // Cover properties
+  // ==========================================================================
+
+  c_swap_mid_transport :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $changed(i_bank) && any_moving);
+
+  c_abort_in_pass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_abort
+  ) && (any_pass || $past(
+      any_pass
+  )));
+
+  c_all_lanes_go :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_go == '1);
+
+  c_two_decisions :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $countones(i_dec_valid) > 1);
+
+`endif
+
+endmodule

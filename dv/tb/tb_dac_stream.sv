@@ -1,0 +1,245 @@
+// ============================================================================
+// tb_dac_stream.sv : one DAC array with backpressure and line filter
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_dac_stream
+  import bcy_pkg::*;
+  import tb_pkg::*;
+#(
+    parameter int unsigned STREAM = 0
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic [           63:0]             i_tick,
+    input  logic                               i_valid,
+    output logic                               o_ready,
+    input  logic [           31:0]             i_data,
+    input  logic [     BEAT_W-1:0]             i_pair,
+    input  logic                               i_update,
+    output logic [N_STREAM_CH-1:0][CODE_W-1:0] o_code,
+
+    // Settings
+    input int unsigned                              i_mode,
+    input int unsigned                              i_stall_pct,
+    input longint                                   i_overrun_frame,
+    input logic                                     i_overrun_enable,
+    input logic        [N_STREAM_CH-1:0][FIR_W-1:0] i_fir0,
+    input longint                                   i_ready_tick
+);
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int unsigned FRAME_START = int'(STROBE_PHASE) + 1;
+
+  // Line filter, one pole per channel: y += alpha * (code - y). The
+  // pre-emphasis taps invert it, so alpha is taken as 1 / f0.
+  real                                           line_out       [N_STREAM_CH];
+  real                                           line_step_max;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  logic            [N_STREAM_CH-1:0][CODE_W-1:0] input_reg;
+  int unsigned                                   next_pair;
+  bit                                            resync;
+  int unsigned                                   budget;
+  int unsigned                                   stall_now;
+
+  // Per-window backpressure: most cycles of valid without ready, and the
+  // count of windows inside and beyond the slack
+  int unsigned                                   stall_max;
+  int unsigned                                   windows_within;
+  int unsigned                                   windows_beyond;
+  longint unsigned                               beats;
+  longint unsigned                               strobes;
+
+  initial begin
+    foreach (line_out[c]) begin
+      line_out[c] = 0.0;
+    end
+    line_step_max  = 0.0;
+    input_reg      = '0;
+    o_code         = '0;
+    o_ready        = 1'b0;
+    next_pair      = 0;
+    resync         = 1'b0;
+    budget         = SLACK_CYCLES;
+    stall_now      = 0;
+    stall_max      = 0;
+    windows_within = 0;
+    windows_beyond = 0;
+    beats          = 0;
+    strobes        = 0;
+  end
+
+  covergroup cg_stall with function sample (int unsigned stall_cycles);
+    option.per_instance = 1;
+    cp_stall: coverpoint stall_cycles {
+      bins none = {0};
+      bins under_slack = {[1 : SLACK_CYCLES - 1]};
+      bins at_slack = {SLACK_CYCLES};
+      bins beyond_slack = {[SLACK_CYCLES + 1 : $]};
+    }
+  endgroup
+
+  cg_stall cov_stall = new();
+
+  function automatic void line_filter(input int c);
+    real alpha;
+    real step;
+    alpha = 1.0;
+    if ($signed(i_fir0[c]) > 32768) begin
+      alpha = 32768.0 / real'($signed(i_fir0[c]));
+    end
+    step = alpha * (real'($signed(input_reg[c])) - line_out[c]);
+    line_out[c] += step;
+    if (step < 0.0) begin
+      step = -step;
+    end
+    if (strobes > 1 && step > line_step_max) begin
+      line_step_max = step;
+    end
+  endfunction
+
+  // A strobe was due and withheld: the current frame is dropped, one beat
+  // already offered may still complete, and the next frame starts at pair 0
+  function automatic void withheld();
+    resync = 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Ready profile
+  // ==========================================================================
+
+  // Ready for the cycle after tick
+  function automatic bit ready_next(input longint unsigned tick);
+    longint unsigned next;
+    int unsigned     phase;
+    next  = tick + 1;
+    phase = int'(next % 16);
+    if (i_ready_tick > 0 && longint'(next) < i_ready_tick) begin
+      return 1'b0;
+    end
+    case (i_mode)
+      1: begin
+        // Start of the beat window: a new budget of stall cycles
+        if (phase == FRAME_START) begin
+          budget = SLACK_CYCLES;
+        end
+        if (budget > 0 && chance(i_stall_pct)) begin
+          budget--;
+          return 1'b0;
+        end
+        return 1'b1;
+      end
+      2: begin
+        // Stall the tail of one frame's window, so its last beats miss
+        if (i_overrun_enable && i_overrun_frame >= 0 &&
+            next >= 16 * longint'(i_overrun_frame) + 30 &&
+            next <= 16 * longint'(i_overrun_frame) + 40) begin
+          return 1'b0;
+        end
+        return 1'b1;
+      end
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Beats and strobe
+  // ==========================================================================
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ready <= 1'b0;
+      next_pair = 0;
+      resync    = 1'b0;
+      budget    = SLACK_CYCLES;
+      stall_now = 0;
+      foreach (line_out[c]) begin
+        line_out[c] = 0.0;
+      end
+      input_reg = '0;
+      o_code <= '0;
+    end else begin
+      // Backpressure seen in this window
+      if (i_valid && !o_ready) begin
+        stall_now++;
+      end
+
+      if (i_valid && o_ready) begin
+        beats++;
+        // Only a withheld strobe lets a beat complete in the strobe cycle
+        if (i_tick % 16 == STROBE_PHASE && i_update) begin
+          fail($sformatf("stream %0d beat accepted in the strobe cycle, tick %0d", STREAM, i_tick));
+        end
+        if (resync && i_pair == 0) begin
+          resync    = 1'b0;
+          next_pair = 0;
+        end
+        if (int'(i_pair) != next_pair) begin
+          fail($sformatf(
+               "stream %0d pair %0d, expected %0d, tick %0d", STREAM, i_pair, next_pair, i_tick));
+        end
+        next_pair = int'(i_pair) + 1;
+        input_reg[2*i_pair] = i_data[15:0];
+        input_reg[2*i_pair+1] = i_data[31:16];
+      end
+
+      if (i_update) begin
+        strobes++;
+        if (!resync) begin
+          check(next_pair == N_BEATS, $sformatf(
+                "stream %0d strobe after %0d beats, tick %0d", STREAM, next_pair, i_tick));
+        end else begin
+          fail($sformatf(
+               "stream %0d strobe before the frame after an underrun restarted, tick %0d",
+               STREAM,
+               i_tick
+               ));
+        end
+        next_pair = 0;
+        for (int c = 0; c < N_STREAM_CH; c++) begin
+          line_filter(c);
+        end
+        o_code <= input_reg;
+
+        cov_stall.sample(stall_now);
+        if (stall_now > stall_max) begin
+          stall_max = stall_now;
+        end
+        if (stall_now > SLACK_CYCLES) begin
+          windows_beyond++;
+        end else if (stall_now > 0) begin
+          windows_within++;
+        end
+        stall_now = 0;
+      end
+
+      o_ready <= ready_next(i_tick);
+    end
+  end
+
+`ifndef SYNTHESIS
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_beat_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !o_ready |=> i_valid && $stable(
+      i_data
+  ) && $stable(
+      i_pair
+  ))
+  else fail($sformatf("stream %0d beat changed or dropped before ready", STREAM));
+
+`endif
+
+endmodule

@@ -1,0 +1,129 @@
+// ============================================================================
+// tb_pkg.sv : testbench constants, check counters and model imports
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+package tb_pkg;
+
+  `include "bcy_model_dpi.svh"
+
+  // ==========================================================================
+  // Clock
+  // ==========================================================================
+
+  localparam int unsigned CLK_PERIOD_PS = 1739;
+  localparam int unsigned CLK_LOW_PS = 870;
+  localparam int unsigned CLK_HIGH_PS = CLK_PERIOD_PS - CLK_LOW_PS;
+
+  // Detector edges are kept this far from either clock edge
+  localparam longint EDGE_MARGIN_PS = 300;
+  localparam longint MIN_PULSE_PS = 4000;
+
+  // ==========================================================================
+  // Frame timing seen at the pins
+  // ==========================================================================
+
+  localparam longint STROBE_TICK = 41;
+  localparam longint STROBE_PHASE = STROBE_TICK % 16;
+  localparam int unsigned SLACK_CYCLES = 5;
+  localparam longint POLL_LIMIT = 100000;
+
+  localparam logic [31:0] ID_VALUE = 32'h4243_5931;
+  localparam logic [31:0] STATUS_RESET = 32'h0000_0002;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  // ==========================================================================
+  // Check counters
+  // ==========================================================================
+
+  int unsigned n_pass;
+  int unsigned n_fail;
+  int unsigned max_fail;
+  bit verbose;
+  bit stop_requested;
+
+  function automatic void counters_init();
+    n_pass         = 0;
+    n_fail         = 0;
+    max_fail       = 50;
+    verbose        = 1'b0;
+    stop_requested = 1'b0;
+  endfunction
+
+  function automatic void pass();
+    n_pass++;
+  endfunction
+
+  function automatic void fail(input string what);
+    n_fail++;
+    $display("%0t ERROR %s", $time, what);
+    if (n_fail >= max_fail) begin
+      stop_requested = 1'b1;
+    end
+  endfunction
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      pass();
+    end else begin
+      fail(what);
+    end
+  endfunction
+
+  function automatic void note(input string what);
+    if (verbose) begin
+      $display("%0t %s", $time, what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+
+  // One xorshift stream for the whole testbench, so a seed gives the same
+  // stimulus in either simulator.
+  longint unsigned rng_state;
+
+  function automatic void rng_seed(input int unsigned seed);
+    rng_state = 64'h9e37_79b9_7f4a_7c15 ^ {32'h0, seed};
+    if (rng_state == 0) begin
+      rng_state = 64'h1;
+    end
+    repeat (4) begin
+      void'(rnd32());
+    end
+  endfunction
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[47:16];
+  endfunction
+
+  // Uniform in 0 .. range - 1
+  function automatic int unsigned rnd(input int unsigned range);
+    if (range <= 1) begin
+      return 0;
+    end
+    return rnd32() % range;
+  endfunction
+
+  // True with probability percent / 100
+  function automatic bit chance(input int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  // ==========================================================================
+  // Formatting
+  // ==========================================================================
+
+  function automatic string hex32(input logic [31:0] value);
+    return $sformatf("0x%08h", value);
+  endfunction
+
+endpackage

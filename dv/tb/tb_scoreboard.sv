@@ -1,0 +1,786 @@
+// ============================================================================
+// tb_scoreboard.sv : frame, readout, TTL and fault checks against the model
+// ============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_scoreboard
+  import bcy_pkg::*;
+  import tb_pkg::*;
+(
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic [63:0] i_tick,
+
+    // Pins
+    input logic                          i_update,
+    input logic [N_ELEC-1:0][CODE_W-1:0] i_applied,
+    input logic [ N_TTL-1:0]             i_ttl,
+
+    // Probes inside bcy_top
+    input logic    [  N_DET-1:0] i_dec_valid,
+    input result_t [  N_DET-1:0] i_dec,
+    input logic    [N_LANES-1:0] i_go,
+    input pos_t    [N_LANES-1:0] i_pos,
+    input logic                  i_abort,
+    input logic                  i_bank,
+    input tbl_wr_t               i_tbl_wr,
+
+    // First tap of every electrode in the playing bank, for the line filter
+    output logic [N_ELEC-1:0][FIR_W-1:0] o_fir0
+);
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  typedef struct {
+    int     channel;
+    int     window;
+    int     result;
+    longint tick;
+  } decision_t;
+
+  typedef struct {
+    int     channel;
+    int     level;
+    longint tick;
+  } edge_t;
+
+  typedef struct {
+    int     channel;
+    int     level;
+    longint tick_lo;
+    longint tick_hi;
+  } ttl_window_t;
+
+  // Position of a lane in its endpoint frame, from the generator's plan
+  typedef struct {
+    int     lane;
+    longint frame;
+    pos_t   position;
+  } endpoint_t;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  // Settings are set in their declarations, so the testbench can change
+  // them at time zero without racing this module's initial block
+  bit                                             armed = 1'b0;
+  bit                                             use_model = 1'b0;
+  int                                             frames = 0;
+
+  // Underrun test: frame whose strobe must be withheld and the stream
+  // expected in the fault
+  bit                                             underrun_test = 1'b0;
+  longint                                         underrun_frame = -1;
+  int                                             underrun_stream = 0;
+
+  // Feedback latency checks: TTL channel and lane that follow a decision
+  int                                             latency_ttl = -1;
+  int                                             latency_lane = -1;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  bit                                             strobes_started;
+  longint                                         first_strobe_frame;
+  longint                                         last_strobe_tick;
+  longint                                         strobe_count;
+  bit                                             withheld_seen;
+  event                                           withheld_event;
+  longint                                         withheld_frame;
+  longint                                         first_model_frame;
+
+  logic      [N_ELEC-1:0][CODE_W-1:0]             prev_applied;
+
+  // Bit-exact comparison
+  longint                                         frames_compared;
+  longint                                         frames_mismatched;
+  longint                                         frames_full;
+  longint                                         model_full;
+  longint                                         codes_compared;
+  longint                                         codes_mismatched;
+
+  // Accuracy against the double path
+  longint                                         accuracy_codes;
+  longint                                         accuracy_nearest;
+  longint                                         accuracy_over;
+  real                                            accuracy_max_error;
+
+  // Abort ramp after an underrun
+  longint                                         ramp_frames;
+  logic      [       1:0][N_ELEC-1:0][CODE_W-1:0] cal_safe;
+  logic      [       1:0][N_ELEC-1:0][STEP_W-1:0] cal_step;
+  logic      [       1:0][N_ELEC-1:0][ FIR_W-1:0] cal_fir0;
+
+  endpoint_t                                      endpoints            [      $];
+  int                                             endpoints_checked;
+
+  decision_t                                      decisions            [      $];
+  edge_t                                          edges                [      $];
+  longint                                         go_frames            [N_LANES] [$];
+  logic      [ N_TTL-1:0]                         ttl_prev;
+  longint                                         latency_ttl_max;
+  longint                                         latency_branch_max;
+  int                                             latency_ttl_count;
+  int                                             latency_branch_count;
+
+  initial begin
+    cal_safe = '0;
+    cal_step = '0;
+    cal_fir0 = '0;
+    clear();
+  end
+
+  function automatic void clear();
+    strobes_started    = 1'b0;
+    first_strobe_frame = -1;
+    last_strobe_tick   = -1;
+    strobe_count       = 0;
+    withheld_seen      = 1'b0;
+    withheld_frame     = -1;
+    first_model_frame  = -1;
+    prev_applied       = '0;
+    frames_compared    = 0;
+    frames_mismatched  = 0;
+    frames_full        = 0;
+    codes_compared     = 0;
+    codes_mismatched   = 0;
+    accuracy_codes     = 0;
+    accuracy_nearest   = 0;
+    accuracy_over      = 0;
+    accuracy_max_error = 0.0;
+    ramp_frames        = 0;
+    endpoints_checked  = 0;
+    decisions.delete();
+    edges.delete();
+    foreach (go_frames[l]) begin
+      go_frames[l].delete();
+    end
+    ttl_prev             = '0;
+    latency_ttl_max      = 0;
+    latency_branch_max   = 0;
+    latency_ttl_count    = 0;
+    latency_branch_count = 0;
+  endfunction
+
+  // Start checking at tick zero of a run
+  function automatic void arm(input bit with_model);
+    clear();
+    use_model  = with_model;
+    frames     = with_model ? bcy_model_frames() : 0;
+    model_full = 0;
+    // First frame in which the model evaluates an electrode, which must be
+    // on the pins, and the frames in which it evaluates all of them
+    for (int f = 0; f < frames; f++) begin
+      int evaluated;
+      evaluated = 0;
+      for (int e = 0; e < N_ELEC; e++) begin
+        evaluated += bcy_model_evaluated(f, e);
+      end
+      if (evaluated > 0 && first_model_frame < 0) begin
+        first_model_frame = longint'(f);
+      end
+      if (evaluated == N_ELEC) begin
+        model_full++;
+      end
+    end
+    armed = 1'b1;
+  endfunction
+
+  function automatic void disarm();
+    armed = 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Calibration snoop
+  // ==========================================================================
+
+  // Safe codes and step limits for the ramp check, taken from the table
+  // writes as they land
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_tbl_wr.valid && i_tbl_wr.table_id == TBL_CAL) begin
+      int   word;
+      cal_t even;
+      cal_t odd;
+      word = int'(i_tbl_wr.addr);
+      if (word < int'(CAL_WORDS)) begin
+        even = cal_t'(i_tbl_wr.data[127:0]);
+        odd = cal_t'(i_tbl_wr.data[255:128]);
+        cal_safe[i_tbl_wr.bank][2*word] = even.safe;
+        cal_step[i_tbl_wr.bank][2*word] = even.step;
+        cal_fir0[i_tbl_wr.bank][2*word] = even.fir0;
+        cal_safe[i_tbl_wr.bank][2*word+1] = odd.safe;
+        cal_step[i_tbl_wr.bank][2*word+1] = odd.step;
+        cal_fir0[i_tbl_wr.bank][2*word+1] = odd.fir0;
+      end
+    end
+  end
+
+  assign o_fir0 = cal_fir0[i_bank];
+
+  // ==========================================================================
+  // Strobes
+  // ==========================================================================
+
+  function automatic bit is_nan(input real value);
+    return value != value;
+  endfunction
+
+  function automatic int code_of(input logic [CODE_W-1:0] code);
+    return int'($signed(code));
+  endfunction
+
+  function automatic void compare_frame(input longint frame);
+    int mismatches;
+    int evaluated;
+    mismatches = 0;
+    evaluated  = 0;
+    for (int e = 0; e < N_ELEC; e++) begin
+      int expected;
+      int got;
+      got      = code_of(i_applied[e]);
+      expected = bcy_model_code(int'(frame), e);
+      if (expected == BCY_MODEL_NO_CODE) begin
+        continue;
+      end
+      codes_compared++;
+      if (got != expected) begin
+        codes_mismatched++;
+        if (mismatches < 4) begin
+          $display("%0t   frame %0d electrode %0d code %0d, model %0d", $time, frame, e, got,
+                   expected);
+        end
+        mismatches++;
+      end
+
+      if (bcy_model_evaluated(int'(frame), e) != 0) begin
+        evaluated++;
+      end
+      if (bcy_model_evaluated(int'(frame), e) != 0 && bcy_model_clamped(int'(frame), e) == 0) begin
+        real value;
+        real error;
+        value = bcy_model_value(int'(frame), e);
+        if (!is_nan(value)) begin
+          error = real'(got) - value;
+          if (error < 0.0) begin
+            error = -error;
+          end
+          accuracy_codes++;
+          if (error > accuracy_max_error) begin
+            accuracy_max_error = error;
+          end
+          if (error > 1.0) begin
+            accuracy_over++;
+            if (accuracy_over <= 4) begin
+              fail($sformatf(
+                   "frame %0d electrode %0d code %0d is %f from the double value %f",
+                   frame,
+                   e,
+                   got,
+                   error,
+                   value
+                   ));
+            end
+          end
+          if (longint'(got) == longint'($floor(value + 0.5))) begin
+            accuracy_nearest++;
+          end
+        end
+      end
+    end
+    frames_compared++;
+    if (evaluated == N_ELEC) begin
+      frames_full++;
+    end
+    if (mismatches > 0) begin
+      frames_mismatched++;
+    end
+    check(mismatches == 0, $sformatf("frame %0d: %0d codes differ from the model", frame, mismatches
+          ));
+  endfunction
+
+  // One ramp step from the previous strobe toward the safe code
+  function automatic void check_ramp(input longint frame);
+    int bad;
+    bad = 0;
+    check(i_abort, $sformatf("ramp frame %0d without an abort", frame));
+    for (int e = 0; e < N_ELEC; e++) begin
+      int last;
+      int safe;
+      int step;
+      int expected;
+      last = code_of(prev_applied[e]);
+      safe = code_of(cal_safe[i_bank][e]);
+      step = int'(cal_step[i_bank][e]);
+      if (safe > last) begin
+        expected = (safe - last > step) ? last + step : safe;
+      end else begin
+        expected = (last - safe > step) ? last - step : safe;
+      end
+      if (code_of(i_applied[e]) != expected) begin
+        if (bad < 4) begin
+          $display("%0t   ramp frame %0d electrode %0d code %0d, expected %0d", $time, frame, e,
+                   code_of(i_applied[e]), expected);
+        end
+        bad++;
+      end
+    end
+    ramp_frames++;
+    check(bad == 0, $sformatf("ramp frame %0d: %0d codes off the ramp", frame, bad));
+  endfunction
+
+  // The applied codes change on the strobe edge, so they are read one
+  // picosecond later
+  task automatic take_strobe(input longint now);
+    longint frame;
+    frame = (now - STROBE_TICK) / 16;
+    #1;
+    strobe_count++;
+    if (!strobes_started) begin
+      strobes_started    = 1'b1;
+      first_strobe_frame = frame;
+      note($sformatf("first strobe, frame %0d", frame));
+    end
+    if (underrun_test && withheld_seen) begin
+      check_ramp(frame);
+    end else if (use_model && frame < longint'(frames)) begin
+      compare_frame(frame);
+    end
+    prev_applied = i_applied;
+  endtask
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && armed) begin
+      longint now;
+      now = longint'(i_tick);
+      if (i_update) begin
+        if (now < STROBE_TICK || now % 16 != STROBE_PHASE) begin
+          fail($sformatf("update strobe at tick %0d, off the 16F + 41 grid", now));
+        end else begin
+          if (strobes_started && !withheld_seen && now - last_strobe_tick != 16) begin
+            fail($sformatf(
+                 "update strobe at tick %0d, %0d after the previous", now, now - last_strobe_tick));
+          end
+          last_strobe_tick = now;
+          fork
+            take_strobe(now);
+          join_none
+        end
+      end else if (now >= STROBE_TICK && now % 16 == STROBE_PHASE) begin
+        longint frame;
+        frame = (now - STROBE_TICK) / 16;
+        if (strobes_started && !withheld_seen) begin
+          if (underrun_test) begin
+            withheld_seen  = 1'b1;
+            withheld_frame = frame;
+            check(frame == underrun_frame, $sformatf(
+                  "strobe withheld in frame %0d, the stalled frame is %0d", frame, underrun_frame));
+            ->withheld_event;
+          end else begin
+            fail($sformatf("no update strobe for frame %0d at tick %0d", frame, now));
+          end
+        end else if (!strobes_started && use_model && first_model_frame >= 0 &&
+                     frame == first_model_frame) begin
+          fail($sformatf("no strobe by frame %0d, the first the model evaluates", frame));
+        end
+      end
+    end
+  end
+
+  function automatic void add_endpoint(input int lane, input longint frame, input pos_t position);
+    endpoint_t point;
+    point.lane     = lane;
+    point.frame    = frame;
+    point.position = position;
+    endpoints.push_back(point);
+  endfunction
+
+  // The position of frame F is on the probe from its fan-out cycle
+  always @(posedge i_clk) begin
+    if (i_rst_n && armed && i_tick[3:0] == PHASE_W'(PH_FANOUT)) begin
+      longint frame;
+      frame = longint'(i_tick >> 4);
+      foreach (endpoints[i]) begin
+        if (endpoints[i].frame == frame && !withheld_seen) begin
+          endpoints_checked++;
+          check(i_pos[endpoints[i].lane] == endpoints[i].position, $sformatf(
+                "lane %0d in its endpoint frame %0d at 0x%016h, planned 0x%016h",
+                endpoints[i].lane,
+                frame,
+                i_pos[endpoints[i].lane],
+                endpoints[i].position
+                ));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Decisions, lane starts and TTL edges
+  // ==========================================================================
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && armed) begin
+      longint now;
+      now = longint'(i_tick);
+      for (int ch = 0; ch < N_DET; ch++) begin
+        if (i_dec_valid[ch]) begin
+          decision_t decision;
+          decision.channel = ch;
+          decision.window  = int'(i_dec[ch].window);
+          decision.result  = int'(i_dec[ch].result);
+          decision.tick    = now;
+          decisions.push_back(decision);
+        end
+      end
+      for (int l = 0; l < N_LANES; l++) begin
+        if (i_go[l]) begin
+          if (now % 16 != 0) begin
+            fail($sformatf("lane %0d go at tick %0d, not a sample point", l, now));
+          end
+          go_frames[l].push_back(now / 16);
+        end
+      end
+      for (int ch = 0; ch < N_TTL; ch++) begin
+        if (i_ttl[ch] != ttl_prev[ch]) begin
+          edge_t ttl_edge;
+          ttl_edge.channel = ch;
+          ttl_edge.level   = int'(i_ttl[ch]);
+          ttl_edge.tick    = now;
+          edges.push_back(ttl_edge);
+        end
+      end
+      ttl_prev = i_ttl;
+    end
+  end
+
+  // ==========================================================================
+  // End of run
+  // ==========================================================================
+
+  function automatic bit in_window(input longint value, input longint lo, input longint hi);
+    return value >= lo && value <= hi;
+  endfunction
+
+  // Frame stamps are 16 bits
+  function automatic bit in_frame_window(input int stamp, input int lo, input int hi);
+    int unsigned offset;
+    int unsigned span;
+    offset = 32'(stamp - lo) & 32'hffff;
+    span   = 32'(hi - lo);
+    return offset <= span;
+  endfunction
+
+  // Model records that fall before the underrun, when there was one
+  function automatic bit before_underrun_tick(input longint now);
+    return !withheld_seen || now < 16 * withheld_frame + STROBE_TICK - 1;
+  endfunction
+
+  function automatic void check_results(input result_rec_t popped[$]);
+    int count;
+    int compared;
+    count    = bcy_model_result_count();
+    compared = 0;
+    for (int i = 0; i < count; i++) begin
+      int     channel;
+      int     window;
+      int     result;
+      longint tick_lo;
+      longint tick_hi;
+      void'(bcy_model_result(i, channel, window, result, tick_lo, tick_hi));
+      if (!before_underrun_tick(tick_hi)) begin
+        break;
+      end
+      compared++;
+      if (i >= popped.size()) begin
+        fail($sformatf(
+             "result %0d (channel %0d window %0d result %0d) never popped",
+             i,
+             channel,
+             window,
+             result
+             ));
+        continue;
+      end
+      check(
+          int'(popped[i].channel) == channel && int'(popped[i].window) == window &&
+            int'(popped[i].result) == result,
+          $sformatf(
+          "result %0d popped channel %0d window %0d result %0d, model %0d %0d %0d",
+          i,
+          popped[i].channel,
+          popped[i].window,
+          popped[i].result,
+          channel,
+          window,
+          result
+          ));
+      if (i >= decisions.size()) begin
+        fail($sformatf("result %0d has no decision seen at the readout", i));
+        continue;
+      end
+      check(
+          decisions[i].channel == channel && decisions[i].window == window &&
+            decisions[i].result == result && in_window(
+          decisions[i].tick, tick_lo, tick_hi), $sformatf(
+          {
+            "decision %0d channel %0d window %0d result %0d at tick %0d, ",
+            "model %0d %0d %0d in [%0d, %0d]"
+          },
+          i,
+          decisions[i].channel,
+          decisions[i].window,
+          decisions[i].result,
+          decisions[i].tick,
+          channel,
+          window,
+          result,
+          tick_lo,
+          tick_hi
+          ));
+    end
+    if (!withheld_seen) begin
+      check(popped.size() == count, $sformatf(
+            "%0d results popped, model has %0d", popped.size(), count));
+      check(decisions.size() == count, $sformatf(
+            "%0d decisions seen, model has %0d", decisions.size(), count));
+    end
+    $display("results: %0d compared, %0d popped, %0d decisions seen", compared, popped.size(),
+             decisions.size());
+  endfunction
+
+  function automatic void check_faults(input fault_rec_t popped[$]);
+    int count;
+    int matched;
+    count   = bcy_model_fault_count();
+    matched = 0;
+    for (int i = 0; i < count; i++) begin
+      int code;
+      int index;
+      int frame_lo;
+      int frame_hi;
+      void'(bcy_model_fault(i, code, index, frame_lo, frame_hi));
+      if (withheld_seen && longint'(frame_hi) >= withheld_frame) begin
+        break;
+      end
+      if (i >= popped.size()) begin
+        fail($sformatf("fault %0d (code %0d index %0d) never popped", i, code, index));
+        continue;
+      end
+      check(int'(popped[i].code) == code && int'(popped[i].index) == index && in_frame_window(
+            int'(popped[i].frame), frame_lo, frame_hi), $sformatf(
+            "fault %0d popped code %0d index %0d frame %0d, model %0d %0d in [%0d, %0d]",
+            i,
+            popped[i].code,
+            popped[i].index,
+            popped[i].frame,
+            code,
+            index,
+            frame_lo,
+            frame_hi
+            ));
+      matched++;
+    end
+    if (withheld_seen) begin
+      bit found;
+      found = 1'b0;
+      for (int i = matched; i < popped.size(); i++) begin
+        if (popped[i].code == FLT_UNDERRUN) begin
+          found = 1'b1;
+          check(int'(popped[i].index) == underrun_stream, $sformatf(
+                "UNDERRUN names stream %0d, the lowest stalled stream is %0d",
+                popped[i].index,
+                underrun_stream
+                ));
+          break;
+        end
+      end
+      check(found, "no UNDERRUN fault after the withheld strobe");
+    end else begin
+      check(popped.size() == count, $sformatf(
+            "%0d faults popped, model has %0d", popped.size(), count));
+      for (int i = count; i < popped.size(); i++) begin
+        $display("  unexpected fault %0d: %s index %0d frame %0d", i, popped[i].code.name(),
+                 popped[i].index, popped[i].frame);
+      end
+    end
+    $display("faults: %0d popped, model has %0d", popped.size(), count);
+  endfunction
+
+  function automatic void check_ttl();
+    ttl_window_t expected[N_TTL][$];
+    edge_t       seen    [N_TTL][$];
+    int          count;
+    count = bcy_model_ttl_count();
+    for (int i = 0; i < count; i++) begin
+      ttl_window_t window;
+      void'(bcy_model_ttl_edge(i, window.channel, window.level, window.tick_lo, window.tick_hi));
+      if (before_underrun_tick(window.tick_hi)) begin
+        expected[window.channel].push_back(window);
+      end
+    end
+    foreach (edges[i]) begin
+      if (before_underrun_tick(edges[i].tick)) begin
+        seen[edges[i].channel].push_back(edges[i]);
+      end
+    end
+    for (int ch = 0; ch < N_TTL; ch++) begin
+      if (expected[ch].size() == 0 && seen[ch].size() == 0) begin
+        continue;
+      end
+      check(seen[ch].size() == expected[ch].size(), $sformatf(
+            "TTL %0d: %0d edges, model has %0d", ch, seen[ch].size(), expected[ch].size()));
+      for (int i = 0; i < expected[ch].size() && i < seen[ch].size(); i++) begin
+        check(seen[ch][i].level == expected[ch][i].level && in_window(
+              seen[ch][i].tick, expected[ch][i].tick_lo, expected[ch][i].tick_hi), $sformatf(
+              "TTL %0d edge %0d to %0d at tick %0d, model %0d in [%0d, %0d]",
+              ch,
+              i,
+              seen[ch][i].level,
+              seen[ch][i].tick,
+              expected[ch][i].level,
+              expected[ch][i].tick_lo,
+              expected[ch][i].tick_hi
+              ));
+      end
+    end
+    if (!withheld_seen) begin
+      for (int ch = 0; ch < N_TTL; ch++) begin
+        check(int'(i_ttl[ch]) == bcy_model_ttl_final(ch), $sformatf(
+              "TTL %0d ends at %0d, model %0d", ch, i_ttl[ch], bcy_model_ttl_final(ch)));
+      end
+    end
+    $display("ttl: %0d edges seen, model has %0d", edges.size(), count);
+  endfunction
+
+  function automatic void check_lanes();
+    if (!withheld_seen) begin
+      check(endpoints_checked == endpoints.size(), $sformatf(
+            "%0d of %0d planned endpoints reached", endpoints_checked, endpoints.size()));
+    end
+    $display("endpoints: %0d planned, %0d checked", endpoints.size(), endpoints_checked);
+    for (int l = 0; l < N_LANES; l++) begin
+      int count;
+      count = bcy_model_lane_start_count(l);
+      for (int i = 0; i < count; i++) begin
+        int frame;
+        frame = bcy_model_lane_start_frame(l, i);
+        if (withheld_seen && longint'(frame) >= withheld_frame) begin
+          break;
+        end
+        if (i >= go_frames[l].size()) begin
+          fail($sformatf("lane %0d start %0d (frame %0d) never seen", l, i, frame));
+          continue;
+        end
+        check(go_frames[l][i] == longint'(frame), $sformatf(
+              "lane %0d start %0d in frame %0d, model %0d", l, i, go_frames[l][i], frame));
+      end
+      if (!withheld_seen) begin
+        check(go_frames[l].size() == count, $sformatf(
+              "lane %0d started %0d times, model %0d", l, go_frames[l].size(), count));
+        check(i_pos[l] == pos_t'(bcy_model_end_pos(l)), $sformatf(
+              "lane %0d ends at 0x%016h, model 0x%016h", l, i_pos[l], bcy_model_end_pos(l)));
+      end
+    end
+  endfunction
+
+  // Decision to the next edge on the named TTL channel, and to the strobe
+  // of the next start of the named lane
+  function automatic void check_latency();
+    foreach (decisions[i]) begin
+      longint limit;
+      limit = (i + 1 < decisions.size()) ? decisions[i+1].tick : 64'h7fff_ffff_ffff_ffff;
+      if (latency_ttl >= 0) begin
+        foreach (edges[j]) begin
+          if (edges[j].channel == latency_ttl && edges[j].tick >= decisions[i].tick) begin
+            if (edges[j].tick < limit) begin
+              longint latency;
+              latency = edges[j].tick - decisions[i].tick;
+              latency_ttl_count++;
+              if (latency > latency_ttl_max) begin
+                latency_ttl_max = latency;
+              end
+              check(latency <= 16, $sformatf(
+                    "decision at tick %0d to TTL %0d edge: %0d cycles",
+                    decisions[i].tick,
+                    latency_ttl,
+                    latency
+                    ));
+            end
+            break;
+          end
+        end
+      end
+      if (latency_lane >= 0) begin
+        for (int j = 0; j < go_frames[latency_lane].size(); j++) begin
+          longint go_tick;
+          go_tick = 16 * go_frames[latency_lane][j];
+          if (go_tick >= decisions[i].tick) begin
+            if (go_tick < limit) begin
+              longint latency;
+              latency = go_tick + STROBE_TICK - decisions[i].tick;
+              latency_branch_count++;
+              if (latency > latency_branch_max) begin
+                latency_branch_max = latency;
+              end
+              check(latency <= 64, $sformatf(
+                    "decision at tick %0d to the first strobe of lane %0d: %0d cycles",
+                    decisions[i].tick,
+                    latency_lane,
+                    latency
+                    ));
+            end
+            break;
+          end
+        end
+      end
+    end
+    if (latency_ttl >= 0) begin
+      check(latency_ttl_count > 0, $sformatf(
+            "no TTL %0d edge after a decision to measure", latency_ttl));
+      $display("latency: decision to TTL edge, %0d measured, worst %0d cycles (limit 16)",
+               latency_ttl_count, latency_ttl_max);
+    end
+    if (latency_lane >= 0) begin
+      check(latency_branch_count > 0, $sformatf(
+            "no start of lane %0d after a decision to measure", latency_lane));
+      $display("latency: decision to branch strobe, %0d measured, worst %0d cycles (limit 64)",
+               latency_branch_count, latency_branch_max);
+    end
+  endfunction
+
+  function automatic void report_frames();
+    real nearest;
+    check(strobe_count > 0, "no update strobe in the run");
+    $display("frames: %0d strobes from frame %0d, %0d compared, %0d with differences",
+             strobe_count, first_strobe_frame, frames_compared, frames_mismatched);
+    $display("codes: %0d compared, %0d differ, %0d frames with every electrode evaluated",
+             codes_compared, codes_mismatched, frames_full);
+    if (!underrun_test) begin
+      check(frames_full == model_full, $sformatf(
+            "%0d frames with every electrode evaluated were strobed, the model has %0d",
+            frames_full,
+            model_full
+            ));
+    end
+    if (accuracy_codes > 0) begin
+      nearest = 100.0 * real'(accuracy_nearest) / real'(accuracy_codes);
+      $display("accuracy: %0d codes, %0d round to nearest (%0.3f%%), %0d beyond 1 LSB, worst %0.4f",
+               accuracy_codes, accuracy_nearest, nearest, accuracy_over, accuracy_max_error);
+      check(accuracy_over == 0, $sformatf(
+            "%0d codes more than 1 LSB from the double value", accuracy_over));
+      check(nearest >= 99.5, $sformatf("%0.3f%% of codes round to nearest, below 99.5%%", nearest));
+    end
+    if (underrun_test) begin
+      check(withheld_seen, "the stalled frame's strobe was not withheld");
+      check(ramp_frames > 0, "no ramp frame after the underrun");
+      $display("underrun: strobe of frame %0d withheld, %0d ramp frames checked", withheld_frame,
+               ramp_frames);
+    end
+  endfunction
+
+endmodule

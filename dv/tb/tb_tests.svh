@@ -1,0 +1,502 @@
+// ============================================================================
+// tb_tests.svh : directed tests of the top-level testbench
+// ============================================================================
+
+// ============================================================================
+// Test: underrun
+// ============================================================================
+
+// Stall the tail of one frame on some streams beyond the slack. Frames
+// before it are checked against the model, the strobe must be withheld,
+// and every later frame must be one ramp step toward the safe codes.
+task automatic test_underrun();
+  bit          completed;
+  logic [31:0] data;
+  logic [31:0] mask;
+
+  u_sb.underrun_test  = 1'b1;
+  u_sb.underrun_frame = -1;
+  case_running        = 1'b1;
+  fork
+    run_case(completed);
+    begin
+      while (!u_sb.strobes_started && case_running) begin
+        @(posedge clk);
+      end
+      if (u_sb.strobes_started) begin
+        longint frame;
+        // Stall a frame in which a lane moves, when the case has one
+        if (u_sb.first_model_frame > u_sb.first_strobe_frame) begin
+          frame = u_sb.first_model_frame + 2 + longint'(rnd(16));
+        end else begin
+          frame = u_sb.first_strobe_frame + 4 + longint'(rnd(12));
+        end
+        if (16 * (frame + 12) + STROBE_TICK > longint'(run_ticks)) begin
+          fail($sformatf("case too short to stall frame %0d and watch the ramp", frame));
+        end
+        if (!$value$plusargs("underrun_streams=%h", mask)) begin
+          mask = 32'(1 + rnd((1 << N_STREAMS) - 1));
+        end
+        overrun_streams      = N_STREAMS'(mask);
+        overrun_frame        = frame;
+        u_sb.underrun_frame  = frame;
+        u_sb.underrun_stream = 0;
+        while (!overrun_streams[u_sb.underrun_stream]) begin
+          u_sb.underrun_stream++;
+        end
+        $display("underrun: frame %0d stalled on streams %03h", frame, overrun_streams);
+      end
+    end
+  join
+  check(completed, "underrun run did not complete");
+
+  begin
+    longint unsigned limit;
+    limit = cycles + 2 * POLL_LIMIT;
+    do begin
+      reg_read(REG_STATUS, data);
+    end while (!data[3] && cycles < limit);
+    check(data[3], "STATUS.ABORT_DONE not set after the ramp");
+  end
+  reg_expect(REG_IRQ_STATUS, 32'h20, 32'h20, "IRQ_STATUS.ABORT_DONE after the ramp");
+  reg_write(REG_CTRL, 32'h8);
+  repeat (4) @(posedge clk);
+  reg_expect(REG_STATUS, 32'h4, 32'h0, "STATUS.ABORT after ABORT_CLEAR");
+  for (int l = 0; l < N_LANES; l++) begin
+    reg_expect(REG_LANE_STATE + REG_ADDR_W'(4 * l), 32'hf, 32'(LANE_IDLE), $sformatf(
+               "LANE_STATE %0d after ABORT_CLEAR", l));
+  end
+endtask
+
+// ============================================================================
+// Test: reset in mid-traffic
+// ============================================================================
+
+// Reset once while the DMA has bursts outstanding and once while frames
+// stream, then run the whole case again and check it
+task automatic test_reset_mid();
+  bit              completed;
+  longint unsigned limit;
+  longint          hold_frames;
+
+  case_running = 1'b1;
+  fork
+    run_case(completed);
+  join_none
+  limit = cycles + POLL_LIMIT;
+  while (case_running && u_host.outstanding == 0 && cycles < limit) begin
+    @(posedge clk);
+  end
+  check(u_host.outstanding > 0, "no DMA burst in flight to reset into");
+  $display("reset during DMA at tick %0d, %0d bursts outstanding", tick, u_host.outstanding);
+  apply_reset(2 + rnd(8));
+  u_cover.hit(u_cover.HIT_RESET_MID_TRAFFIC);
+  while (case_running) begin
+    @(posedge clk);
+  end
+
+  case_running = 1'b1;
+  fork
+    run_case(completed);
+  join_none
+  // Reset while a lane moves, when the case has one
+  hold_frames = 2 + longint'(rnd(20));
+  while (case_running && !u_sb.strobes_started) begin
+    @(posedge clk);
+  end
+  if (u_sb.first_model_frame > u_sb.first_strobe_frame) begin
+    hold_frames += u_sb.first_model_frame - u_sb.first_strobe_frame;
+  end
+  while (case_running && longint'(tick) < 16 * (u_sb.first_strobe_frame + hold_frames)) begin
+    @(posedge clk);
+  end
+  check(case_running && u_sb.strobes_started, "no frames streaming to reset into");
+  $display("reset while streaming at tick %0d", tick);
+  apply_reset(2 + rnd(8));
+  u_cover.hit(u_cover.HIT_RESET_MID_TRAFFIC);
+  while (case_running) begin
+    @(posedge clk);
+  end
+
+  run_case(completed);
+  check(completed, "run after the resets did not complete");
+endtask
+
+// ============================================================================
+// Test: registers
+// ============================================================================
+
+typedef struct {
+  logic [REG_ADDR_W-1:0] addr;
+  logic [31:0]           mask;
+  logic [31:0]           reset_value;
+} reg_desc_t;
+
+reg_desc_t rw_regs[$];
+
+function automatic void add_rw(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] mask,
+                               input logic [31:0] reset_value = 32'h0);
+  reg_desc_t desc;
+  desc.addr        = addr;
+  desc.mask        = mask;
+  desc.reset_value = reset_value;
+  rw_regs.push_back(desc);
+endfunction
+
+function automatic void add_zone(input int ch);
+  logic [REG_ADDR_W-1:0] base;
+  base = REG_ZONE_BASE + REG_ADDR_W'(64 * ch);
+  add_rw(base + 16'h00, 32'h7);
+  add_rw(base + 16'h04, 32'hffff_ffff);
+  add_rw(base + 16'h08, 32'hffff_ffff);
+  add_rw(base + 16'h0c, 32'hffff_ffff);
+  add_rw(base + 16'h10, 32'hffff_ffff);
+  add_rw(base + 16'h14, 32'hffff_ffff);
+  add_rw(base + 16'h18, 32'hffff_ffff);
+  add_rw(base + 16'h1c, 32'hffff);
+  add_rw(base + 16'h20, 32'hffff);
+  add_rw(base + 16'h24, 32'hff_ffff);
+  add_rw(base + 16'h28, 32'hff_ffff);
+  add_rw(base + 16'h2c, 32'hff);
+endfunction
+
+function automatic void add_ttl(input int ch);
+  add_rw(REG_TTL_BASE + REG_ADDR_W'(8 * ch), 32'hffff);
+  add_rw(REG_TTL_BASE + REG_ADDR_W'(8 * ch) + 16'h4, 32'h1);
+endfunction
+
+function automatic void build_rw_list();
+  rw_regs.delete();
+  add_rw(REG_IRQ_ENABLE, 32'h7f);
+  add_rw(REG_SEQ_START, 32'h3fff);
+  add_rw(REG_DMA_ADDR_LO, 32'hffff_ffe0);
+  add_rw(REG_DMA_ADDR_HI, 32'hffff_ffff);
+  add_rw(REG_DMA_LENGTH, 32'h3fff);
+  add_rw(REG_DMA_DEST, 32'h1fff_0017);
+  add_rw(REG_ABORT_ENABLE, 32'hffff_ffff);
+  add_rw(REG_RESULT_WMARK, 32'hff, 32'h1);
+  add_rw(REG_ACQ_TIMEOUT, 32'hffff);
+  add_zone(0);
+  add_zone(1 + int'(rnd(30)));
+  add_zone(31);
+  add_ttl(0);
+  add_ttl(1 + int'(rnd(62)));
+  add_ttl(63);
+endfunction
+
+task automatic check_reset_values();
+  reg_expect(REG_ID, 32'hffff_ffff, ID_VALUE, "ID");
+  reg_expect(REG_CTRL, 32'hffff_ffff, 32'h0, "CTRL reads zero");
+  reg_expect(REG_STATUS, 32'hff, STATUS_RESET, "STATUS");
+  reg_expect(REG_IRQ_STATUS, 32'h7f, 32'h0, "IRQ_STATUS");
+  reg_expect(REG_SEQ_PC, 32'h3fff, 32'h0, "SEQ_PC");
+  reg_expect(REG_TICK_HI, 32'hffff_ffff, 32'h0, "TICK_HI");
+  reg_expect(REG_DMA_PUSH, 32'hffff_ffff, 32'h0, "DMA_PUSH reads zero");
+  reg_expect(REG_DMA_STATUS, 32'h00ff_ff37, 32'h0, "DMA_STATUS");
+  reg_expect(REG_FAULT_POP, 32'h8000_0000, 32'h0, "FAULT_POP empty");
+  reg_expect(REG_FAULT_INFO, 32'h00ff_ffff, 32'h0, "FAULT_INFO");
+  reg_expect(REG_RESULT_POP, 32'h8000_0000, 32'h0, "RESULT_POP empty");
+  reg_expect(REG_RESULT_INFO, 32'h00ff_00ff, 32'h0, "RESULT_INFO");
+  reg_expect(REG_CLAMP_COUNT, 32'hffff, 32'h0, "CLAMP_COUNT");
+  reg_expect(REG_LATE_COUNT, 32'hffff_ffff, 32'h0, "LATE_COUNT");
+  for (int l = 0; l < N_LANES; l++) begin
+    reg_expect(REG_LANE_STATE + REG_ADDR_W'(4 * l), 32'hf, 32'h0, $sformatf("LANE_STATE %0d", l));
+  end
+  for (int i = 0; i < 6; i++) begin
+    reg_expect(REG_CLAMP_STICKY + REG_ADDR_W'(4 * i), 32'hffff_ffff, 32'h0, $sformatf(
+               "CLAMP_STICKY %0d", i));
+  end
+  foreach (rw_regs[i]) begin
+    reg_expect(rw_regs[i].addr, rw_regs[i].mask, rw_regs[i].reset_value, "reset value");
+  end
+endtask
+
+// A read in the cycle of a write to the same register returns the old
+// value; a read after the write response returns the new one
+task automatic check_same_cycle();
+  for (int i = 0; i < 24; i++) begin
+    logic            [31:0] old_value;
+    logic            [31:0] new_value;
+    logic            [31:0] data;
+    logic            [ 1:0] wresp;
+    logic            [ 1:0] rresp;
+    bit                     wdone;
+    bit                     rdone;
+    int unsigned            delay;
+    longint unsigned        write_cycle;
+    old_value = 32'(rnd(16384));
+    new_value = old_value ^ 32'h2aaa;
+    delay = rnd(3);
+    reg_write(REG_SEQ_START, old_value);
+    fork
+      u_axil.write(REG_SEQ_START, new_value, wresp, wdone, 1'b1);
+      begin
+        repeat (delay) @(posedge clk);
+        u_axil.read(REG_SEQ_START, data, rresp, rdone, 1'b1);
+      end
+    join
+    check(wdone && rdone && wresp == RESP_OKAY && rresp == RESP_OKAY,
+          "same-register write and read not both answered OKAY");
+    write_cycle = (u_axil.aw_cycle > u_axil.w_cycle) ? u_axil.aw_cycle : u_axil.w_cycle;
+    if (u_axil.ar_cycle == write_cycle) begin
+      u_cover.hit(u_cover.HIT_SAME_CYCLE_READ_WRITE);
+      check(data[13:0] == old_value[13:0], $sformatf(
+            "read in the cycle of the write returns %s, old value %s", hex32(data), hex32(old_value)
+            ));
+    end else if (u_axil.ar_cycle > u_axil.b_cycle) begin
+      check(data[13:0] == new_value[13:0], $sformatf(
+            "read after the write response returns %s, new value %s", hex32(data), hex32(new_value)
+            ));
+    end
+    reg_expect(REG_SEQ_START, 32'h3fff, new_value, "SEQ_START after the same-cycle write");
+  end
+endtask
+
+// Four descriptors fit, the next push is refused, and all complete with
+// DMA_DONE raised
+task automatic check_dma_queue();
+  int unsigned            accepted;
+  bit                     refused;
+  longint unsigned        base;
+  longint unsigned        limit;
+  logic            [31:0] data;
+  logic            [ 1:0] resp;
+  bit                     done;
+
+  base = 64'h0000_0004_0000_0000 + 64'(rnd(1024)) * 4096;
+  u_host.restart();
+  u_host.add_range(base, 1);
+  reg_write(REG_DMA_ADDR_LO, base[31:0]);
+  reg_write(REG_DMA_ADDR_HI, base[63:32]);
+  reg_write(REG_DMA_LENGTH, 32'd1);
+  reg_write(REG_DMA_DEST, 32'h0000_0000);
+  reg_write(REG_IRQ_ENABLE, 32'h0);
+  reg_write(REG_IRQ_STATUS, 32'h7f);
+  u_host.ar_ready_pct = 0;
+  accepted = 0;
+  refused = 1'b0;
+  for (int i = 0; i < 8 && !refused; i++) begin
+    u_axil.write(REG_DMA_PUSH, 32'h0, resp, done);
+    if (!done) begin
+      break;
+    end
+    if (resp == RESP_OKAY) begin
+      accepted++;
+    end else begin
+      refused = 1'b1;
+      check(resp == RESP_SLVERR, $sformatf("push to a full queue answered %0d", resp));
+    end
+  end
+  check(refused, "no push refused with 8 loads stalled");
+  check(accepted == 4 || accepted == 5, $sformatf(
+        "%0d pushes accepted before the queue refused one", accepted));
+  reg_expect(REG_DMA_STATUS, 32'h17, 32'h14, "DMA_STATUS with a full queue");
+
+  u_host.ar_ready_pct = 70;
+  limit = cycles + POLL_LIMIT;
+  do begin
+    reg_read(REG_DMA_STATUS, data);
+  end while ((data[4] || data[2:0] != 0) && cycles < limit);
+  check(data[15:8] == 8'(accepted) && data[23:16] == 8'h0 && !data[5], $sformatf(
+        "DMA_STATUS %s after %0d loads", hex32(data), accepted));
+  check(u_host.beats == longint'(accepted), $sformatf(
+        "%0d beats read for %0d one-word loads", u_host.beats, accepted));
+
+  reg_expect(REG_IRQ_STATUS, 32'h8, 32'h8, "IRQ_STATUS.DMA_DONE");
+  check(!irq, "o_irq high with every source disabled");
+  reg_write(REG_IRQ_ENABLE, 32'h8);
+  repeat (3) @(posedge clk);
+  check(irq, "o_irq low with DMA_DONE set and enabled");
+  reg_write(REG_IRQ_STATUS, 32'h8);
+  repeat (3) @(posedge clk);
+  reg_expect(REG_IRQ_STATUS, 32'h8, 32'h0, "IRQ_STATUS.DMA_DONE after write-one-to-clear");
+  check(!irq, "o_irq high after its status bit was cleared");
+  reg_write(REG_IRQ_ENABLE, 32'h0);
+endtask
+
+task automatic test_regs();
+  logic [          31:0] data;
+  logic [          31:0] values  [$];
+  logic [REG_ADDR_W-1:0] unmapped[$];
+
+  build_rw_list();
+  check_reset_values();
+
+  // Read back, in order and then shuffled
+  foreach (rw_regs[i]) begin
+    values.push_back(rnd32());
+    reg_write(rw_regs[i].addr, values[i]);
+  end
+  foreach (rw_regs[i]) begin
+    reg_expect(rw_regs[i].addr, rw_regs[i].mask, values[i], "read back");
+  end
+  foreach (rw_regs[i]) begin
+    int j;
+    j = int'(rnd(rw_regs.size()));
+    reg_expect(rw_regs[j].addr, rw_regs[j].mask, values[j], "read back, shuffled");
+  end
+
+  // Unmapped addresses answer SLVERR and change nothing
+  unmapped = '{
+      16'h0024,
+      16'h0028,
+      16'h002c,
+      16'h0048,
+      16'h004c,
+      16'h0074,
+      16'h0078,
+      16'h007c,
+      16'h00a0,
+      16'h00bc,
+      16'h00d8,
+      16'h00fc,
+      16'h0100,
+      16'h0800,
+      16'h0ffc,
+      16'h1030,
+      16'h107c,
+      16'h17fc,
+      16'h1800,
+      16'h1ffc,
+      16'h2200,
+      16'h2ffc,
+      16'h3000,
+      16'h8000,
+      16'hfffc
+  };
+  unmapped.push_back(REG_ZONE_BASE + REG_ADDR_W'(64 * rnd(32) + 48 + 4 * rnd(4)));
+  foreach (unmapped[i]) begin
+    reg_read(unmapped[i], data, RESP_SLVERR);
+    check(data == 32'h0, $sformatf("unmapped 0x%04h reads %s", unmapped[i], hex32(data)));
+    reg_write(unmapped[i], rnd32(), RESP_SLVERR);
+  end
+  foreach (rw_regs[i]) begin
+    reg_expect(rw_regs[i].addr, rw_regs[i].mask, values[i], "after unmapped writes");
+  end
+
+  check_same_cycle();
+
+  // Tick counter
+  begin
+    longint unsigned first;
+    first = longint'(tick) + 1;
+    reg_read(REG_TICK_LO, data);
+    check(longint'(data) >= first && longint'(data) <= longint'(tick), $sformatf(
+          "TICK_LO %0d outside the transfer, ticks %0d to %0d", data, first, tick));
+    reg_expect(REG_TICK_HI, 32'hffff_ffff, 32'h0, "TICK_HI");
+  end
+
+  check_dma_queue();
+endtask
+
+// ============================================================================
+// Test: DMA errors
+// ============================================================================
+
+task automatic dma_load(input longint unsigned base, input int unsigned words,
+                        input table_e table_id, input bit bank);
+  reg_write(REG_DMA_ADDR_LO, base[31:0]);
+  reg_write(REG_DMA_ADDR_HI, base[63:32]);
+  reg_write(REG_DMA_LENGTH, 32'(words));
+  reg_write(REG_DMA_DEST, {27'h0, bank, 1'b0, table_id});
+  reg_write(REG_DMA_PUSH, 32'h0);
+endtask
+
+task automatic dma_idle(output logic [31:0] status);
+  longint unsigned limit;
+  limit = cycles + POLL_LIMIT;
+  do begin
+    reg_read(REG_DMA_STATUS, status);
+  end while ((status[4] || status[2:0] != 0) && cycles < limit);
+  check(!status[4], "DMA still busy");
+endtask
+
+task automatic expect_fault(input fault_e code, input int index, input string what);
+  logic [31:0] data;
+  reg_read(REG_FAULT_POP, data);
+  u_cover.sample_fault(int'(data[28:24]));
+  check(data[31] && data[28:24] == code && int'(data[23:16]) == index, $sformatf(
+        "%s: FAULT_POP %s, expected code %0d index %0d", what, hex32(data), code, index));
+endtask
+
+task automatic expect_no_fault(input string what);
+  reg_expect(REG_FAULT_POP, 32'h8000_0000, 32'h0, what);
+endtask
+
+task automatic test_dma_error();
+  int unsigned            page;
+  int unsigned            back;
+  longint unsigned        base;
+  int unsigned            words;
+  int unsigned            error_beat;
+  logic            [31:0] status;
+  logic            [31:0] data;
+  table_e                 table_id;
+  longint unsigned        beats_before;
+
+  // A load that crosses a 4 KB page, into the fill bank or the
+  // instruction memory
+  words = 24 + rnd(40);
+  page  = 1 + rnd(512);
+  back  = 32 * (1 + rnd(8));
+  base  = 64'h0000_0002_0000_0000 + 64'(page) * 4096 - 64'(back);
+  note($sformatf("dma: first word 0x%016h", base));
+  table_id = table_e'(rnd(5));
+  u_host.restart();
+  u_host.add_range(base, words);
+  error_beat      = rnd(words);
+  u_host.err_beat = longint'(error_beat);
+  if (!$value$plusargs("host_err_resp=%d", u_host.err_resp)) begin
+    u_host.err_resp = chance(50) ? RESP_SLVERR : RESP_DECERR;
+  end
+  $display("dma: %0d words from 0x%016h into table %0d, beat %0d answers %0d", words, base,
+           table_id, error_beat, u_host.err_resp);
+
+  // Error: the load fails and later loads are discarded
+  dma_load(base, words, table_id, 1'b1);
+  dma_idle(status);
+  check(status[23:16] == 8'd1 && status[15:8] == 8'd0 && status[5], $sformatf(
+        "DMA_STATUS %s after a failed load", hex32(status)));
+  check(u_host.error_beats == 1, "the error beat was not sent");
+  expect_fault(FLT_DMA_ERROR, int'(table_id), "failed load");
+  expect_no_fault("one fault for a failed load");
+
+  u_host.err_beat = -1;
+  beats_before    = u_host.beats;
+  dma_load(base, words, table_id, 1'b1);
+  dma_idle(status);
+  check(u_host.beats == beats_before, "a load after a failure read host memory");
+  check(status[15:8] == 8'd0 && status[5], $sformatf(
+        "DMA_STATUS %s after a discarded load", hex32(status)));
+
+  // The swap after it is cancelled and the bank stays
+  reg_write(REG_DMA_PUSH, 32'h1);
+  dma_idle(status);
+  expect_fault(FLT_SWAP_CANCELLED, 0, "swap after a failed load");
+  check(!status[5], $sformatf("DMA_STATUS %s: DISCARD still set after the swap", hex32(status)));
+  reg_expect(REG_STATUS, 32'h20, 32'h0, "STATUS.BANK after a cancelled swap");
+
+  // The same load now completes
+  beats_before = u_host.beats;
+  dma_load(base, words, table_id, 1'b1);
+  dma_idle(status);
+  check(status[15:8] == 8'd1, $sformatf("DMA_STATUS %s after a good load", hex32(status)));
+  check(u_host.beats == beats_before + longint'(words), $sformatf(
+        "%0d beats read for %0d words", u_host.beats - beats_before, words));
+  expect_no_fault("no fault for a good load");
+
+  // A load into the playing bank is refused, and so is the next swap
+  beats_before = u_host.beats;
+  dma_load(base, 1, TBL_COEF, 1'b0);
+  dma_idle(status);
+  check(u_host.beats == beats_before, "a refused load read host memory");
+  check(status[5], $sformatf("DMA_STATUS %s: DISCARD clear after a refused load", hex32(status)));
+  expect_fault(FLT_DMA_REFUSED, int'(TBL_COEF), "load into the playing bank");
+  reg_write(REG_DMA_PUSH, 32'h1);
+  dma_idle(status);
+  expect_fault(FLT_SWAP_CANCELLED, 0, "swap after a refused load");
+  reg_expect(REG_STATUS, 32'h20, 32'h0, "STATUS.BANK after the second cancelled swap");
+  reg_read(REG_DMA_STATUS, data);
+  check(data[23:16] == 8'd2, $sformatf("DMA_STATUS %s: failed or refused loads not 2", hex32(data)
+        ));
+endtask
