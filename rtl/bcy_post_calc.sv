@@ -8,6 +8,8 @@ module bcy_post_calc
     localparam int unsigned R_W = GAIN_W + FIR_W + HVAL_W + 2 - FIR_FRAC - GAIN_FRAC - GUARD_BITS
 ) (
     input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_live,
     input  hval_t                    i_h,
     input  hval_t                    i_hp,
     input  logic signed [ FIR_W-1:0] i_fir0,
@@ -227,11 +229,21 @@ module bcy_post_calc
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Evaluated records only, since held slots carry whatever the calibration
+  // and history memories hold
+  logic [2:0] live_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_q <= '0;
+    end else begin
+      live_q <= {live_q[1:0], i_live};
+    end
+  end
+
   // |f0 * h + f1 * hp| stays below 2^53, so y keeps a spare sign bit
   property p_y_fits;
-    @(posedge i_clk) !$isunknown(
-        y_r
-    ) |-> (y_r[Y_W-1] == y_r[Y_W-2]);
+    @(posedge i_clk) disable iff (!i_rst_n) live_q[2] |-> (y_r[Y_W-1] == y_r[Y_W-2]);
   endproperty
   a_y_fits :
   assert property (p_y_fits);

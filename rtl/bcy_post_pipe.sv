@@ -208,6 +208,8 @@ module bcy_post_pipe
 
   bcy_post_calc u_calc (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_live  (rd_tag_r.live),
       .i_h     (rd_h_r),
       .i_hp    (rd_hist_sel_r),
       .i_fir0  (rd_filter.fir0),
