@@ -27,13 +27,17 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   collision.15 gate_close.16 gate_delay.17 swap_mid.18 \
                   dma_error.19 abort_pass.20 arm.21 window_overlap.22 \
                   split_merge.23 pass_refused.24 early_backpressure.25 \
-                  ttl_latency.26
+                  ttl_latency.26 smoke.8 smoke.9 lanes8.10 smoke.27
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
+ARGS.smoke.8   := +test=regs
+ARGS.smoke.9   := +test=dma_error
+ARGS.lanes8.10 := +dac_stress=2
+ARGS.smoke.27  := $(call sim_random_init,27)
 
 # Runs that fail today and are listed in the README's known issues; they
 # run and are reported, but do not fail the suite
-KNOWN_FAIL     := top_dma_error.19
+KNOWN_FAIL     :=
 
 CASES          := $(sort $(basename $(TOP_RUNS)))
 CASE_FILES     := $(foreach c,$(CASES),$(BUILD)/cases/$(c)/case.txt)
