@@ -13,3 +13,59 @@ sim_cmd = $(SIM) sim --top $(1) --seed $(2) $(3)
 # Elaboration check with chip rules, macros' models trusted
 ELAB_CMD = $(SYNTH) lint --top bcy_top --rules chip --no-latches \
            --ours rtl/sim/fakeram7_256x256.sv -f rtl/bcy.f
+
+# Compile without running, for the mutant build check
+MUTANT_BUILD = {command} --lint-only
+
+# ----------------------------------------------------------------------------
+# Implementation
+# ----------------------------------------------------------------------------
+
+ASAP7_DIR      ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_NLDM      = $(ASAP7_DIR)/lib/NLDM
+ASAP7_MODELS    = $(ASAP7_DIR)/verilog/stdcell
+
+# Slow corner, RVT, macros last
+SYNTH_LIBS      = $(ASAP7_NLDM)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_NLDM)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  $(ASAP7_NLDM)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  $(ASAP7_NLDM)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                  $(ASAP7_NLDM)/fakeram7_256x256.lib
+SYNTH_DONT_USE  = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS  ?= 4
+PNR_CORES      ?= 2
+EQUIV_BUDGET   ?= 3600
+ROUTER_EXE      = $(shell command -v $(ROUTER))
+GL_MODELS       = $(wildcard $(ASAP7_MODELS)/*_RVT_*.v) $(ASAP7_MODELS)/empty.v
+
+# Synthesize module $(1) from list $(2) into folder $(3); $(4) = proof adds
+# the reference and stages for the equivalence check
+synth_cmd = mkdir -p $(3) && \
+            SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+            SYNTH_THREADS=$(SYNTH_THREADS) \
+            $(SYNTH) tools/synth.tcl $(1) $(2) syn/constraints.sdc $(3) $(4) \
+            > $(3)/synth.log 2>&1 && \
+            { grep -h "FLOW-040" $(3)/synth.log || true; }
+
+# Lay out unit $(1) from netlist $(2) in folder $(3) with the stock flow,
+# whose steps must run one at a time
+pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
+          DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(1) \
+          NETLIST=$(abspath $(2)) WORK_HOME=$(abspath $(3)) \
+          OPENROAD_EXE=$(ROUTER_EXE) \
+          POST_SYNTH_TCL=$(abspath tools/hooks/align_ports.tcl) \
+          NUM_CORES=$(PNR_CORES) finish \
+          > $(3).log 2>&1
+
+# Prove netlist $(3) of module $(1) against the reference in synthesis
+# folder $(2), working in folder $(4)
+equiv_cmd = EQUIV=$(EQUIV) SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_BUDGET=$(EQUIV_BUDGET) \
+            tools/eqcheck.sh $(1) $(2) $(3) $(4)
+
+# Simulate netlist $(1) from unknown state under testbench $(2) of file $(3)
+gl_cmd = $(SIM) sim --top $(2) -nospecify --threads 2 rtl/bcy_pkg.sv \
+         $(GL_MODELS) rtl/sim/fakeram7_256x256.sv $(1) $(3)
+
+# Start every register of bcy_top from a random value
+sim_random_init = --two-state=random:$(1) --two-state-module bcy_top
