@@ -44,12 +44,12 @@ CASE_FILES     := $(foreach c,$(CASES),$(BUILD)/cases/$(c)/case.txt)
 UNIT_RCS       := $(foreach u,$(UNIT_TESTS),$(BUILD)/test/unit_$(u).rc)
 TOP_RCS        := $(foreach r,$(TOP_RUNS),$(BUILD)/test/top_$(r).rc)
 
-.PHONY: all lint elab test unit top cases verilate mutants clean help FORCE
+.PHONY: all lint elab test unit top cases verilate coverage mutants clean help FORCE
 
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | unit | top | mutants | clean"
+	@echo "make lint | elab | test | unit | top | coverage | mutants | clean"
 
 # ============================================================================
 # Lint
@@ -95,7 +95,7 @@ $(BUILD)/test/top_%.rc: FORCE $(CASE_FILES) | $(BUILD)/test
 $(BUILD)/verilator/vtb: FORCE | $(BUILD)/test
 	-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	  --top-module tb -Mdir $(BUILD)/verilator -o vtb \
-	  -f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) -CFLAGS -O1 \
+	  -f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
 	  > $(BUILD)/test/verilate.log 2>&1; echo $$? > $(BUILD)/test/verilate.rc
 
 $(BUILD)/test/verilator_smoke.rc: $(BUILD)/verilator/vtb $(CASE_FILES)
@@ -109,6 +109,58 @@ test:
 	rm -f $(BUILD)/test/*.rc
 	$(MAKE) -j$(JOBS) unit top verilate
 	@$(PYTHON) dv/summarize.py $(BUILD)/test $(KNOWN_FAIL)
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+COV_DIR        := $(BUILD)/coverage
+
+# Run-once code is compiled without optimization, which cuts the compile
+# time to about a third
+COV_BUILD      := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+                  --coverage-line --coverage-user -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+
+COV_RUNS       := $(foreach r,$(TOP_RUNS),top_$(r)) $(foreach u,$(UNIT_TESTS),unit_$(u))
+
+.PRECIOUS: $(COV_DIR)/unit_%/vtb
+
+$(COV_DIR)/run:
+	mkdir -p $@
+
+$(COV_DIR)/tb/vtb: FORCE | $(COV_DIR)/run
+	@rm -f $@
+	-verilator $(COV_BUILD) --top-module tb -Mdir $(COV_DIR)/tb -o vtb \
+	  -f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) > $(COV_DIR)/tb.log 2>&1 \
+	  || echo "coverage build of tb failed, see $(COV_DIR)/tb.log"
+
+$(COV_DIR)/unit_%/vtb: FORCE | $(COV_DIR)/run
+	@rm -f $@
+	-verilator $(COV_BUILD) --top-module tb_bcy_$* -Mdir $(COV_DIR)/unit_$* -o vtb \
+	  -f dv/unit/$*/files.f $(MODEL_SRC) > $(COV_DIR)/unit_$*.log 2>&1 \
+	  || echo "coverage build of tb_bcy_$* failed, see $(COV_DIR)/unit_$*.log"
+
+# A failing test stops in $$fatal and writes no coverage data. Only the
+# plusargs of a run are passed on, because its other arguments are the
+# simulator's own options.
+$(COV_DIR)/run/top_%.rc: $(COV_DIR)/tb/vtb $(CASE_FILES) | $(COV_DIR)/run
+	-$(COV_DIR)/tb/vtb +case=$(BUILD)/cases/$(basename $*) +seed=$(subst .,,$(suffix $*)) \
+	  +verilator+seed+$(subst .,,$(suffix $*)) $(filter +%,$(ARGS.$*)) \
+	  +verilator+coverage+file+$(@:.rc=.dat) > $(@:.rc=.log) 2>&1; echo $$? > $@
+
+$(COV_DIR)/run/unit_%.rc: $(COV_DIR)/unit_%/vtb | $(COV_DIR)/run
+	-$(COV_DIR)/unit_$*/vtb +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(@:.rc=.dat) > $(@:.rc=.log) 2>&1; echo $$? > $@
+
+coverage: $(CASE_FILES)
+	rm -rf $(COV_DIR)/run $(COV_DIR)/merged.dat $(COV_DIR)/annotated
+	$(MAKE) -j$(JOBS) $(foreach r,$(COV_RUNS),$(COV_DIR)/run/$(r).rc)
+	-verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/run/*.dat \
+	  > $(COV_DIR)/merge.log 2>&1
+	-verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 \
+	  $(COV_DIR)/merged.dat >> $(COV_DIR)/merge.log 2>&1
+	$(PYTHON) dv/coverage/report.py $(COV_DIR)/merged.dat --runs $(COV_DIR)/run \
+	  --expect $(COV_RUNS) --known $(KNOWN_FAIL) --detail $(COV_DIR)/uncovered.txt
 
 # ============================================================================
 # Mutants (deliberate test bugs, applied to copies)
