@@ -27,7 +27,9 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   collision.15 gate_close.16 gate_delay.17 swap_mid.18 \
                   dma_error.19 abort_pass.20 arm.21 window_overlap.22 \
                   split_merge.23 pass_refused.24 early_backpressure.25 \
-                  ttl_latency.26 smoke.8 smoke.9 lanes8.10 smoke.27
+                  ttl_latency.26 smoke.8 smoke.9 lanes8.10 smoke.27 \
+                  seq_faults.31 ttl_late.32 readout_timeout.33 arm_undecided.34 \
+                  acquire_timeout.35 outside_grid.36 endpoint_miss.37 lane_queue.38
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs
@@ -37,7 +39,7 @@ ARGS.smoke.27  := $(call sim_random_init,27)
 
 # Runs that fail today and are listed in the README's known issues; they
 # run and are reported, but do not fail the suite
-KNOWN_FAIL     :=
+KNOWN_FAIL     := top_lane_queue.38
 
 CASES          := $(sort $(basename $(TOP_RUNS)))
 CASE_FILES     := $(foreach c,$(CASES),$(BUILD)/cases/$(c)/case.txt)

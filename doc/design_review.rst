@@ -12,8 +12,8 @@ Boracay-ISS Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row below gives a failing case that was
 worked through the plan, its severity, the fix now in the design (or the
-reason for none), and the test or run that covers it. A cover entry marked
-"planned" names a test that has not landed yet.
+reason for none), and the test or run that covers it. The top-level cases
+are run by ``make test``, the formal proofs by ``make formal``.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -28,89 +28,89 @@ reason for none), and the test or run that covers it. A cover entry marked
      - Two ions in a convoy request in the same frame. Lane 0 holds 0-23 and asks for 0-35, lane 1 holds 24-47 and asks for 24-59. Lane 1 was blocked by the older request on electrodes it already held, a cycle was seen and nothing was granted.
      - high
      - A resource the requester holds never blocks it. The wait-for relation uses the same rule, and oldest first applies to free resources only.
-     - planned: top-level convoy test, formal ownership proof
+     - top-level ``convoy_same`` case, formal arbiter proof
    * - 2
      - A decision broadcast while an armed lane was staging, or while the sequencer stalled on a full queue, was missed and the wait hung. A branch issued before the next window opened used the previous window's result.
      - high
      - Windows are numbered per channel and the result entry becomes pending with the number at issue. Waits, branches and arms act on the entry's level for their window. Every window ends with a result.
-     - planned: top-level early-decision and stalled-sequencer tests
+     - top-level ``arm`` (decision before the grant) and ``window_overlap`` cases
    * - 3
      - Two loads into bank 0 and a swap were queued while a lane still played bank 0. The swap was applied before the loads ran, so they named the playing bank.
      - high
      - A swap is queued in order behind the loads and applied only when they have completed. A load's bank is checked at the head of the queue.
-     - planned: top-level swap-mid-transport test
+     - top-level ``swap_mid`` case
    * - 4
      - After a split the partner's electrodes were never settled and its position was stale, so its zone never gated. A merge was blocked by the donor's window and timed out.
      - high
      - The partner is reserved during the split, takes its part of the window with the descriptor's end position, and the settle frame covers the whole window. A merge treats the donor's electrodes as the survivor's own.
-     - planned: top-level split and merge tests
+     - top-level ``split_merge`` case
    * - 5
      - A TTL event issued after a wait carried a cursor from before the decision, so every feedback edge was late. The TTL budget left out the queues, the delay add and the compare.
      - medium
      - A resolved wait sets the cursor to the resolving tick plus an issue latency of 12. The due tick is computed at enqueue.
-     - planned: top-level feedback-to-TTL latency measurement
+     - top-level ``ttl_latency`` case (14 cycles measured)
    * - 6
      - A trajectory ending exactly on the last knot gave index N, which had no row, so the held code came from the wrong row or a false outside fault was raised.
      - high
      - The grid is closed. Each electrode stores N + 1 rows, the last one the end knot.
-     - planned: locate unit test, top-level knots case
+     - locate unit test, top-level ``knots`` case
    * - 7
      - A commit that lowered a gate delay made two intervals overlap, so one photon was counted twice.
      - medium
      - The gate delay is latched at window open, and a window's first interval never starts before the previous one ends.
-     - planned: top-level gate-delay change test
+     - top-level ``gate_delay`` case
    * - 8
      - With one 16-bit channel per beat a stream was busy every cycle, so one cycle of backpressure pushed the last beat past the strobe.
      - high
      - Beats carry two channels, so a frame is 8 beats per stream with slack before the strobe.
-     - planned: top-level backpressure tests inside and beyond the slack
+     - top-level runs with ``+dac_stress=1`` (inside the slack) and ``+dac_stress=2`` (beyond it)
    * - 9
      - Eight lanes through one locator needed 19 cycles in a 16-cycle frame.
      - medium
      - One locator pipeline per lane, which also locates staged start positions.
-     - planned: top-level eight-lane start, synthesis timing run
+     - top-level ``lanes8`` and ``throughput`` cases, synthesis timing run
    * - 10
      - A lane in HOLD keeps its window, so two lanes that each asked for the other's electrodes waited forever. Releasing the window after the settle frame was proposed.
      - medium
      - Not adopted, because a released window lets another lane drive the electrodes under a resting ion. Such a cycle needs two requests on a collision course and raises a deadlock fault, and lanes crossing at a junction are ordered oldest first.
-     - planned: top-level crossing and collision-course tests
+     - top-level ``junction_cross`` and ``collision`` cases
    * - 11
      - A rounded-down reciprocal of unstated format and a truncated fraction gave errors of up to 12 ulp.
      - low
      - The reciprocal is normalized with a shift, the full offset is multiplied, and the fraction is rounded to nearest and saturated.
-     - planned: locate unit test, accuracy measurement
+     - locate unit test, top-level ``accuracy`` case
    * - 12
      - The plan said a grant never overwrites another lane's entry, but a merge moves the donor's window.
      - low
      - Split and merge are named transfers, and the ownership property allows exactly those.
-     - planned: formal ownership proof
+     - formal arbiter proof
    * - 13
      - Frame F + 1 fanned out 16 cycles after F and sent its first beat one cycle before the strobe of F, so a DAC with one input register per channel applied a mixed frame.
      - high
      - A frame's beats are sent only between the strobe of the previous frame and its own strobe, so every strobe applies codes of one frame.
-     - planned: top-level stream-rule check on every frame
+     - stream-rule and frame checks of every top-level run, formal DAC frame proof
    * - 14
      - Lane 0 rests on 0-3 and asks for 0-11, lane 1 rests on 4-7 and then asks for 4-15. Lane 1 was blocked by lane 0's older claim on the free 8-11 while lane 0 waited for lane 1, and a false deadlock was raised.
      - high
      - An older request's claim on free resources is ignored when that request waits, over hold edges, for the younger lane. The wait-for relation uses the same rule.
-     - planned: top-level convoy test of this case
+     - top-level ``convoy`` case
    * - 15
      - A coefficient load failed halfway, the queue went on, and the following swap put a partly loaded bank into play.
      - high
      - After a failed or refused load the DMA discards loads up to the next swap and cancels that swap with a fault, so the bank pointer is unchanged.
-     - planned: top-level DMA error test with a swap queued behind
+     - top-level ``dma_error`` case and ``+test=dma_error`` run
    * - 16
      - Opening window 2 on a channel overwrote the only result register while a branch still waited for window 1, so the sequencer hung.
      - high
      - Each channel keeps four result entries indexed by window number. A wait, branch or arm that names an overwritten window ends with a fault.
-     - planned: top-level overlapping-window branch test
+     - top-level ``window_overlap`` case
    * - 17
      - An underrun before the first swap started an abort whose ramp used uninitialized safe codes and step limits.
      - medium
      - A calibration-valid flag is cleared by reset and set by the first swap that brings calibration into play. Until then no frame is sent, no underrun is detected and an abort holds every code.
-     - planned: top-level early-backpressure test
+     - top-level ``early_backpressure`` case
    * - 18
      - A partial frame was dropped after an underrun and the next beat landed in the wrong DAC channels, because beats carried no channel index.
      - medium
      - Beats carry the channel-pair index on ``o_dac_pair``, so a DAC loads each beat into its own channels. A beat already offered stays valid until accepted.
-     - planned: top-level underrun test with the stream checker
+     - top-level run with ``+dac_stress=2`` and the stream checker

@@ -509,8 +509,10 @@ Writing ``CTRL.RUN`` while the sequencer is halted starts the program at
 numbers, and sets the cursor to the current tick plus the issue latency of
 12 ticks. Straight-line code issues one instruction per cycle, and a taken
 branch costs at most three cycles. Lane commands, readout windows and TTL
-events carry the cursor as their timestamp and enter the queue of their unit.
-The sequencer stalls while that queue is full. A command that leaves the
+events carry the cursor as their timestamp and pass through a two-entry
+command buffer per unit (lanes, windows, TTL) in the sequencer into the
+queue of their unit. The sequencer stalls while that buffer is full, which
+happens when the unit's queue has been full for two commands. A command that leaves the
 sequencer with a timestamp below the current tick is late: it is still
 issued, ``LATE_CMD`` is posted and the late count is incremented.
 

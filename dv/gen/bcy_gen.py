@@ -26,6 +26,7 @@ ONE_UM = 1 << 48
 Q_COEF = 256
 MAX_SWING = 1024
 ISSUE_LATENCY = 12
+TTL_LEAD = 5
 HOST_BASE = 0x0000_0001_2340_0000
 
 KIND = {"linear": 0, "approach": 1, "pass": 2, "exit": 3, "split": 4,
@@ -46,9 +47,14 @@ BCY_TRIGGER = 32
 
 FLT_DMA_ERROR = 1
 FLT_SWAP_CANCELLED = 3
+FLT_LATE_CMD = 5
 FLT_RESULT_LOST = 6
 FLT_ILLEGAL_LANE = 7
 FLT_DEADLOCK = 10
+FLT_WINDOW_CLAMP = 13
+FLT_STEP_CLAMP = 14
+FLT_READOUT_TIMEOUT = 16
+FLT_LATE_TTL = 17
 
 LANE_IDLE = 0
 LANE_HOLD = 1
@@ -57,6 +63,8 @@ TBL_IMEM, TBL_COEF, TBL_SEG, TBL_DESC, TBL_CAL = range(5)
 
 REG_CTRL = 0x0004
 REG_STATUS = 0x0008
+REG_CLAMP_COUNT = 0x0064
+REG_CLAMP_STICKY = 0x00C0
 REG_SEQ_START = 0x0014
 REG_DMA_ADDR_LO = 0x0030
 REG_DMA_ADDR_HI = 0x0034
@@ -73,6 +81,7 @@ CTRL_RUN = 0x01
 CTRL_ABORT = 0x04
 CTRL_ABORT_CLEAR = 0x08
 CTRL_COMMIT = 0x10
+CTRL_CLAMP_CLEAR = 0x20
 
 # Issue commands this many ticks ahead of their timestamp, so staging and
 # the grant are done before the start
@@ -2044,11 +2053,279 @@ def build_ttl_latency(case):
     return f1 + 90
 
 
+def build_ttl_exact(case):
+    g = case.f0 + 10
+    prog = case.prog
+
+    def after_wait(tick, lead=20):
+        prog.wait_time(tick - lead)
+        prog.emit("DELAY", imm=tick - prog.cursor)
+        prog.cursor = tick
+
+    # Events issued after a WAIT_TIME carry an exact timestamp, so each
+    # edge is expected on one tick
+    delays = (0, 1, 4, 5, 16, 255, 4097, 40000)
+    tick = 16 * g
+    last = tick
+    for i, d in enumerate(delays):
+        ch = i
+        case.ttl_delay[ch] = d
+        tick += 16 * 3 + (5 * i) % 16
+        after_wait(tick)
+        prog.emit("TTL", a=ch, b=1)
+        prog.emit("DELAY", imm=3 + i)
+        prog.emit("TTL", a=ch, b=0)
+        prog.cursor += 3 + i
+        case.expect.append("ttl %d 1 %d %d" % (ch, tick + d, tick + d))
+        case.expect.append("ttl %d 0 %d %d" % (ch, tick + 3 + i + d,
+                                               tick + 3 + i + d))
+        last = max(last, tick + 3 + i + d)
+
+    # Two events due at one tick apply in issue order, so only the second
+    # level shows
+    ch = 8
+    case.ttl_delay[ch] = 2
+    tick += 16 * 3
+    after_wait(tick)
+    prog.emit("TTL", a=ch, b=1)
+    prog.emit("TTL", a=ch, b=0)
+    prog.emit("DELAY", imm=7)
+    prog.emit("TTL", a=ch, b=1)
+    prog.cursor += 7
+    case.expect.append("ttl %d 1 %d %d" % (ch, tick + 9, tick + 9))
+
+    # Timestamps swept back from the cursor across both late bounds. The
+    # TTL instruction runs two ticks after the wait and its event is queued
+    # a tick later, at q. It lands on its tick from q + 5 on, and the
+    # command itself is late below q.
+    for k in range(12):
+        ch = 32 + k
+        tick += 16 * 3
+        prog.wait_time(tick)
+        prog.emit("DELAY", imm=-k)
+        prog.emit("TTL", a=ch, b=1)
+        prog.cursor -= k
+        ts = tick + ISSUE_LATENCY - k
+        queued = tick + 3
+        if ts < queued:
+            case.expect_fault(FLT_LATE_CMD, 2, queued // 16, queued // 16 + 1)
+        if ts >= queued + TTL_LEAD:
+            case.expect.append("ttl %d 1 %d %d" % (ch, ts, ts))
+        else:
+            case.expect.append("ttl %d 1 %d %d" % (ch, queued,
+                                                   queued + TTL_LEAD))
+            case.expect_fault(FLT_LATE_TTL, ch, queued // 16,
+                              (queued + TTL_LEAD) // 16 + 1)
+    prog.emit("HALT")
+    return max(last, tick) // 16 + 40
+
+
+def build_zone_edge(case):
+    g = case.f0 + 10
+    shp = span_shape(case, "rest0", 40, 51, 40, 51)
+
+    # The lane rests off the micrometer grid, so the position and one ulp
+    # either side share their high 32 bits
+    x0 = elec_x(45) + 0x1234_5678
+    assert (x0 - 1) >> 32 == (x0 + 1) >> 32
+    r0 = prim(case, shp, "linear", hold(x0))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    wide = 1 << 32
+    far_lo = elec_x(43)
+    far_hi = elec_x(47)
+
+    # Zones whose ends sit on, or one ulp beside, the resting position
+    zones = ((20, x0 + 1, far_hi, 1 << 40),
+             (21, x0, far_hi, 1 << 40),
+             (22, far_lo, x0, 1 << 40),
+             (23, far_lo, x0 - 1, 1 << 40),
+             (24, x0 + wide, x0 + 2 * wide, 1 << 40),
+             (25, x0 - 2 * wide, x0 - wide, 1 << 40),
+             (26, x0 - wide, x0 + wide, 1 << 40),
+             (27, x0, x0, 1),
+             (28, far_lo, far_hi, 0))
+    first = g + 20
+    for i, (ch, x_lo, x_hi, v_max) in enumerate(zones):
+        case.zones[ch] = zone(0, x_lo, x_hi, v_max, w1=100, w0=10,
+                              bright=250, dark=-1000)
+        frame = first + 4 * i
+        case.action(16 * frame, 16 * frame - 100, "WINDOW", a=ch, imm=8)
+        for f in (1, 2, 3):
+            case.photon(ch, 16 * (frame + f) + 48)
+        result, tick = case.window(ch, 1, frame, 8)
+        if result == RES_TIMEOUT:
+            case.expect_fault(FLT_READOUT_TIMEOUT, ch, tick // 16,
+                              (tick + 6) // 16)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: LANE_HOLD})
+    return first + 4 * len(zones) + 30
+
+
+def fixed_codes(c, frames, last=0):
+    """Codes and clamp flags of an electrode with zero gain, whose value is
+    its offset in every frame."""
+    out = []
+    for _ in range(frames):
+        r = c["offset"]
+        c1 = min(max(r, c["min"]), c["max"])
+        c2 = min(max(c1, last - c["step"]), last + c["step"])
+        out.append((c2, 1 if c1 != r else (2 if c2 != c1 else 0)))
+        last = c2
+    return out
+
+
+def build_clamp(case):
+    g = case.f0 + 10
+
+    # Electrodes with zero gain send their offset, so every clamp is known
+    # exactly. (offset, min, max, step) per electrode.
+    fixed = {0: (400, -100, 100, 4095), 1: (-400, -100, 100, 4095),
+             2: (300, -32768, 32767, 16), 3: (-300, -32768, 32767, 16),
+             4: (600, -1000, 200, 32), 5: (-500, -400, 400, 50)}
+    for e in range(24, 72):
+        fixed[e] = (int(case.rng.integers(200, 900)) * (1 if e % 2 else -1),
+                    -150, 150, 4095)
+    for e, (offset, lo, hi, step) in fixed.items():
+        case.cal[e].update(f0=32768, f1=0, gain=0, offset=offset, min=lo,
+                           max=hi, step=step)
+
+    shp0 = span_shape(case, "lane0", 0, 11, 0, 11)
+    shp1 = span_shape(case, "lane1", 24, 47, 24, 47)
+    shp2 = span_shape(case, "lane2", 48, 71, 48, 71)
+    there = prim(case, shp0, "linear", glide(elec_x(3), elec_x(8), 40))
+    back = prim(case, shp0, "linear", glide(elec_x(8), elec_x(3), 40))
+    r1 = prim(case, shp1, "linear", hold(elec_x(35)))
+    r2 = prim(case, shp2, "linear", hold(elec_x(60)))
+
+    # Every evaluated frame of an electrode, in order
+    plays = []
+
+    def play(lane, desc, frame):
+        end = case.lane_cmd(lane, "LANE_START", 16 * frame, desc=desc,
+                            start=frame)
+        plays.append((frame, end - 1, case.descs[desc]["shape"].elecs))
+        return end
+
+    sticky = set()
+    count = 0
+    last = {e: 0 for e in fixed}
+
+    def clamps(upto):
+        """Faults and clamp count of the plays before frame upto."""
+        nonlocal count
+        events = []
+        for first, settle, elecs in plays:
+            if first >= upto:
+                continue
+            for e in elecs:
+                if e not in fixed:
+                    continue
+                offset, lo, hi, step = fixed[e]
+                c = dict(offset=offset, min=lo, max=hi, step=step)
+                for j, (code, flag) in enumerate(
+                        fixed_codes(c, settle - first + 1, last[e])):
+                    if flag:
+                        count += 1
+                        events.append((first + j, e, flag))
+                    last[e] = code
+        for frame, e, flag in sorted(events):
+            if e not in sticky:
+                sticky.add(e)
+                case.expect_fault(FLT_WINDOW_CLAMP if flag == 1
+                                  else FLT_STEP_CLAMP, e, frame, frame + 4)
+        plays.clear()
+
+    def sticky_reads():
+        out = []
+        for word in range(N_ELEC // 32):
+            bits = sum(1 << (e - 32 * word) for e in sticky
+                       if 32 * word <= e < 32 * word + 32)
+            out.append("R %04x ffffffff %08x" % (REG_CLAMP_STICKY + 4 * word,
+                                                 bits))
+        return out
+
+    # Six electrodes clamp in the lane's first frame: window, step, and
+    # both, where the window clamp is the one posted
+    settle = play(0, there, g)
+    clamps(settle)
+    read = settle + 10
+    case.at_tick(16 * read + 2, *sticky_reads(),
+                 "R %04x 0000ffff %08x" % (REG_CLAMP_COUNT, count))
+
+    # A clear while nothing clamps re-arms the persistent window clamps
+    clear = read + 5
+    case.at_tick(16 * clear + 2, "W %04x %08x" % (REG_CTRL, CTRL_CLAMP_CLEAR))
+    sticky.clear()
+    case.at_tick(16 * (clear + 5) + 2, *sticky_reads())
+    settle = play(0, back, clear + 15)
+    clamps(settle)
+
+    # Two lanes start on 24 clamping electrodes each, which overflows the
+    # fault queue
+    flood = settle + 10
+    play(1, r1, flood)
+    done = play(2, r2, flood + 4)
+    clamps(done)
+    case.at_tick(16 * (done + 5) + 2, *sticky_reads(),
+                 "R %04x 0000ffff %08x" % (REG_CLAMP_COUNT, count))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD, 2: LANE_HOLD})
+    return done + 20
+
+
+def build_lane_refuse(case):
+    g = case.f0 + 10
+    rest0 = span_shape(case, "rest0", 24, 35, 24, 35)
+    move0 = span_shape(case, "move0", 24, 47, 24, 47)
+    rest1 = span_shape(case, "rest1", 72, 83, 72, 83)
+    split = span_shape(case, "split", 96, 119, 96, 119)
+    x0 = elec_x(30)
+    r0 = prim(case, rest0, "linear", hold(x0))
+    m0 = prim(case, move0, "linear", glide(x0, elec_x(40), 30))
+    r1 = prim(case, rest1, "linear", hold(elec_x(78)))
+    sp = prim(case, split, "split", glide(elec_x(107.5), elec_x(101), 30),
+              part=(108, 119, elec_x(113)))
+    mg = prim(case, split, "merge", glide(elec_x(101), elec_x(107.5), 30))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.lane_cmd(1, "LANE_START", 16 * g, desc=r1, start=g)
+
+    # Each command names a descriptor of the wrong kind or the lane itself
+    # as partner. Lane 1 rests in HOLD, so it is a valid donor otherwise.
+    ch = 0
+    refused = (("LANE_START", sp, 0), ("LANE_START", mg, 0),
+               ("LANE_ARM", (m0, sp), 0), ("LANE_ARM", (sp, m0), 0),
+               ("LANE_ARM", (m0, mg), 0), ("SPLIT", m0, 3),
+               ("SPLIT", mg, 3), ("MERGE", sp, 1), ("MERGE", m0, 1),
+               ("SPLIT", sp, 0), ("MERGE", mg, 0))
+    frame = g + 10
+    for op, desc, partner in refused:
+        issue = 16 * frame + 4
+        case.lane_cmd(0, op, issue + 200, issue=issue, desc=desc,
+                      partner=partner, arm=(ch, 0, RES_BRIGHT))
+        case.expect_fault(FLT_ILLEGAL_LANE, 0, frame, frame + 2)
+        frame += 10
+    case.at_tick(16 * frame + 2,
+                 "R %04x 0000000f %08x" % (REG_LANE_STATE, LANE_HOLD),
+                 "R %04x 0000000f %08x" % (REG_LANE_STATE + 4, LANE_HOLD),
+                 "R %04x 0000000f %08x" % (REG_LANE_STATE + 12, LANE_IDLE))
+
+    # the lane still takes a good command afterwards
+    done = case.lane_cmd(0, "LANE_START", 16 * (frame + 10), desc=m0,
+                         start=frame + 10)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD, 3: LANE_IDLE})
+    return done + 20
+
+
 DIRECTED = {"junction_tie", "junction_cross", "convoy", "convoy_same",
             "collision", "gate_close", "gate_delay",
             "swap_mid", "dma_error", "abort_pass",
             "arm", "window_overlap", "split_merge", "pass_refused",
-            "early_backpressure", "ttl_latency"}
+            "early_backpressure", "ttl_latency", "ttl_exact", "zone_edge",
+            "clamp", "lane_refuse"}
 
 BUILDERS = {
     "junction_tie": build_junction_tie,
@@ -2067,12 +2344,19 @@ BUILDERS = {
     "pass_refused": build_pass_refused,
     "early_backpressure": build_early_backpressure,
     "ttl_latency": build_ttl_latency,
+    "ttl_exact": build_ttl_exact,
+    "zone_edge": build_zone_edge,
+    "clamp": build_clamp,
+    "lane_refuse": build_lane_refuse,
     "smoke": build_smoke,
     "lanes8": build_lanes8,
     "accuracy": build_accuracy,
     "knots": build_knots,
     "throughput": build_throughput,
 }
+
+import bcy_cases_more  # noqa: E402
+bcy_cases_more.register(sys.modules[__name__], BUILDERS, DIRECTED)
 
 
 def main():

@@ -37,6 +37,7 @@
 /* Frame-level timing assumptions of the model, in ticks */
 #define STAGE_TICKS    40   /* command taken to request ready            */
 #define ARRIVE_TICKS   1    /* sequencer issue to lane or unit queue     */
+#define TTL_LEAD       5    /* TTL queue entry to the earliest due tick  */
 #define DEC_SLACK      4    /* decision after its interval ends          */
 #define SEE_MIN        1    /* decision to sequencer condition, earliest */
 #define SEE_MAX        4    /* decision to sequencer condition, latest   */
@@ -47,6 +48,7 @@
 #define WAIT_SLACK     2    /* frames around a request's first wait      */
 #define DMA_TICKS      3    /* DMA word, bound for fault windows         */
 #define SCRIPT_TICKS   12   /* register operation, same bound            */
+#define FAULT_DEPTH    32
 
 enum {
   KIND_LINEAR, KIND_APPROACH, KIND_PASS, KIND_EXIT, KIND_SPLIT, KIND_MERGE
@@ -537,6 +539,8 @@ typedef struct {
   int       hist_valid[N_ELEC];
   int       sticky[N_ELEC];
   int       clamp_count;
+  int       late_cmds;
+  int       late_ttls;
 
   /* readout */
   chan_t    chan[N_DET];
@@ -1189,12 +1193,15 @@ static void chan_push(int ch, int number, int length, int64_t ts_lo,
 static void ttl_push(int ch, int level, int64_t ts, int64_t ts_hi,
                      int64_t queued);
 
+/* A command leaves the sequencer as it enters its unit's queue */
 static void late_check(int unit, int64_t ts_lo, int64_t ts_hi)
 {
-  if (M->exec_t > ts_hi) {
-    post_fault(FLT_LATE_CMD, unit, M->exec_t / 16,
-               (M->exec_t + M->exec_slack) / 16 + 1);
-  } else if (M->exec_t + M->exec_slack > ts_lo) {
+  int64_t leave = M->exec_t + ARRIVE_TICKS;
+  if (leave > ts_hi) {
+    post_fault(FLT_LATE_CMD, unit, leave / 16,
+               (leave + M->exec_slack) / 16 + 1);
+    M->late_cmds++;
+  } else if (leave + M->exec_slack > ts_lo) {
     M->ambiguous++;
   }
 }
@@ -1428,10 +1435,15 @@ static void ttl_push(int ch, int level, int64_t ts, int64_t ts_hi,
                      int64_t queued)
 {
   int64_t due = ts + M->ttl[ch].delay;
+  int64_t width = ts_hi - ts;
   ttl_evt_t *e;
-  if (due < queued) {
-    post_fault(FLT_LATE_TTL, ch, queued / 16, queued / 16 + 1);
+
+  /* too late to land on its tick: applied at once */
+  if (due < queued + TTL_LEAD) {
+    post_fault(FLT_LATE_TTL, ch, queued / 16, (queued + TTL_LEAD) / 16 + 1);
+    M->late_ttls++;
     due = queued;
+    width = TTL_LEAD;
   }
   if (due < M->ttl_last_apply[ch]) {
     due = M->ttl_last_apply[ch];
@@ -1440,23 +1452,30 @@ static void ttl_push(int ch, int level, int64_t ts, int64_t ts_hi,
   e = &M->ttl_q[ch][M->ttl_qn[ch]++];
   e->level = level;
   e->tick = due;
-  e->width = ts_hi - ts;
+  e->width = width;
 }
 
-/* Applies TTL events due before tick limit */
+/* Applies TTL events due before tick limit. Events due at one exact
+ * tick apply together, so only the last level can make an edge. */
 static void ttl_advance(int64_t limit)
 {
   int ch;
   for (ch = 0; ch < N_TTL; ch++) {
     while (M->ttl_qn[ch] > 0 && M->ttl_q[ch][0].tick < limit) {
-      ttl_evt_t *e = &M->ttl_q[ch][0];
-      if (e->level != M->ttl_level[ch]) {
-        post_edge(ch, e->level, e->tick, e->tick + e->width);
-        M->ttl_level[ch] = e->level;
+      ttl_evt_t e = M->ttl_q[ch][0];
+      int n = 1;
+      while (n < M->ttl_qn[ch] && e.width == 0 &&
+             M->ttl_q[ch][n].tick == e.tick && M->ttl_q[ch][n].width == 0) {
+        e.level = M->ttl_q[ch][n].level;
+        n++;
       }
-      memmove(&M->ttl_q[ch][0], &M->ttl_q[ch][1],
-              (size_t)(M->ttl_qn[ch] - 1) * sizeof(ttl_evt_t));
-      M->ttl_qn[ch]--;
+      if (e.level != M->ttl_level[ch]) {
+        post_edge(ch, e.level, e.tick, e.tick + e.width);
+        M->ttl_level[ch] = e.level;
+      }
+      memmove(&M->ttl_q[ch][0], &M->ttl_q[ch][n],
+              (size_t)(M->ttl_qn[ch] - n) * sizeof(ttl_evt_t));
+      M->ttl_qn[ch] -= n;
     }
   }
 }
@@ -1656,6 +1675,12 @@ static void lane_take(int l, int64_t tick)
       }
       for (i = 0; i < s->ncand; i++) {
         desc_t *d = &s->cand[i];
+        int pairs = d->kind == KIND_SPLIT || d->kind == KIND_MERGE;
+        if (pairs != (c.op == LCMD_SPLIT || c.op == LCMD_MERGE) ||
+            (c.op == LCMD_SPLIT && d->kind != KIND_SPLIT) ||
+            (c.op == LCMD_MERGE && d->kind != KIND_MERGE)) {
+          refuse = 1;
+        }
         if (d->kind == KIND_PASS) {
           int j;
           for (j = 0; j < N_JUNC; j++) {
@@ -1666,6 +1691,14 @@ static void lane_take(int l, int64_t tick)
         }
         if (d->kind == KIND_EXIT &&
             (!ln->has_primitive || ln->last_kind != KIND_PASS)) {
+          refuse = 1;
+        }
+        if ((c.op == LCMD_START || c.op == LCMD_ARM) &&
+            (d->kind == KIND_SPLIT || d->kind == KIND_MERGE)) {
+          refuse = 1;
+        }
+        if ((c.op == LCMD_SPLIT && d->kind != KIND_SPLIT) ||
+            (c.op == LCMD_MERGE && d->kind != KIND_MERGE)) {
           refuse = 1;
         }
         window_mask(d, s->req_elec);
@@ -2075,7 +2108,9 @@ static void lanes_sample(int64_t frame)
         } else if (e->state == RES_DARK) {
           s->arm_choice = 1;
         } else {
-          post_fault(FLT_ARM_NO_DECISION, l, frame, frame + 1);
+          /* the disarm has no sample point of its own, so the fault may
+             be stamped from the decision's frame on */
+          post_fault(FLT_ARM_NO_DECISION, l, e->tick_lo / 16, frame + 1);
           stage_drop(ln);
           lane_take(l, tick);
           continue;
@@ -2135,6 +2170,9 @@ static void frame_datapath(int64_t frame)
   double *value = &M->out_value[frame * N_ELEC];
   uint8_t *flags = &M->out_flags[frame * N_ELEC];
   int active = 0;
+  int clamp_faults = 0;
+  int clamp_code[N_ELEC];
+  int clamp_elec[N_ELEC];
 
   for (e = 0; e < N_ELEC; e++) {
     value[e] = NAN;
@@ -2229,8 +2267,9 @@ static void frame_datapath(int64_t frame)
     if (clamp) {
       M->clamp_count++;
       if (!M->sticky[e]) {
-        post_fault(clamp == 1 ? FLT_WINDOW_CLAMP : FLT_STEP_CLAMP, e,
-                   frame, frame + 2);
+        clamp_code[clamp_faults] = clamp == 1 ? FLT_WINDOW_CLAMP
+                                              : FLT_STEP_CLAMP;
+        clamp_elec[clamp_faults++] = e;
       }
       M->sticky[e] = 1;
     }
@@ -2242,6 +2281,13 @@ static void frame_datapath(int64_t frame)
     code[e] = (int16_t)c2;
   }
   M->out_active[frame] = (uint8_t)active;
+
+  /* The clamp faults of a frame leave one a cycle, in an order that the
+   * testbench does not check, so each gets the window of the last. */
+  for (e = 0; e < clamp_faults; e++) {
+    post_fault(clamp_code[e], clamp_elec[e], frame,
+               frame + 2 + (clamp_faults - 1) / 16);
+  }
 
   /* step to the next frame */
   for (l = 0; l < N_LANES; l++) {
@@ -2673,6 +2719,36 @@ int bcy_model_lane_start_frame(int lane, int index)
 }
 
 int bcy_model_clamp_count(void) { return M ? M->clamp_count : 0; }
+
+int bcy_model_clamp_sticky(int word)
+{
+  int bit;
+  uint32_t v = 0;
+  if (!M || word < 0 || word >= N_ELEC / 32) return 0;
+  for (bit = 0; bit < 32; bit++) {
+    v |= (uint32_t)(M->sticky[32 * word + bit] != 0) << bit;
+  }
+  return (int)v;
+}
+
+int bcy_model_late_count(void)
+{
+  if (!M) return 0;
+  return (int)(((uint32_t)(M->late_ttls & 0xffff) << 16) |
+               (uint32_t)(M->late_cmds & 0xffff));
+}
+
+int bcy_model_fault_kept(void)
+{
+  if (!M) return 0;
+  return M->n_faults < FAULT_DEPTH ? M->n_faults : FAULT_DEPTH;
+}
+
+int bcy_model_fault_dropped(void)
+{
+  if (!M) return 0;
+  return M->n_faults - bcy_model_fault_kept();
+}
 
 int bcy_model_aborted(void) { return M ? M->aborted : 0; }
 

@@ -97,7 +97,13 @@ int         bcy_model_end_state(int lane);
 int         bcy_model_lane_start_count(int lane);
 int         bcy_model_lane_start_frame(int lane, int index);
 int         bcy_model_clamp_count(void);
+int         bcy_model_clamp_sticky(int word);
+int         bcy_model_late_count(void);
 int         bcy_model_aborted(void);
+
+/* Fault queue at the end of a run that popped nothing before it */
+int         bcy_model_fault_kept(void);
+int         bcy_model_fault_dropped(void);
 
 /* ============================================================================
  * Unit functions

@@ -107,7 +107,11 @@ import "DPI-C" function int bcy_model_lane_start_frame(
   input int index
 );
 import "DPI-C" function int bcy_model_clamp_count();
+import "DPI-C" function int bcy_model_clamp_sticky(input int word);
+import "DPI-C" function int bcy_model_late_count();
 import "DPI-C" function int bcy_model_aborted();
+import "DPI-C" function int bcy_model_fault_kept();
+import "DPI-C" function int bcy_model_fault_dropped();
 
 // ============================================================================
 // Unit functions

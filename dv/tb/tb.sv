@@ -729,9 +729,11 @@ module tb;
 
   task automatic end_of_case();
     logic [31:0] data;
+    logic [31:0] fault_info;
     bit          dma_faults;
 
     u_sb.disarm();
+    reg_read(REG_FAULT_INFO, fault_info);
     drain_queues();
 
     u_sb.check_results(popped_results);
@@ -748,11 +750,35 @@ module tb;
       check(int'(data[2]) == bcy_model_aborted(), $sformatf(
             "STATUS.ABORT %0d, model %0d", data[2], bcy_model_aborted()));
       reg_expect(REG_CLAMP_COUNT, 32'hffff, 32'(bcy_model_clamp_count()), "CLAMP_COUNT");
+      for (int i = 0; i < N_ELEC / 32; i++) begin
+        reg_expect(REG_CLAMP_STICKY + REG_ADDR_W'(4 * i), 32'hffff_ffff, 32'(bcy_model_clamp_sticky(
+                   i)), $sformatf("CLAMP_STICKY %0d", i));
+      end
+      reg_expect(REG_LATE_COUNT, 32'hffff_ffff, 32'(bcy_model_late_count()), "LATE_COUNT");
       for (int l = 0; l < N_LANES; l++) begin
         reg_expect(REG_LANE_STATE + REG_ADDR_W'(4 * l), 32'hf, 32'(bcy_model_end_state(l)),
                    $sformatf("LANE_STATE %0d", l));
       end
     end
+
+    // Nothing pops before the end, so the queue holds the first faults and
+    // counts the rest as dropped
+    if (u_sb.withheld_seen) begin
+      check(fault_info[15:0] == 16'h0 && int'(fault_info[23:16]) == popped_faults.size(),
+            $sformatf("FAULT_INFO %s with %0d faults popped after an underrun", hex32(fault_info),
+                      popped_faults.size()));
+    end else begin
+      check(int'(fault_info[23:16]) == bcy_model_fault_kept() &&
+              int'(fault_info[15:0]) == bcy_model_fault_dropped(), $sformatf(
+            "FAULT_INFO %s, model %0d queued and %0d dropped",
+            hex32(fault_info),
+            bcy_model_fault_kept(),
+            bcy_model_fault_dropped()
+            ));
+    end
+    reg_read(REG_FAULT_INFO, data);
+    check(data[23:16] == 8'h0 && data[15:0] == fault_info[15:0], $sformatf(
+          "FAULT_INFO %s after the queue was popped dry, %s before", hex32(data), hex32(fault_info)));
 
     dma_faults = 1'b0;
     for (int i = 0; i < bcy_model_fault_count(); i++) begin

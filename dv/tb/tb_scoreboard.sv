@@ -452,6 +452,7 @@ module tb_scoreboard
           ttl_edge.level   = int'(i_ttl[ch]);
           ttl_edge.tick    = now;
           edges.push_back(ttl_edge);
+          note($sformatf("TTL %0d to %0d at tick %0d", ch, ttl_edge.level, now));
         end
       end
       ttl_prev = i_ttl;
@@ -553,26 +554,68 @@ module tb_scoreboard
              decisions.size());
   endfunction
 
+  function automatic bit fault_matches(input fault_rec_t record, input int code, input int index,
+                                       input int frame_lo, input int frame_hi);
+    return int'(record.code) == code && int'(record.index) == index &&
+        in_frame_window(int'(record.frame), frame_lo, frame_hi);
+  endfunction
+
+  function automatic bit is_clamp(input int code);
+    return code == int'(FLT_WINDOW_CLAMP) || code == int'(FLT_STEP_CLAMP);
+  endfunction
+
+  // Clamp faults of one frame leave post-processing in an order that the
+  // specification leaves open, so each group of them is matched as a set
+  function automatic bit same_group(input int first, input int other);
+    int code[2];
+    int index[2];
+    int frame_lo[2];
+    int frame_hi[2];
+    void'(bcy_model_fault(first, code[0], index[0], frame_lo[0], frame_hi[0]));
+    void'(bcy_model_fault(other, code[1], index[1], frame_lo[1], frame_hi[1]));
+    return is_clamp(code[0]) && is_clamp(code[1]) && frame_lo[0] == frame_lo[1];
+  endfunction
+
+  // Without an underrun the popped faults are the model's first ones, up
+  // to the queue's depth. An underrun ends the comparison at its frame and
+  // must add exactly one UNDERRUN fault.
   function automatic void check_faults(input fault_rec_t popped[$]);
-    int count;
+    int total;
+    int limit;
     int matched;
-    count   = bcy_model_fault_count();
-    matched = 0;
-    for (int i = 0; i < count; i++) begin
+    int next;
+    bit taken  [];
+    total = bcy_model_fault_count();
+    limit = withheld_seen ? total : bcy_model_fault_kept();
+    for (int i = 0; i < limit && withheld_seen; i++) begin
       int code;
       int index;
       int frame_lo;
       int frame_hi;
       void'(bcy_model_fault(i, code, index, frame_lo, frame_hi));
-      if (withheld_seen && longint'(frame_hi) >= withheld_frame) begin
-        break;
+      if (longint'(frame_hi) >= withheld_frame) begin
+        limit = i;
       end
-      if (i >= popped.size()) begin
-        fail($sformatf("fault %0d (code %0d index %0d) never popped", i, code, index));
-        continue;
+    end
+    taken   = new[total];
+    matched = 0;
+    next    = 0;
+    for (int i = 0; i < popped.size() && matched < limit; i++) begin
+      int code;
+      int index;
+      int frame_lo;
+      int frame_hi;
+      int found;
+      found = -1;
+      for (int j = next; j < total && (j == next || same_group(next, j)); j++) begin
+        void'(bcy_model_fault(j, code, index, frame_lo, frame_hi));
+        if (!taken[j] && fault_matches(popped[i], code, index, frame_lo, frame_hi)) begin
+          found = j;
+          break;
+        end
       end
-      check(int'(popped[i].code) == code && int'(popped[i].index) == index && in_frame_window(
-            int'(popped[i].frame), frame_lo, frame_hi), $sformatf(
+      void'(bcy_model_fault(next, code, index, frame_lo, frame_hi));
+      check(found >= 0, $sformatf(
             "fault %0d popped code %0d index %0d frame %0d, model %0d %0d in [%0d, %0d]",
             i,
             popped[i].code,
@@ -583,32 +626,77 @@ module tb_scoreboard
             frame_lo,
             frame_hi
             ));
+      if (found >= 0) begin
+        taken[found] = 1'b1;
+      end else begin
+        taken[next] = 1'b1;
+      end
+      while (next < total && taken[next]) begin
+        next++;
+      end
       matched++;
     end
+    for (int i = matched; i < limit; i++) begin
+      fail($sformatf("model fault %0d of %0d never popped", i, limit));
+    end
     if (withheld_seen) begin
-      bit found;
-      found = 1'b0;
-      for (int i = matched; i < popped.size(); i++) begin
-        if (popped[i].code == FLT_UNDERRUN) begin
-          found = 1'b1;
+      check_underrun_faults(popped, matched, next);
+    end else begin
+      check(popped.size() == limit, $sformatf(
+            "%0d faults popped, model has %0d queued", popped.size(), limit));
+      for (int i = limit; i < popped.size(); i++) begin
+        $display("  unexpected fault %0d: %s index %0d frame %0d", i, popped[i].code.name(),
+                 popped[i].index, popped[i].frame);
+      end
+    end
+    $display("faults: %0d popped, model has %0d, %0d of them compared", popped.size(), total,
+             limit);
+  endfunction
+
+  // Faults after the last one compared: the model's next faults while the
+  // abort has not yet started, and one UNDERRUN. The strobe of frame F is
+  // withheld at tick 16F + 41, in frame F + 2, which the fault's stamp
+  // gives unless the queue takes it a frame later.
+  function automatic void check_underrun_faults(input fault_rec_t popped[$], input int matched,
+                                               input int model_next);
+    int underruns;
+    int next;
+    underruns = 0;
+    next      = model_next;
+    for (int i = matched; i < popped.size(); i++) begin
+      int code;
+      int index;
+      int frame_lo;
+      int frame_hi;
+      if (popped[i].code == FLT_UNDERRUN) begin
+        underruns++;
+        if (underruns == 1) begin
           check(int'(popped[i].index) == underrun_stream, $sformatf(
                 "UNDERRUN names stream %0d, the lowest stalled stream is %0d",
                 popped[i].index,
                 underrun_stream
                 ));
-          break;
+          check(in_frame_window(int'(popped[i].frame), int'(withheld_frame) + 2, int'(
+                                withheld_frame) + 3), $sformatf(
+                "UNDERRUN stamped frame %0d, the strobe of frame %0d was withheld",
+                popped[i].frame,
+                withheld_frame
+                ));
+        end
+        continue;
+      end
+      if (next < bcy_model_fault_count()) begin
+        void'(bcy_model_fault(next, code, index, frame_lo, frame_hi));
+        if (longint'(frame_lo) <= withheld_frame + 3 &&
+            fault_matches(popped[i], code, index, frame_lo, frame_hi)) begin
+          next++;
+          continue;
         end
       end
-      check(found, "no UNDERRUN fault after the withheld strobe");
-    end else begin
-      check(popped.size() == count, $sformatf(
-            "%0d faults popped, model has %0d", popped.size(), count));
-      for (int i = count; i < popped.size(); i++) begin
-        $display("  unexpected fault %0d: %s index %0d frame %0d", i, popped[i].code.name(),
-                 popped[i].index, popped[i].frame);
-      end
+      fail($sformatf("fault %0d after the underrun: %s index %0d frame %0d", i,
+                     popped[i].code.name(), popped[i].index, popped[i].frame));
     end
-    $display("faults: %0d popped, model has %0d", popped.size(), count);
+    check(underruns == 1, $sformatf("%0d UNDERRUN faults popped for one underrun", underruns));
   endfunction
 
   function automatic void check_ttl();

@@ -55,6 +55,32 @@ Python packages into `build/venv` and runs `make lint`, `make elab` and
 
 ## Features
 
+- 192 electrodes evaluated every 16-cycle frame by 16 Horner pipelines of 12
+  slots, from double-banked coefficient tables with an end-knot row per
+  electrode.
+- 8 transport lanes stepped by exact 64-bit forward differences, one locator
+  pipeline per lane (reciprocal multiply and one knot compare), endpoint
+  check without snapping.
+- Lane state machines for linear, approach, junction-pass, exit, split and
+  merge primitives, armed starts on a readout decision, atomic grants with
+  oldest-first arbitration, the convoy rule, deadlock detection and an
+  acquire timeout.
+- Two-tap pre-emphasis, gain and offset, round to nearest, window and step
+  clamps with sticky flags, counts and faults, and an abort ramp to safe
+  codes under the step limit.
+- 12 DAC streams of two-channel beats with a pair index, skid buffering, one
+  update strobe per frame, and underrun detection with a restart of the step
+  reference from the applied codes.
+- 32 photon-counting channels gated by lane position and speed, counting
+  intervals that never overlap, and an SPRT with inclusive thresholds.
+- Timeline sequencer with 16K instructions, 64-bit timestamps, waits on time,
+  trigger and numbered readout windows, branches, four loop counters and
+  per-unit command queues.
+- 64 TTL outputs with calibrated delays, scheduled at timestamp plus delay.
+- AXI4-Lite registers with shadows applied at a frame boundary, result and
+  fault queues, interrupt, and an AXI4 DMA that fills double-banked tables
+  and swaps banks in order, cancelling a swap after a failed load.
+
 ## Measured results
 
 ## Known issues
