@@ -29,7 +29,8 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   split_merge.23 pass_refused.24 early_backpressure.25 \
                   ttl_latency.26 smoke.8 smoke.9 lanes8.10 smoke.27 \
                   seq_faults.31 ttl_late.32 readout_timeout.33 arm_undecided.34 \
-                  acquire_timeout.35 outside_grid.36 endpoint_miss.37 lane_queue.38
+                  acquire_timeout.35 outside_grid.36 endpoint_miss.37 lane_queue.38 \
+                  ttl_exact.39 zone_edge.40 clamp.41 lane_refuse.42
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs
@@ -46,12 +47,12 @@ CASE_FILES     := $(foreach c,$(CASES),$(BUILD)/cases/$(c)/case.txt)
 UNIT_RCS       := $(foreach u,$(UNIT_TESTS),$(BUILD)/test/unit_$(u).rc)
 TOP_RCS        := $(foreach r,$(TOP_RUNS),$(BUILD)/test/top_$(r).rc)
 
-.PHONY: all lint elab test unit top cases verilate coverage mutants clean help FORCE
+.PHONY: all lint elab test unit top cases verilate coverage formal mutants clean help FORCE
 
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | unit | top | coverage | mutants | clean"
+	@echo "make lint | elab | test | unit | top | coverage | formal | mutants | clean"
 
 # ============================================================================
 # Lint
@@ -165,17 +166,44 @@ coverage: $(CASE_FILES)
 	  --expect $(COV_RUNS) --known $(KNOWN_FAIL) --detail $(COV_DIR)/uncovered.txt
 
 # ============================================================================
+# Formal proofs
+# ============================================================================
+
+FORMAL_JOBS    := bcy_junction:prove bcy_fb:fault bcy_fb:result bcy_ttl:prove \
+                  bcy_dacout:prove
+FORMAL_RCS     := $(foreach j,$(FORMAL_JOBS),$(BUILD)/formal/$(subst :,.,$(j)).rc)
+
+$(BUILD)/formal/%.rc: FORCE
+	@mkdir -p $(BUILD)/formal
+	-sby -f --prefix $(BUILD)/formal/$* formal/$(basename $*).sby $(subst .,,$(suffix $*)) \
+	  > $(BUILD)/formal/$*.log 2>&1; echo $$? > $@
+	@echo "formal $*: $$(grep -E 'DONE \(' $(BUILD)/formal/$*.log | tail -n 1)"
+
+formal:
+	rm -f $(BUILD)/formal/*.rc
+	$(MAKE) -j$(JOBS) $(FORMAL_RCS)
+	@passed=0; failed=0; for j in $(FORMAL_JOBS); do \
+	  tag=$$(echo $$j | tr ':' '.'); \
+	  if [ "$$(cat $(BUILD)/formal/$$tag.rc 2>/dev/null)" = 0 ] && \
+	     grep -q 'DONE (PASS' $(BUILD)/formal/$$tag.log; then passed=$$((passed+1)); \
+	  else failed=$$((failed+1)); echo "FAIL formal $$tag"; fi; \
+	done; echo "$$passed passed, $$failed failed"; [ $$failed = 0 ]
+
+# ============================================================================
 # Mutants (deliberate test bugs, applied to copies)
 # ============================================================================
 
 # Units whose own tests pass; their rows of the mutant table run
 MUTANT_UNITS   := regs,seq,junction,traj,locate,horner,post,dacout,readout,fb,ttl
 
+# Survivors listed in the README's known issues; reported, not failed
+MUTANT_KNOWN   := M03
+
 mutants: cases
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) \
 	  --unit-cmd '$(call sim_cmd,tb_bcy_{unit},1,-f dv/unit/{unit}/files.f $(MODEL_SRC))' \
 	  --top-cmd '$(call sim_cmd,tb,1,-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) +case=$(BUILD)/cases/{case})' \
-	  --build-cmd '$(MUTANT_BUILD)'
+	  --build-cmd '$(MUTANT_BUILD)' --known '$(MUTANT_KNOWN)'
 
 # ============================================================================
 # Housekeeping

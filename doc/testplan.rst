@@ -216,12 +216,14 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - No underrun, same results as without stalls
      - 3.3
      - Passes
-   * - ``smoke +dac_stress=2``
+   * - ``lanes8 +dac_stress=2``
      - The last beats of one frame stalled past the strobe on a random set of
        streams
-     - Strobe of that frame withheld, ``UNDERRUN`` with the lowest stalled
-       stream, every later frame one ramp step from the codes last applied,
-       ``ABORT_DONE``, ``ABORT_CLEAR`` returns every lane to IDLE
+     - Strobe of that frame withheld, exactly one ``UNDERRUN`` with the
+       lowest stalled stream, stamped two or three frames after the
+       withheld one, no dropped fault, every later frame one ramp step from
+       the codes last applied, ``ABORT_DONE``, ``ABORT_CLEAR`` returns
+       every lane to IDLE
      - 3.3, 11
      - Passes
    * - ``smoke +reset_mid=1``
@@ -298,6 +300,35 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - No beat before calibration is valid, no underrun
      - 3.3, 7.4
      - Passes
+   * - ``ttl_exact``
+     - TTL events after a ``WAIT_TIME`` with delays up to 40,000 ticks, two
+       events due at one tick, timestamps swept across the late bounds
+     - Each on-time edge on its one tick, ``LATE_TTL`` exactly below the
+       queue cycle plus 5, ``LATE_CMD`` exactly below the queue cycle,
+       ``LATE_COUNT``
+     - 6.1, 8.6
+     - Passes
+   * - ``zone_edge``
+     - Zones with an end on a resting lane's position, one ulp beside it or
+       a high word away, and speed limits of 1 and 0
+     - BRIGHT where the gate is open, TIMEOUT and ``READOUT_TIMEOUT``
+       where it is closed
+     - 8.4
+     - Passes
+   * - ``clamp``
+     - Window, step and combined clamps, ``CTRL.CLAMP_CLEAR``, then 48
+       first clamps in two frames
+     - ``WINDOW_CLAMP`` and ``STEP_CLAMP`` once per sticky bit,
+       ``CLAMP_STICKY`` and ``CLAMP_COUNT`` during the run, a full fault
+       queue with 26 dropped faults in ``FAULT_INFO``
+     - 4.5, 10
+     - Passes
+   * - ``lane_refuse``
+     - Lane commands naming a descriptor of the wrong kind, or the lane as
+       its own partner or donor
+     - ``ILLEGAL_LANE`` for each, the lane stays and moves afterwards
+     - 8.2
+     - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
        commit, ``ACQUIRE_TIMEOUT``
@@ -359,8 +390,9 @@ The checks of a case run are listed below.
    * - Popped results equal the model's results in order, and each decision
        falls in the model's tick window
      - 8.5
-   * - Popped faults equal the model's faults in order, each frame stamp in
-       the model's frame window
+   * - Popped faults equal the model's first 32 faults in order, each frame
+       stamp in the model's frame window. The clamp faults of one frame may
+       come in any order
      - 10
    * - TTL edges per channel equal the model's, each in its tick window, and
        the final levels match
@@ -370,9 +402,13 @@ The checks of a case run are listed below.
    * - Each lane sits on its planned endpoint in its endpoint frame, taken
        from the generator's plan
      - 4.2
-   * - End positions, ``LANE_STATE``, ``CLAMP_COUNT`` and ``STATUS.ABORT``
-       equal the model's state at the end of the run
-     - 8.1, 4.5, 11
+   * - End positions, ``LANE_STATE``, ``CLAMP_COUNT``, ``CLAMP_STICKY``,
+       ``LATE_COUNT`` and ``STATUS.ABORT`` equal the model's state at the
+       end of the run
+     - 8.1, 4.5, 6.1, 8.6, 11
+   * - ``FAULT_INFO`` before the queue is popped holds the model's queued and
+       dropped counts, and after it an empty queue and the same drops
+     - 9.2, 10
    * - The DMA reads as many words as the pushed loads hold, each inside one
        of them
      - 7.1

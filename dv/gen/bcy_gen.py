@@ -2134,7 +2134,8 @@ def build_zone_edge(case):
     far_lo = elec_x(43)
     far_hi = elec_x(47)
 
-    # Zones whose ends sit on, or one ulp beside, the resting position
+    # Ends on the resting position or one ulp beside it, ends a high word
+    # away, and speed limits of 1 and 0 for a lane at rest
     zones = ((20, x0 + 1, far_hi, 1 << 40),
              (21, x0, far_hi, 1 << 40),
              (22, far_lo, x0, 1 << 40),
@@ -2198,7 +2199,7 @@ def build_clamp(case):
     r1 = prim(case, shp1, "linear", hold(elec_x(35)))
     r2 = prim(case, shp2, "linear", hold(elec_x(60)))
 
-    # Every evaluated frame of an electrode, in order
+    # Starts not yet counted: first frame, settle frame and electrodes
     plays = []
 
     def play(lane, desc, frame):
@@ -2293,7 +2294,6 @@ def build_lane_refuse(case):
 
     # Each command names a descriptor of the wrong kind or the lane itself
     # as partner. Lane 1 rests in HOLD, so it is a valid donor otherwise.
-    ch = 0
     refused = (("LANE_START", sp, 0), ("LANE_START", mg, 0),
                ("LANE_ARM", (m0, sp), 0), ("LANE_ARM", (sp, m0), 0),
                ("LANE_ARM", (m0, mg), 0), ("SPLIT", m0, 3),
@@ -2303,7 +2303,7 @@ def build_lane_refuse(case):
     for op, desc, partner in refused:
         issue = 16 * frame + 4
         case.lane_cmd(0, op, issue + 200, issue=issue, desc=desc,
-                      partner=partner, arm=(ch, 0, RES_BRIGHT))
+                      partner=partner, arm=(0, 0, RES_BRIGHT))
         case.expect_fault(FLT_ILLEGAL_LANE, 0, frame, frame + 2)
         frame += 10
     case.at_tick(16 * frame + 2,

@@ -1693,14 +1693,6 @@ static void lane_take(int l, int64_t tick)
             (!ln->has_primitive || ln->last_kind != KIND_PASS)) {
           refuse = 1;
         }
-        if ((c.op == LCMD_START || c.op == LCMD_ARM) &&
-            (d->kind == KIND_SPLIT || d->kind == KIND_MERGE)) {
-          refuse = 1;
-        }
-        if ((c.op == LCMD_SPLIT && d->kind != KIND_SPLIT) ||
-            (c.op == LCMD_MERGE && d->kind != KIND_MERGE)) {
-          refuse = 1;
-        }
         window_mask(d, s->req_elec);
         if (d->kind == KIND_APPROACH) {
           s->req_junc |= d->junctions;

@@ -318,8 +318,9 @@ def main():
                              "gate_delay", "swap_mid", "dma_error",
                              "abort_pass", "arm", "window_overlap",
                              "split_merge", "pass_refused",
-                             "early_backpressure", "ttl_latency", "ttl_exact", "zone_edge",
-                             "clamp", "lane_refuse"])
+                             "early_backpressure", "ttl_latency",
+                             "ttl_exact", "zone_edge", "clamp",
+                             "lane_refuse"])
     args = ap.parse_args()
     os.makedirs(args.build, exist_ok=True)
     model = build_model(args.build)

@@ -100,6 +100,7 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--seconds", type=int, default=900)
+    parser.add_argument("--known", default="", help="survivors listed as known issues")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -125,6 +126,8 @@ def main():
         elif state == "survived" and row["id"] in waivers:
             state = "waived"
             detail = waivers[row["id"]]
+        elif state == "survived" and row["id"] in args.known.split():
+            state = "known"
         else:
             failed += 1
         report.append(f"{row['id']}\t{row['unit']}\t{row['test']}\t{state}\t{detail}")

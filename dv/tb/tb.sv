@@ -730,6 +730,8 @@ module tb;
   task automatic end_of_case();
     logic [31:0] data;
     logic [31:0] fault_info;
+    int          queued;
+    int          dropped;
     bit          dma_faults;
 
     u_sb.disarm();
@@ -764,21 +766,18 @@ module tb;
     // Nothing pops before the end, so the queue holds the first faults and
     // counts the rest as dropped
     if (u_sb.withheld_seen) begin
-      check(fault_info[15:0] == 16'h0 && int'(fault_info[23:16]) == popped_faults.size(),
-            $sformatf("FAULT_INFO %s with %0d faults popped after an underrun", hex32(fault_info),
-                      popped_faults.size()));
+      queued  = popped_faults.size();
+      dropped = 0;
     end else begin
-      check(int'(fault_info[23:16]) == bcy_model_fault_kept() &&
-              int'(fault_info[15:0]) == bcy_model_fault_dropped(), $sformatf(
-            "FAULT_INFO %s, model %0d queued and %0d dropped",
-            hex32(fault_info),
-            bcy_model_fault_kept(),
-            bcy_model_fault_dropped()
-            ));
+      queued  = bcy_model_fault_kept();
+      dropped = bcy_model_fault_dropped();
     end
+    check(int'(fault_info[23:16]) == queued && int'(fault_info[15:0]) == dropped, $sformatf(
+          "FAULT_INFO %s, expected %0d queued and %0d dropped", hex32(fault_info), queued, dropped
+          ));
     reg_read(REG_FAULT_INFO, data);
     check(data[23:16] == 8'h0 && data[15:0] == fault_info[15:0], $sformatf(
-          "FAULT_INFO %s after the queue was popped dry, %s before", hex32(data), hex32(fault_info)));
+          "FAULT_INFO %s after the queue was popped dry", hex32(data)));
 
     dma_faults = 1'b0;
     for (int i = 0; i < bcy_model_fault_count(); i++) begin

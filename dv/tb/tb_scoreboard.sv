@@ -554,10 +554,22 @@ module tb_scoreboard
              decisions.size());
   endfunction
 
-  function automatic bit fault_matches(input fault_rec_t record, input int code, input int index,
-                                       input int frame_lo, input int frame_hi);
-    return int'(record.code) == code && int'(record.index) == index &&
-        in_frame_window(int'(record.frame), frame_lo, frame_hi);
+  typedef struct {
+    int code;
+    int index;
+    int frame_lo;
+    int frame_hi;
+  } model_fault_t;
+
+  function automatic model_fault_t model_fault(input int i);
+    model_fault_t fault;
+    void'(bcy_model_fault(i, fault.code, fault.index, fault.frame_lo, fault.frame_hi));
+    return fault;
+  endfunction
+
+  function automatic bit fault_matches(input fault_rec_t record, input model_fault_t fault);
+    return int'(record.code) == fault.code && int'(record.index) == fault.index &&
+        in_frame_window(int'(record.frame), fault.frame_lo, fault.frame_hi);
   endfunction
 
   function automatic bit is_clamp(input int code);
@@ -567,13 +579,11 @@ module tb_scoreboard
   // Clamp faults of one frame leave post-processing in an order that the
   // specification leaves open, so each group of them is matched as a set
   function automatic bit same_group(input int first, input int other);
-    int code[2];
-    int index[2];
-    int frame_lo[2];
-    int frame_hi[2];
-    void'(bcy_model_fault(first, code[0], index[0], frame_lo[0], frame_hi[0]));
-    void'(bcy_model_fault(other, code[1], index[1], frame_lo[1], frame_hi[1]));
-    return is_clamp(code[0]) && is_clamp(code[1]) && frame_lo[0] == frame_lo[1];
+    model_fault_t a;
+    model_fault_t b;
+    a = model_fault(first);
+    b = model_fault(other);
+    return is_clamp(a.code) && is_clamp(b.code) && a.frame_lo == b.frame_lo;
   endfunction
 
   // Without an underrun the popped faults are the model's first ones, up
@@ -584,16 +594,11 @@ module tb_scoreboard
     int limit;
     int matched;
     int next;
-    bit taken  [];
+    bit taken[];
     total = bcy_model_fault_count();
     limit = withheld_seen ? total : bcy_model_fault_kept();
     for (int i = 0; i < limit && withheld_seen; i++) begin
-      int code;
-      int index;
-      int frame_lo;
-      int frame_hi;
-      void'(bcy_model_fault(i, code, index, frame_lo, frame_hi));
-      if (longint'(frame_hi) >= withheld_frame) begin
+      if (longint'(model_fault(i).frame_hi) >= withheld_frame) begin
         limit = i;
       end
     end
@@ -601,30 +606,26 @@ module tb_scoreboard
     matched = 0;
     next    = 0;
     for (int i = 0; i < popped.size() && matched < limit; i++) begin
-      int code;
-      int index;
-      int frame_lo;
-      int frame_hi;
-      int found;
+      model_fault_t expected;
+      int           found;
       found = -1;
       for (int j = next; j < total && (j == next || same_group(next, j)); j++) begin
-        void'(bcy_model_fault(j, code, index, frame_lo, frame_hi));
-        if (!taken[j] && fault_matches(popped[i], code, index, frame_lo, frame_hi)) begin
+        if (!taken[j] && fault_matches(popped[i], model_fault(j))) begin
           found = j;
           break;
         end
       end
-      void'(bcy_model_fault(next, code, index, frame_lo, frame_hi));
+      expected = model_fault(next);
       check(found >= 0, $sformatf(
             "fault %0d popped code %0d index %0d frame %0d, model %0d %0d in [%0d, %0d]",
             i,
             popped[i].code,
             popped[i].index,
             popped[i].frame,
-            code,
-            index,
-            frame_lo,
-            frame_hi
+            expected.code,
+            expected.index,
+            expected.frame_lo,
+            expected.frame_hi
             ));
       if (found >= 0) begin
         taken[found] = 1'b1;
@@ -658,16 +659,15 @@ module tb_scoreboard
   // withheld at tick 16F + 41, in frame F + 2, which the fault's stamp
   // gives unless the queue takes it a frame later.
   function automatic void check_underrun_faults(input fault_rec_t popped[$], input int matched,
-                                               input int model_next);
+                                                input int model_next);
     int underruns;
     int next;
+    int stamp;
     underruns = 0;
     next      = model_next;
+    stamp     = int'(withheld_frame) + 2;
     for (int i = matched; i < popped.size(); i++) begin
-      int code;
-      int index;
-      int frame_lo;
-      int frame_hi;
+      model_fault_t expected;
       if (popped[i].code == FLT_UNDERRUN) begin
         underruns++;
         if (underruns == 1) begin
@@ -676,8 +676,7 @@ module tb_scoreboard
                 popped[i].index,
                 underrun_stream
                 ));
-          check(in_frame_window(int'(popped[i].frame), int'(withheld_frame) + 2, int'(
-                                withheld_frame) + 3), $sformatf(
+          check(in_frame_window(int'(popped[i].frame), stamp, stamp + 1), $sformatf(
                 "UNDERRUN stamped frame %0d, the strobe of frame %0d was withheld",
                 popped[i].frame,
                 withheld_frame
@@ -686,15 +685,19 @@ module tb_scoreboard
         continue;
       end
       if (next < bcy_model_fault_count()) begin
-        void'(bcy_model_fault(next, code, index, frame_lo, frame_hi));
-        if (longint'(frame_lo) <= withheld_frame + 3 &&
-            fault_matches(popped[i], code, index, frame_lo, frame_hi)) begin
+        expected = model_fault(next);
+        if (expected.frame_lo <= stamp + 1 && fault_matches(popped[i], expected)) begin
           next++;
           continue;
         end
       end
-      fail($sformatf("fault %0d after the underrun: %s index %0d frame %0d", i,
-                     popped[i].code.name(), popped[i].index, popped[i].frame));
+      fail($sformatf(
+           "fault %0d after the underrun: %s index %0d frame %0d",
+           i,
+           popped[i].code.name(),
+           popped[i].index,
+           popped[i].frame
+           ));
     end
     check(underruns == 1, $sformatf("%0d UNDERRUN faults popped for one underrun", underruns));
   endfunction

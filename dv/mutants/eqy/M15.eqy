@@ -1,0 +1,20 @@
+# ============================================================================
+# M15.eqy : DMA burst cap mutant against the original unit
+# ============================================================================
+
+# Run from the repository root. The gate is the original with the row's
+# line changed, written under build/ and checked to differ before reading.
+
+[gold]
+read_slang -D SYNTHESIS --top bcy_regs_dma rtl/bcy_pkg.sv rtl/bcy_regs_dma.sv
+prep -top bcy_regs_dma
+
+[gate]
+!mkdir -p build/survivors/eqy && sed "s/(remain_r < LEN_W'(MAX_BEATS))/(remain_r <= LEN_W'(MAX_BEATS))/" rtl/bcy_regs_dma.sv > build/survivors/eqy/M15_bcy_regs_dma.sv
+!grep -q "if (remain_r <= LEN_W'(MAX_BEATS)) begin" build/survivors/eqy/M15_bcy_regs_dma.sv
+read_slang -D SYNTHESIS --top bcy_regs_dma rtl/bcy_pkg.sv build/survivors/eqy/M15_bcy_regs_dma.sv
+prep -top bcy_regs_dma
+
+[strategy sat]
+use sat
+depth 10
