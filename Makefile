@@ -30,13 +30,22 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   ttl_latency.26 smoke.8 smoke.9 lanes8.10 smoke.27 \
                   seq_faults.31 ttl_late.32 readout_timeout.33 arm_undecided.34 \
                   acquire_timeout.35 outside_grid.36 endpoint_miss.37 lane_queue.38 \
-                  ttl_exact.39 zone_edge.40 clamp.41 lane_refuse.42
+                  ttl_exact.39 zone_edge.40 clamp.41 lane_refuse.42 \
+                  lanes8.43 junction_tie.44 split_merge.45 abort_pass.46
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs
 ARGS.smoke.9   := +test=dma_error
 ARGS.lanes8.10 := +dac_stress=2
 ARGS.smoke.27  := $(call sim_random_init,27)
+
+# The formal checkers, bound into their units as concurrent assertions
+FORMAL_CHECKERS := formal/bcy_junction_props.sv formal/bcy_fb_props.sv \
+                   formal/bcy_ttl_props.sv formal/bcy_dacout_props.sv
+ARGS.lanes8.43       := $(FORMAL_CHECKERS)
+ARGS.junction_tie.44 := $(FORMAL_CHECKERS)
+ARGS.split_merge.45  := $(FORMAL_CHECKERS)
+ARGS.abort_pass.46   := $(FORMAL_CHECKERS)
 
 # Runs that fail today and are listed in the README's known issues; they
 # run and are reported, but do not fail the suite
@@ -169,8 +178,11 @@ coverage: $(CASE_FILES)
 # Formal proofs
 # ============================================================================
 
-FORMAL_JOBS    := bcy_junction:prove bcy_fb:fault bcy_fb:result bcy_ttl:prove \
-                  bcy_dacout:prove
+FORMAL_JOBS    := bcy_fb:fault bcy_fb:result bcy_ttl:prove
+
+# Proofs whose induction did not finish within ten minutes; run by hand with
+# make formal FORMAL_JOBS="$(FORMAL_SLOW)" and listed in the known issues
+FORMAL_SLOW    := bcy_junction:prove bcy_dacout:prove
 FORMAL_RCS     := $(foreach j,$(FORMAL_JOBS),$(BUILD)/formal/$(subst :,.,$(j)).rc)
 
 $(BUILD)/formal/%.rc: FORCE

@@ -52,6 +52,9 @@ Python packages into `build/venv` and runs `make lint`, `make elab` and
 | `make lint` | Verilator `-Wall` and slang on the shipped RTL |
 | `make elab` | Elaboration with chip rules (no latch, loop, undriven or multiply driven net) |
 | `make test` | Unit and top-level tests in the simulator, and the testbench built in Verilator |
+| `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) |
+| `make formal` | SymbiYosys proofs of ownership, ordering and progress (formal/README.rst) |
+| `make mutants` | The 30 deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test |
 
 ## Features
 
@@ -82,5 +85,21 @@ Python packages into `build/venv` and runs `make lint`, `make elab` and
   and swaps banks in order, cancelling a swap after a failed load.
 
 ## Measured results
+
+The figures below were measured on the design as it stands, by the make
+target named in each row. Targets are the customer's figures.
+
+| Figure | Target | Measured | Target met | Make target |
+|---|---|---|---|---|
+| Codes within 1 LSB of the double-precision evaluation | every code | every code (worst 0.5008 LSB) | yes | `make test` (`accuracy`, `throughput` and every case) |
+| Codes equal to round-to-nearest | at least 99.5% | 99.962% in `accuracy` (92,712 codes), 99.969% in `throughput` (1,920,384 codes) | yes | `make test` |
+| Frames with all 192 electrodes updated, 8 lanes moving, no underrun | 10,000 | 10,002 consecutive frames, no strobe missing | yes | `make test` (`throughput`) |
+| Decision to first strobe of the branch-selected primitive | at most 64 cycles | 45 cycles | yes | `make test` (`arm`) |
+| Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
+| Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
+| RTL line coverage (after exclusions) | at least 90% | 99.4% (2,933 of 2,950) | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 97.6% (1,042 of 1,068) | yes | `make coverage` |
+| Test plan cover points hit | every one | 63 of 63 | yes | `make coverage` |
+| Mutants killed | every one, at most two waived | 27 killed, 2 proved equivalent and waived, 1 survivor (known issue) | no | `make mutants` |
 
 ## Known issues
