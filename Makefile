@@ -61,7 +61,7 @@ TOP_RCS        := $(foreach r,$(TOP_RUNS),$(BUILD)/test/top_$(r).rc)
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | unit | top | coverage | formal | mutants | clean"
+	@echo "make lint | elab | test | unit | top | coverage | formal | mutants | synth | pnr | equiv | gl | clean"
 
 # ============================================================================
 # Lint
@@ -216,6 +216,52 @@ mutants: cases
 	  --unit-cmd '$(call sim_cmd,tb_bcy_{unit},1,-f dv/unit/{unit}/files.f $(MODEL_SRC))' \
 	  --top-cmd '$(call sim_cmd,tb,1,-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) +case=$(BUILD)/cases/{case})' \
 	  --build-cmd '$(MUTANT_BUILD)' --known '$(MUTANT_KNOWN)'
+
+# ============================================================================
+# Implementation
+# ============================================================================
+
+IMPL           := $(BUILD)/impl
+RTL_FILES      := $(shell cat $(RTL_LIST))
+PNR_UNITS      ?= fb dacout seq traj regs ttl horner locate junction readout post
+
+.PHONY: synth pnr equiv gl
+.PRECIOUS: $(IMPL)/synth/%/done $(IMPL)/pnr/%/done $(IMPL)/equiv/%/status
+.SECONDEXPANSION:
+
+# Full top at the slow corner
+$(IMPL)/synth/top/bcy_top.v: $(RTL_FILES) syn/constraints.sdc tools/synth.tcl
+	$(call synth_cmd,bcy_top,$(RTL_LIST),$(IMPL)/synth/top,plain)
+
+synth: $(IMPL)/synth/top/bcy_top.v
+	@cat $(IMPL)/synth/top/results.txt $(IMPL)/synth/top/failing_by_unit.txt
+
+# Each unit alone, with the reference and stages for the equivalence check
+$(IMPL)/synth/%/done: $(RTL_FILES) syn/constraints.sdc tools/synth.tcl
+	$(call synth_cmd,bcy_$*,$(RTL_LIST),$(IMPL)/synth/$*,proof)
+	@touch $@
+
+$(IMPL)/pnr/%/done: $(IMPL)/synth/%/done syn/config.mk $$(wildcard syn/$$*/config.mk)
+	rm -rf $(IMPL)/pnr/$*
+	mkdir -p $(IMPL)/pnr
+	$(call pnr_cmd,$*,$(IMPL)/synth/$*/bcy_$*.v,$(IMPL)/pnr/$*)
+	@touch $@
+
+# A failed proof still leaves its status for the table
+$(IMPL)/equiv/%/status: $(IMPL)/pnr/%/done
+	-@$(call equiv_cmd,bcy_$*,$(IMPL)/synth/$*,$(IMPL)/pnr/$*/results/asap7/bcy_$*/base/6_final.v,$(IMPL)/equiv/$*)
+
+pnr: $(foreach u,$(PNR_UNITS),$(IMPL)/pnr/$(u)/done)
+	$(PYTHON) syn/pnr_summary.py --pnr $(IMPL)/pnr --equiv $(IMPL)/equiv \
+	  --out $(IMPL)/pnr/summary.txt $(PNR_UNITS)
+
+equiv: $(foreach u,$(PNR_UNITS),$(IMPL)/equiv/$(u)/status)
+	$(PYTHON) syn/pnr_summary.py --pnr $(IMPL)/pnr --equiv $(IMPL)/equiv \
+	  --require-equiv --out $(IMPL)/equiv/summary.txt $(PNR_UNITS)
+
+# Synthesized top from unknown state through reset
+gl: $(IMPL)/synth/top/bcy_top.v
+	$(call gl_cmd,$<,tb_gl_reset,dv/gl/tb_gl_reset.sv)
 
 # ============================================================================
 # Housekeeping
