@@ -28,7 +28,7 @@ are run by ``make test``, the formal proofs by ``make formal``.
      - Two ions in a convoy request in the same frame. Lane 0 holds 0-23 and asks for 0-35, lane 1 holds 24-47 and asks for 24-59. Lane 1 was blocked by the older request on electrodes it already held, a cycle was seen and nothing was granted.
      - high
      - A resource the requester holds never blocks it. The wait-for relation uses the same rule, and oldest first applies to free resources only.
-     - top-level ``convoy_same`` case, formal arbiter proof
+     - top-level ``convoy_same`` case; the arbiter checker runs bound in simulation, and its formal proof has not finished (README known issues)
    * - 2
      - A decision broadcast while an armed lane was staging, or while the sequencer stalled on a full queue, was missed and the wait hung. A branch issued before the next window opened used the previous window's result.
      - high
@@ -83,12 +83,12 @@ are run by ``make test``, the formal proofs by ``make formal``.
      - The plan said a grant never overwrites another lane's entry, but a merge moves the donor's window.
      - low
      - Split and merge are named transfers, and the ownership property allows exactly those.
-     - formal arbiter proof
+     - arbiter checker bound in the ``junction_tie`` and ``split_merge`` runs; its formal proof has not finished
    * - 13
      - Frame F + 1 fanned out 16 cycles after F and sent its first beat one cycle before the strobe of F, so a DAC with one input register per channel applied a mixed frame.
      - high
      - A frame's beats are sent only between the strobe of the previous frame and its own strobe, so every strobe applies codes of one frame.
-     - stream-rule and frame checks of every top-level run, formal DAC frame proof
+     - stream-rule and frame checks of every top-level run, and the DAC frame checker bound in simulation
    * - 14
      - Lane 0 rests on 0-3 and asks for 0-11, lane 1 rests on 4-7 and then asks for 4-15. Lane 1 was blocked by lane 0's older claim on the free 8-11 while lane 0 waited for lane 1, and a false deadlock was raised.
      - high

@@ -101,5 +101,42 @@ target named in each row. Targets are the customer's figures.
 | RTL branch coverage (after exclusions) | at least 90% | 97.6% (1,042 of 1,068) | yes | `make coverage` |
 | Test plan cover points hit | every one | 63 of 63 | yes | `make coverage` |
 | Mutants killed | every one, at most two waived | 27 killed, 2 proved equivalent and waived, 1 survivor (known issue) | no | `make mutants` |
+| Formal proofs | every job | fault order, result order and TTL issue order proved; arbiter and DAC frame proofs unfinished | no | `make formal` |
+| Setup slack of the full top at 1,739 ps (synthesis estimate, slow corner) | no negative slack | -706 ps worst, 1,025,393 cells | no | `make synth` |
+| Units laid out clean at both corners (routed, no DRC, no negative slack) | every unit | bcy_fb and bcy_dacout clean; bcy_traj fails hold by 358 ps; eight units not laid out | no | `make pnr` |
+| Routed netlists proved equal to the RTL | every unit | not run to completion | no | `make equiv` |
+
+The implementation figures and their limits are detailed in syn/README.rst.
 
 ## Known issues
+
+- Timing is not closed. The synthesis estimate of the full top misses the
+  1,739 ps clock by 706 ps. The worst paths start at the DMA's table write
+  bus, which reaches every table memory of the block in one cycle and needs
+  a register stage per unit. Multiply stages in bcy_locate (-237 ps),
+  bcy_horner (-156 ps) and the pre-emphasis of bcy_post miss too
+  (`make synth`).
+- Layout has been run for bcy_fb, bcy_dacout and bcy_traj only. bcy_traj
+  fails hold at both corners (-358 ps WC, -200 ps BC) on paths into its
+  segment macros. The other eight units have not been laid out, and no
+  routed netlist has been through the equivalence check or the gate-level
+  reset check (`make pnr`, `make equiv`, `make gl`).
+- The formal proofs of the junction arbiter (exclusive ownership, oldest
+  first, progress) and of the DAC frame rule did not finish their induction
+  within ten minutes, so they are not part of `make formal`. Their checkers
+  run as concurrent assertions in four top-level runs.
+- `lane_queue.38` fails. The specification now states the sequencer's
+  two-entry command buffer per unit, but the reference model still expects
+  the sequencer to stall one command earlier, so its `SEQ_PC` read differs.
+- Mutant M03 (junction descriptor fetch) survives. Its only effect is one
+  more cycle of staging latency, within the 32 cycles that the
+  specification allows, so no test derived from the specification can see
+  it.
+- If an electrode clamps again after `CTRL.CLAMP_CLEAR` while its earlier
+  clamp fault is still waiting inside bcy_post, the two faults are posted as
+  one.
+- No test yet covers a LOOP on a zero counter, `CTRL.HALT` abandoning a
+  blocked instruction, `RESULT_LOST` on an arm, an acquire timeout of a split
+  or merge request, or the `TICK_HI` latch above 2^32 ticks.
+- The DAC model's single-pole line filter only reports the largest step of
+  its output, and nothing checks the filtered waveform.
