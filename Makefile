@@ -245,6 +245,9 @@ $(IMPL)/pnr/%/done: $(IMPL)/synth/%/done syn/config.mk $$(wildcard syn/$$*/confi
 	rm -rf $(IMPL)/pnr/$*
 	mkdir -p $(IMPL)/pnr
 	$(call pnr_cmd,$*,$(IMPL)/synth/$*/bcy_$*.v,$(IMPL)/pnr/$*)
+	@# Stage databases run to gigabytes; the final layout and reports stay
+	cd $(IMPL)/pnr/$*/results/asap7/bcy_$* && \
+	  rm -f */[1-5]_*.odb */6_1_*.odb */6_1_merged.gds */6_final.def */route.guide
 	@touch $@
 
 # A failed proof still leaves its status for the table

@@ -102,25 +102,27 @@ target named in each row. Targets are the customer's figures.
 | Test plan cover points hit | every one | 63 of 63 | yes | `make coverage` |
 | Mutants killed | every one, at most two waived | 27 killed, 2 proved equivalent and waived, 1 survivor (known issue) | no | `make mutants` |
 | Formal proofs | every job | fault order, result order and TTL issue order proved; arbiter and DAC frame proofs unfinished | no | `make formal` |
-| Setup slack of the full top at 1,739 ps (synthesis estimate, slow corner) | no negative slack | -706 ps worst, 1,025,393 cells | no | `make synth` |
-| Units laid out clean at both corners (routed, no DRC, no negative slack) | every unit | bcy_fb and bcy_dacout clean; bcy_traj fails hold by 358 ps; eight units not laid out | no | `make pnr` |
-| Routed netlists proved equal to the RTL | every unit | not run to completion | no | `make equiv` |
+| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | -92 ps layout estimate, -706 ps timing report before repair; 1,025,393 cells | no | `make synth` |
+| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | all 11 units, unit by unit | yes | `make pnr` |
+| Routed unit netlists proved equal to the RTL | every unit | all 11 units | yes | `make equiv` |
+| Synthesized top leaves reset with every control output known | yes | yes | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
 
 ## Known issues
 
-- Timing is not closed. The synthesis estimate of the full top misses the
-  1,739 ps clock by 706 ps. The worst paths start at the DMA's table write
-  bus, which reaches every table memory of the block in one cycle and needs
-  a register stage per unit. Multiply stages in bcy_locate (-237 ps),
-  bcy_horner (-156 ps) and the pre-emphasis of bcy_post miss too
-  (`make synth`).
-- Layout has been run for bcy_fb, bcy_dacout and bcy_traj only. bcy_traj
-  fails hold at both corners (-358 ps WC, -200 ps BC) on paths into its
-  segment macros. The other eight units have not been laid out, and no
-  routed netlist has been through the equivalence check or the gate-level
-  reset check (`make pnr`, `make equiv`, `make gl`).
+- Timing of the assembled top is not closed. Every unit meets 1,739 ps
+  after its own layout, but the full top was not laid out as one piece, and
+  its synthesis estimate misses by 92 ps (-706 ps in the timing report with
+  ideal clocks). The worst paths start at the DMA's table write bus, which
+  reaches every table memory of the block in one cycle and needs a register
+  stage per unit (`make synth`).
+- Seven units needed x-tolerant equivalence checking because their RTL has
+  undefined values: reads that can pass the end of an array
+  (bcy_readout_chan `gates_r`, bcy_ram_1r1w at depths 24 and 12) and a
+  `parallel_case` in bcy_regs (`make equiv`).
+- The synthesized netlist has not run a top-level test, because the
+  testbench reads internal nets that the flat netlist lacks.
 - The formal proofs of the junction arbiter (exclusive ownership, oldest
   first, progress) and of the DAC frame rule did not finish their induction
   within ten minutes, so they are not part of `make formal`. Their checkers
