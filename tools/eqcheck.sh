@@ -4,14 +4,7 @@
 # ============================================================================
 #
 # Usage: eqcheck.sh TOP SYNTH_DIR NETLIST WORK_DIR
-# SYNTH_DIR is the folder of tools/synth.tcl run with proof: the netlist
-# TOP.v, the reference ref/TOP.ref.v with its boxes and findings, and the
-# stages. The liberty files come from SYNTH_LIBS.
-#
-# The proof has two jobs. The first proves the synthesized netlist against
-# the RTL reference, guided by the stages. The second proves NETLIST against
-# the synthesized netlist register by register, which layout keeps. Only
-# exit 0 of both passes; the exit code is that of the first job to fail.
+# SYNTH_DIR is an output folder of tools/synth.tcl run with proof.
 set -euo pipefail
 
 : "${SYNTH_LIBS:?SYNTH_LIBS must name the liberty files}"
@@ -73,6 +66,7 @@ EOF
 # Synthesized netlist against the routed one
 # ----------------------------------------------------------------------------
 
+# Layout renames and merges no register, so they are paired one to one.
 cat > "$work_dir/job_layout.yaml" <<EOF
 input_paths:
   - ['in/synth.v']
@@ -88,6 +82,11 @@ report_json: report_layout.json
 log_file: eqcheck_layout.log
 EOF
 
+# ----------------------------------------------------------------------------
+# Proof
+# ----------------------------------------------------------------------------
+
+# Both jobs must end with exit 0; the first failure gives the exit code.
 cd "$work_dir"
 start=$(date +%s)
 status=0

@@ -2,13 +2,11 @@
 # synth.tcl : gatesyn synthesis of the top or one unit
 # ============================================================================
 #
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [proof]
-# Liberty files come from SYNTH_LIBS (macros last), barred cells from
-# SYNTH_DONT_USE. The word proof adds the stages and the reference that the
-# equivalence check needs.
+# Usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [proof]
 
 lassign $argv top file_list sdc_file out_dir proof
 
+# Liberty files with the macros last, since the first sets the units
 set libs      $::env(SYNTH_LIBS)
 set dont_use  $::env(SYNTH_DONT_USE)
 set threads   [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
@@ -48,6 +46,7 @@ read_sdc $sdc_file
 # Build
 # ----------------------------------------------------------------------------
 
+# The stages and the reference with its findings guide the equivalence check
 if {$proof eq "proof"} {
   file mkdir $out_dir/ref
   synthesize -stages $out_dir/stages
