@@ -314,7 +314,7 @@ module bcy_fb
     );
   end
 
-  // Dropped results
+  // Result count and dropped results
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       result_count_r <= '0;
