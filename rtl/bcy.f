@@ -5,6 +5,7 @@ rtl/bcy_ram_1r1w.sv
 rtl/bcy_sync.sv
 rtl/bcy_fifo.sv
 rtl/bcy_lane_fault.sv
+rtl/bcy_tbl_stage.sv
 rtl/bcy_regs_axil.sv
 rtl/bcy_regs_dma.sv
 rtl/bcy_regs_shadow.sv

@@ -50,26 +50,56 @@ module bcy_horner
   // Table write
   // ==========================================================================
 
-  // Registered once here, because the word fans out to all 64 macros
-  logic                   wr_valid_r;
-  logic                   wr_bank_r;
-  logic [     PIPE_W-1:0] wr_pipe_r;
-  logic [WORD_ADDR_W-1:0] wr_word_r;
-  logic [COEF_WORD_W-1:0] wr_data_r;
+  // Entry stage, then one copy per pipeline next to its four macros
+  logic                                    wr_take;
+  logic                                    wr_valid_r;
+  logic                                    wr_bank_r;
+  logic [     PIPE_W-1:0]                  wr_pipe_r;
+  logic [WORD_ADDR_W-1:0]                  wr_word_r;
+  logic [COEF_WORD_W-1:0]                  wr_data_r;
+  logic [    N_PIPES-1:0]                  pipe_take;
+  logic [    N_PIPES-1:0]                  pipe_wr_valid_r;
+  logic [    N_PIPES-1:0]                  pipe_wr_bank_r;
+  logic [    N_PIPES-1:0][WORD_ADDR_W-1:0] pipe_wr_word_r;
+  logic [    N_PIPES-1:0][COEF_WORD_W-1:0] pipe_wr_data_r;
+
+  assign wr_take = i_tbl_wr.valid && (i_tbl_wr.table_id == TBL_COEF);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
     end else begin
-      wr_valid_r <= i_tbl_wr.valid && (i_tbl_wr.table_id == TBL_COEF);
+      wr_valid_r <= wr_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    wr_bank_r <= i_tbl_wr.bank;
-    wr_pipe_r <= i_tbl_wr.addr[WORD_ADDR_W+:PIPE_W];
-    wr_word_r <= i_tbl_wr.addr[WORD_ADDR_W-1:0];
-    wr_data_r <= i_tbl_wr.data[COEF_WORD_W-1:0];
+    if (wr_take) begin
+      wr_bank_r <= i_tbl_wr.bank;
+      wr_pipe_r <= i_tbl_wr.addr[WORD_ADDR_W+:PIPE_W];
+      wr_word_r <= i_tbl_wr.addr[WORD_ADDR_W-1:0];
+      wr_data_r <= i_tbl_wr.data[COEF_WORD_W-1:0];
+    end
+  end
+
+  for (genvar p = 0; p < N_PIPES; p++) begin : g_pipe_wr
+    assign pipe_take[p] = wr_valid_r && (wr_pipe_r == PIPE_W'(p));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pipe_wr_valid_r[p] <= 1'b0;
+      end else begin
+        pipe_wr_valid_r[p] <= pipe_take[p];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (pipe_take[p]) begin
+        pipe_wr_bank_r[p] <= wr_bank_r;
+        pipe_wr_word_r[p] <= wr_word_r;
+        pipe_wr_data_r[p] <= wr_data_r;
+      end
+    end
   end
 
   // ==========================================================================
@@ -93,10 +123,10 @@ module bcy_horner
         .i_owner   (pipe_owner),
         .i_lane_ctx(i_lane_ctx),
         .i_loc     (i_loc),
-        .i_wr_valid(wr_valid_r && (wr_pipe_r == PIPE_W'(p))),
-        .i_wr_bank (wr_bank_r),
-        .i_wr_word (wr_word_r),
-        .i_wr_data (wr_data_r),
+        .i_wr_valid(pipe_wr_valid_r[p]),
+        .i_wr_bank (pipe_wr_bank_r[p]),
+        .i_wr_word (pipe_wr_word_r[p]),
+        .i_wr_data (pipe_wr_data_r[p]),
         .o_hslot   (o_hslot[p])
     );
   end
@@ -106,11 +136,25 @@ module bcy_horner
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  localparam int unsigned WARM_W = $clog2(FIRST_OUT + 1);
+
+  // Cycles since reset, saturating, so that a tick loaded below FIRST_OUT
+  // does not switch the schedule check off
+  logic [WARM_W-1:0] warm_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      warm_r <= '0;
+    end else if (warm_r != WARM_W'(FIRST_OUT)) begin
+      warm_r <= warm_r + WARM_W'(1);
+    end
+  end
+
   logic              hslot_due;
   logic [SLOT_W-1:0] hslot_due_slot;
 
   assign hslot_due_slot = SLOT_W'(i_time.phase - PHASE_W'(FIRST_OUT));
-  assign hslot_due      = (i_time.tick >= 64'(FIRST_OUT)) && (hslot_due_slot < SLOT_W'(N_SLOTS));
+  assign hslot_due      = (warm_r == WARM_W'(FIRST_OUT)) && (hslot_due_slot < SLOT_W'(N_SLOTS));
 
   for (genvar p = 0; p < N_PIPES; p++) begin : g_check
     property p_hslot_schedule;
@@ -126,6 +170,51 @@ module bcy_horner
     a_hslot_slot :
     assert property (p_hslot_slot);
   end
+
+  // A coefficient write reaches its pipeline's macros two cycles after it
+  // enters, within the stages that the DMA counts
+  localparam int unsigned WR_STAGES = 2;
+
+  if (WR_STAGES + 1 > TBL_WR_STAGES) begin : g_wr_depth_check
+    $error(
+        "bcy_horner: %0d write stages exceed the %0d the DMA counts", WR_STAGES + 1, TBL_WR_STAGES
+    );
+  end
+
+  logic [1+WORD_ADDR_W+COEF_WORD_W-1:0] in_payload;
+  logic [1+WORD_ADDR_W+COEF_WORD_W-1:0] pipe_payload[N_PIPES];
+
+  assign in_payload = {
+    i_tbl_wr.bank, i_tbl_wr.addr[WORD_ADDR_W-1:0], i_tbl_wr.data[COEF_WORD_W-1:0]
+  };
+
+  for (genvar p = 0; p < N_PIPES; p++) begin : g_wr_check
+    assign pipe_payload[p] = {pipe_wr_bank_r[p], pipe_wr_word_r[p], pipe_wr_data_r[p]};
+
+    property p_wr_arrives;
+      @(posedge i_clk) disable iff (!i_rst_n) pipe_wr_valid_r[p] == $past(
+          wr_take && (i_tbl_wr.addr[WORD_ADDR_W+:PIPE_W] == PIPE_W'(p)), WR_STAGES
+      );
+    endproperty
+    a_wr_arrives :
+    assert property (p_wr_arrives);
+
+    property p_wr_payload;
+      @(posedge i_clk) disable iff (!i_rst_n) pipe_wr_valid_r[p] |-> (pipe_payload[p] == $past(
+          in_payload, WR_STAGES
+      ));
+    endproperty
+    a_wr_payload :
+    assert property (p_wr_payload);
+  end
+
+  property p_wr_one_pipe;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        pipe_wr_valid_r
+    );
+  endproperty
+  a_wr_one_pipe :
+  assert property (p_wr_one_pipe);
 
   property p_issue_schedule;
     @(posedge i_clk) disable iff (!i_rst_n)

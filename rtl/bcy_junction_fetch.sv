@@ -47,14 +47,25 @@ module bcy_junction_fetch
   // Table write port
   // ==========================================================================
 
-  logic                   wr_hit;
-  logic                   wr_bank;
-  logic [DESC_ADDR_W-1:0] wr_addr;
+  // Entry stage, keeping only descriptor words
+  /* verilator lint_off UNUSEDSIGNAL */
+  tbl_wr_t                   entry_wr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      wr_hit;
+  logic                      wr_bank;
+  logic    [DESC_ADDR_W-1:0] wr_addr;
 
-  assign wr_hit  = i_tbl_wr.valid && (i_tbl_wr.table_id == TBL_DESC)
-                && (i_tbl_wr.addr < TBL_ADDR_W'(TBL_WORDS));
-  assign wr_bank = i_tbl_wr.bank;
-  assign wr_addr = i_tbl_wr.addr[DESC_ADDR_W-1:0];
+  bcy_tbl_stage u_entry (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_tbl_wr(i_tbl_wr),
+      .i_take  ((i_tbl_wr.table_id == TBL_DESC) && (i_tbl_wr.addr < TBL_ADDR_W'(TBL_WORDS))),
+      .o_tbl_wr(entry_wr)
+  );
+
+  assign wr_hit  = entry_wr.valid;
+  assign wr_bank = entry_wr.bank;
+  assign wr_addr = entry_wr.addr[DESC_ADDR_W-1:0];
 
   // ==========================================================================
   // Lane selection, round robin
@@ -175,7 +186,7 @@ module bcy_junction_fetch
         .i_en   (bank_we || bank_re),
         .i_we   (bank_we),
         .i_addr (bank_we ? wr_addr : rd_addr),
-        .i_wdata(i_tbl_wr.data),
+        .i_wdata(entry_wr.data),
         .o_rdata(bank_rdata[b])
     );
   end

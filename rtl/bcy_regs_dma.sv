@@ -50,6 +50,7 @@ module bcy_regs_dma
     // Tables and banks
     output tbl_wr_t       o_tbl_wr,
     output logic          o_bank,
+    output logic          o_stage_bank,
     input  logic    [1:0] i_bank_ref,
     output logic          o_cal_valid,
     input  logic          i_seq_halted,
@@ -159,6 +160,9 @@ module bcy_regs_dma
   logic                     cal_valid_nxt;
   logic                     swap_r;
   logic                     swap_nxt;
+  logic                     swap_armed_r;
+  logic                     swap_apply;
+  logic        [       1:0] ref_hold_r;
   logic        [STAT_W-1:0] done_count_r;
   logic        [STAT_W-1:0] done_count_nxt;
   logic        [STAT_W-1:0] fail_count_r;
@@ -173,6 +177,7 @@ module bcy_regs_dma
   logic                     start_load;
   logic                     load_failed_r;
   logic                     load_drained;
+  logic                     wr_in_flight;
   logic                     refused;
   logic                     fill_busy;
 
@@ -180,7 +185,33 @@ module bcy_regs_dma
 
   // The instruction memory has one bank and ignores the bank bit
   assign refused = (head_table == TBL_IMEM) ? !i_seq_halted : (head_bank == bank_r);
-  assign fill_busy = (head_table != TBL_IMEM) && i_bank_ref[head_bank];
+  assign fill_busy = (head_table != TBL_IMEM) && (i_bank_ref[head_bank] || ref_hold_r[head_bank]);
+
+  // Swap check split over the sample point and the fan-out cycle. References
+  // are taken in the fan-out cycle, after a settle frame that ended at the
+  // sample point has dropped its own. A lane that takes its command in the
+  // fan-out cycle started staging at the sample point and gets the old bank.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swap_armed_r <= 1'b0;
+    end else begin
+      swap_armed_r <= i_sample && (head_state_r == HEAD_CHECK) && head_valid && head_swap
+                   && !discard_r && !wr_in_flight;
+    end
+  end
+
+  assign swap_apply = swap_armed_r && !i_bank_ref[!bank_r];
+
+  // A bank stays busy for loads until the first sample point without a
+  // reference, because the last frame of a lane is still in the post
+  // pipelines for most of the next frame
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_hold_r <= '0;
+    end else begin
+      ref_hold_r <= i_bank_ref | (ref_hold_r & {2{!i_sample}});
+    end
+  end
 
   always_comb begin
     head_state_nxt  = head_state_r;
@@ -208,7 +239,7 @@ module bcy_regs_dma
                 discard_nxt     = 1'b0;
                 pop             = 1'b1;
               end
-            end else if (i_sample && !i_bank_ref[!bank_r]) begin
+            end else if (swap_apply) begin
               bank_nxt = !bank_r;
               swap_nxt = 1'b1;
               pop      = 1'b1;
@@ -234,7 +265,7 @@ module bcy_regs_dma
       end
 
       HEAD_LOAD: begin
-        if (load_drained) begin
+        if (load_drained && !wr_in_flight) begin
           if (load_failed_r) begin
             if (fault_slot) begin
               fault_valid_nxt = 1'b1;
@@ -290,8 +321,11 @@ module bcy_regs_dma
     end
   end
 
-  assign o_bank        = bank_r;
-  assign o_cal_valid   = cal_valid_r;
+  // Units that take the bank and the calibration-valid flag at the fan-out
+  // cycle see a swap applied in that cycle
+  assign o_bank        = bank_nxt;
+  assign o_stage_bank  = bank_r;
+  assign o_cal_valid   = cal_valid_nxt;
   assign o_discard     = discard_r;
   assign o_swap        = swap_r;
   assign o_done_count  = done_count_r;
@@ -498,7 +532,32 @@ module bcy_regs_dma
     end
   end
 
-  assign o_tbl_wr = tbl_wr_r;
+  // Output stage where the bus leaves the register unit
+  bcy_tbl_stage u_bus_out (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_tbl_wr(tbl_wr_r),
+      .i_take  (1'b1),
+      .o_tbl_wr(o_tbl_wr)
+  );
+
+  // ==========================================================================
+  // Writes in flight
+  // ==========================================================================
+
+  // One valid bit per stage between the bus register and the deepest table
+  // memory. A load ends, and a swap applies, only once all of them are clear.
+  logic [TBL_WR_STAGES-1:0] flight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+    end else begin
+      flight_r <= {flight_r[TBL_WR_STAGES-2:0], tbl_wr_r.valid};
+    end
+  end
+
+  assign wr_in_flight = tbl_wr_r.valid || (flight_r != '0);
 
   // ==========================================================================
   // Assertions
@@ -578,11 +637,72 @@ module bcy_regs_dma
   a_cal_valid_sticks :
   assert property (p_cal_valid_sticks);
 
-  property p_bank_on_sample;
-    @(posedge i_clk) i_rst_n && (bank_nxt != bank_r) |-> i_sample;
+  property p_bank_on_fanout;
+    @(posedge i_clk) disable iff (!i_rst_n) (bank_nxt != bank_r) |-> $past(
+        i_sample
+    );
   endproperty
-  a_bank_on_sample :
-  assert property (p_bank_on_sample);
+  a_bank_on_fanout :
+  assert property (p_bank_on_fanout);
+
+  // A swap that is ready at a sample point is applied there, unless a lane
+  // still references the fill bank after it
+  property p_swap_on_time;
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_sample && (head_state_r == HEAD_CHECK) && head_valid && head_swap && !discard_r
+        && !wr_in_flight
+    ) && !i_bank_ref[!bank_r] |-> (bank_nxt != bank_r);
+  endproperty
+  a_swap_on_time :
+  assert property (p_swap_on_time);
+
+  // Lanes that take a command at the sample point or in the fan-out cycle
+  // latch the bank from before the sample point's swap
+  property p_stage_bank_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) i_sample || $past(
+        i_sample
+    ) |-> (o_stage_bank == $past(
+        o_stage_bank
+    ));
+  endproperty
+  a_stage_bank_stable :
+  assert property (p_stage_bank_stable);
+
+  // Banked writes in flight, the bus register first
+  logic [TBL_WR_STAGES:0] flight_banked;
+  logic [TBL_WR_STAGES:0] flight_bank;
+  logic [TBL_WR_STAGES:0] flight_valid;
+
+  always_ff @(posedge i_clk) begin
+    flight_banked[TBL_WR_STAGES:1] <= flight_banked[TBL_WR_STAGES-1:0];
+    flight_bank[TBL_WR_STAGES:1]   <= flight_bank[TBL_WR_STAGES-1:0];
+  end
+
+  assign flight_banked[0] = (tbl_wr_r.table_id != TBL_IMEM);
+  assign flight_bank[0]   = tbl_wr_r.bank;
+  assign flight_valid     = {flight_r, tbl_wr_r.valid};
+
+  // Every write in flight goes to the fill bank, which no lane references
+  for (genvar k = 0; k <= TBL_WR_STAGES; k++) begin : g_flight
+    property p_flight_fill_bank;
+      @(posedge i_clk) disable iff (!i_rst_n) flight_valid[k] && flight_banked[k] |->
+        (flight_bank[k] != bank_r) && !i_bank_ref[flight_bank[k]];
+    endproperty
+    a_flight_fill_bank :
+    assert property (p_flight_fill_bank);
+  end
+
+  property p_swap_drained;
+    @(posedge i_clk) disable iff (!i_rst_n) (bank_nxt != bank_r) |-> !wr_in_flight;
+  endproperty
+  a_swap_drained :
+  assert property (p_swap_drained);
+
+  property p_flight_follows_bus;
+    @(posedge i_clk) disable iff (!i_rst_n) flight_r[0] == o_tbl_wr.valid;
+  endproperty
+  a_flight_follows_bus :
+  assert property (p_flight_follows_bus);
 
   property p_quiet_in_reset;
     @(posedge i_clk) !i_rst_n |=> !o_m_arvalid && !o_tbl_wr.valid;

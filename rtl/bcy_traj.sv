@@ -97,14 +97,25 @@ module bcy_traj
   logic     [N_BANKS-1:0][SEG_W-1:0] bank_rd_addr;
   logic     [  SEG_W-1:0]            wr_addr;
   logic                              wr_seg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tbl_wr_t                           entry_wr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wr_seg  = i_tbl_wr.valid && i_tbl_wr.table_id == TBL_SEG
-                && i_tbl_wr.addr[TBL_ADDR_W-1:SEG_W] == '0;
-  assign wr_addr = i_tbl_wr.addr[SEG_W-1:0];
+  // Entry stage, keeping only segment words
+  bcy_tbl_stage u_entry (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_tbl_wr(i_tbl_wr),
+      .i_take  (i_tbl_wr.table_id == TBL_SEG && i_tbl_wr.addr[TBL_ADDR_W-1:SEG_W] == '0),
+      .o_tbl_wr(entry_wr)
+  );
+
+  assign wr_seg  = entry_wr.valid;
+  assign wr_addr = entry_wr.addr[SEG_W-1:0];
 
   always_comb begin
     for (int b = 0; b < N_BANKS; b++) begin
-      bank_wr[b] = wr_seg && i_tbl_wr.bank == b[0];
+      bank_wr[b] = wr_seg && entry_wr.bank == b[0];
       for (int l = 0; l < N_LANES; l++) begin
         bank_req[b][l] = fetch_req[l] && fetch_bank[l] == b[0];
         for (int c = 0; c < N_CANDS; c++) begin
@@ -191,7 +202,7 @@ module bcy_traj
         .i_en   (bank_wr[b] || bank_grant[b] != '0),
         .i_we   (bank_wr[b]),
         .i_addr (bank_wr[b] ? wr_addr : bank_rd_addr[b]),
-        .i_wdata(i_tbl_wr.data),
+        .i_wdata(entry_wr.data),
         .o_rdata(bank_rdata)
     );
 
