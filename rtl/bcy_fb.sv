@@ -60,6 +60,7 @@ module bcy_fb
   // Every waiting record arrived in the last 32 cycles, one mask per cycle
   localparam int unsigned MASK_DEPTH = HOLD_DEPTH * FRAME_CYCLES;
   localparam int unsigned MASK_COUNT_W = $clog2(MASK_DEPTH + 1);
+  localparam int unsigned BITS_W = $clog2(N_DET + 1);
 
   // One-hot of the lowest set bit, with a log-depth prefix OR
   function automatic logic [N_DET-1:0] lowest_one(input logic [N_DET-1:0] bits);
@@ -69,6 +70,20 @@ module bcy_fb
       below = below | (below << k);
     end
     return bits & ~below;
+  endfunction
+
+  // Set bits of a mask, by a balanced adder tree
+  function automatic logic [BITS_W-1:0] count_bits(input logic [N_DET-1:0] bits);
+    logic [N_DET-1:0][BITS_W-1:0] level;
+    for (int i = 0; i < N_DET; i++) begin
+      level[i] = BITS_W'(bits[i]);
+    end
+    for (int width = N_DET / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+    end
+    return level[0];
   endfunction
 
   function automatic logic [DET_W-1:0] encode_channel(input logic [N_DET-1:0] one_hot);
@@ -157,64 +172,129 @@ module bcy_fb
   // Each cycle's decisions enter as one channel mask, oldest mask first.
   // Two records leave per cycle, across the first two masks. With at most two
   // records per channel, every record leaves within 32 cycles.
-  logic [  MASK_DEPTH-1:0][N_DET-1:0] mask_q_r;
-  logic [MASK_COUNT_W-1:0]            mask_count_r;
-  logic [       N_DET-1:0]            head_mask;
-  logic [       N_DET-1:0]            next_mask;
-  logic [       N_DET-1:0]            first_pick;
-  logic [       N_DET-1:0]            head_rest;
-  logic                               second_in_head;
-  logic [       N_DET-1:0]            second_pick;
-  logic [       N_DET-1:0]            head_left;
-  logic [       N_DET-1:0]            next_left;
-  logic                               pick0_valid;
-  logic                               pick1_valid;
-  logic [             1:0]            mask_shift;
-  logic [MASK_COUNT_W-1:0]            mask_base;
-  logic                               mask_push;
-  logic [  MASK_DEPTH+1:0][N_DET-1:0] mask_picked;
-  logic [  MASK_DEPTH-1:0][N_DET-1:0] mask_q_nxt;
+  logic [  MASK_DEPTH-1:0][ N_DET-1:0] mask_q_r;
+  logic [MASK_COUNT_W-1:0]             mask_count_r;
+  logic [  MASK_DEPTH+1:0]             count_onehot_r;
+  logic [  MASK_DEPTH+1:0]             count_onehot_nxt;
+  logic [      BITS_W-1:0]             head_bits_r;
+  logic [      BITS_W-1:0]             next_bits_r;
+  logic [      BITS_W-1:0]             head_bits_nxt;
+  logic [      BITS_W-1:0]             next_bits_nxt;
+  logic [      BITS_W-1:0]             push_bits;
+  logic [             3:0][BITS_W-1:0] bits_picked;
+  logic [       N_DET-1:0]             head_mask;
+  logic [       N_DET-1:0]             next_mask;
+  logic [       N_DET-1:0]             first_pick;
+  logic [       N_DET-1:0]             head_rest;
+  logic                                second_in_head;
+  logic [       N_DET-1:0]             second_pick;
+  logic [       N_DET-1:0]             head_left;
+  logic [       N_DET-1:0]             next_left;
+  logic                                pick0_valid;
+  logic                                pick1_valid;
+  logic [             1:0]             mask_shift;
+  logic [             2:0]             shift_by;
+  logic [MASK_COUNT_W-1:0]             mask_base;
+  logic                                mask_push;
+  logic [  MASK_DEPTH-1:0]             push_here;
+  logic [  MASK_DEPTH+1:0][ N_DET-1:0] mask_picked;
+  logic [       N_DET-1:0]             shifted_mask;
+  logic                                shifted_count;
+  logic [  MASK_DEPTH-1:0][ N_DET-1:0] mask_q_nxt;
 
   assign head_mask      = mask_q_r[0];
   assign next_mask      = mask_q_r[1];
   assign first_pick     = lowest_one(head_mask);
   assign head_rest      = head_mask & ~first_pick;
-  assign second_in_head = |head_rest;
+  assign second_in_head = (head_bits_r >= BITS_W'(2));
   assign second_pick    = second_in_head ? lowest_one(head_rest) : lowest_one(next_mask);
   assign head_left      = head_rest & ~(second_in_head ? second_pick : '0);
   assign next_left      = next_mask & ~(second_in_head ? '0 : second_pick);
-  assign pick0_valid    = |head_mask;
-  assign pick1_valid    = second_in_head || (|next_mask);
+  assign pick0_valid    = (head_bits_r != '0);
+  assign pick1_valid    = second_in_head || (next_bits_r != '0);
   assign mask_push      = |i_dec_valid;
+  assign push_bits      = count_bits(i_dec_valid);
 
-  // Masks beyond the count are zero, so an emptied head shifts out
+  // The shift selects every entry, so it comes from registered bit counts
+  // of the first two masks rather than from the picks. A head of one bit
+  // empties and takes the second pick from the next mask, which empties too
+  // if it holds one bit. A head of two bits empties alone. Masks beyond the
+  // count are zero, and every mask within it is not.
   always_comb begin
     mask_shift = 2'd0;
-    if (pick0_valid && (head_left == '0)) begin
-      mask_shift = (next_left == '0) && (mask_count_r >= MASK_COUNT_W'(2)) ? 2'd2 : 2'd1;
+    if (head_bits_r == BITS_W'(1)) begin
+      mask_shift = (next_bits_r == BITS_W'(1)) ? 2'd2 : 2'd1;
+    end else if (head_bits_r == BITS_W'(2)) begin
+      mask_shift = 2'd1;
     end
-    mask_base                   = mask_count_r - MASK_COUNT_W'(mask_shift);
+    mask_base = mask_count_r - MASK_COUNT_W'(mask_shift);
+    for (int k = 0; k < 3; k++) begin
+      shift_by[k] = (mask_shift == 2'(k));
+    end
 
     mask_picked                 = '0;
     mask_picked[MASK_DEPTH-1:0] = mask_q_r;
     mask_picked[0]              = head_left;
     mask_picked[1]              = next_left;
 
+    // The push lands at the count less the shift, read from the one-hot
+    // count. One-hot selects with constant indices keep every read in range.
     for (int i = 0; i < MASK_DEPTH; i++) begin
-      mask_q_nxt[i] = mask_picked[i+32'(mask_shift)];
-      if (mask_push && (mask_base == MASK_COUNT_W'(i))) begin
-        mask_q_nxt[i] = i_dec_valid;
+      shifted_mask  = '0;
+      shifted_count = 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        shifted_mask  = shifted_mask | ({N_DET{shift_by[k]}} & mask_picked[i+k]);
+        shifted_count = shifted_count | (shift_by[k] && count_onehot_r[i+k]);
       end
+      push_here[i]  = mask_push && shifted_count;
+      mask_q_nxt[i] = push_here[i] ? i_dec_valid : shifted_mask;
+    end
+
+    // Bit counts of the masks that become the first two
+    bits_picked[0] = second_in_head ? head_bits_r - BITS_W'(2) : '0;
+    bits_picked[1] = next_bits_r;
+    if ((head_bits_r == BITS_W'(1)) && (next_bits_r != '0)) begin
+      bits_picked[1] = next_bits_r - BITS_W'(1);
+    end
+    bits_picked[2] = count_bits(mask_q_r[2]);
+    bits_picked[3] = count_bits(mask_q_r[3]);
+    head_bits_nxt  = '0;
+    next_bits_nxt  = '0;
+    for (int k = 0; k < 3; k++) begin
+      head_bits_nxt = head_bits_nxt | ({BITS_W{shift_by[k]}} & bits_picked[k]);
+      next_bits_nxt = next_bits_nxt | ({BITS_W{shift_by[k]}} & bits_picked[k+1]);
+    end
+    if (push_here[0]) begin
+      head_bits_nxt = push_bits;
+    end
+    if (push_here[1]) begin
+      next_bits_nxt = push_bits;
+    end
+
+    count_onehot_nxt = count_onehot_r;
+    if (mask_shift == 2'd1) begin
+      count_onehot_nxt = count_onehot_r >> 1;
+    end else if (mask_shift == 2'd2) begin
+      count_onehot_nxt = count_onehot_r >> 2;
+    end
+    if (mask_push) begin
+      count_onehot_nxt = count_onehot_nxt << 1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mask_q_r     <= '0;
-      mask_count_r <= '0;
+      mask_q_r       <= '0;
+      mask_count_r   <= '0;
+      count_onehot_r <= (MASK_DEPTH + 2)'(1);
+      head_bits_r    <= '0;
+      next_bits_r    <= '0;
     end else begin
-      mask_q_r     <= mask_q_nxt;
-      mask_count_r <= mask_base + MASK_COUNT_W'(mask_push);
+      mask_q_r       <= mask_q_nxt;
+      mask_count_r   <= mask_base + MASK_COUNT_W'(mask_push);
+      count_onehot_r <= count_onehot_nxt;
+      head_bits_r    <= head_bits_nxt;
+      next_bits_r    <= next_bits_nxt;
     end
   end
 
@@ -542,6 +622,38 @@ module bcy_fb
   endproperty
   a_mask_queue_bound :
   assert property (p_mask_queue_bound);
+
+  property p_mask_count_onehot;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      count_onehot_r == ((MASK_DEPTH + 2)'(1) << mask_count_r);
+  endproperty
+  a_mask_count_onehot :
+  assert property (p_mask_count_onehot);
+
+  property p_mask_bits;
+    @(posedge i_clk) disable iff (!i_rst_n) (32'(head_bits_r) == $countones(
+        head_mask
+    )) && (32'(next_bits_r) == $countones(
+        next_mask
+    ));
+  endproperty
+  a_mask_bits :
+  assert property (p_mask_bits);
+
+  property p_mask_shift_head;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (mask_shift != 2'd0) == ((head_mask != '0) && (head_left == '0));
+  endproperty
+  a_mask_shift_head :
+  assert property (p_mask_shift_head);
+
+  property p_mask_shift_next;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (mask_shift == 2'd2) == ((head_mask != '0) && (head_left == '0) && (next_left == '0) &&
+                               (mask_count_r >= MASK_COUNT_W'(2)));
+  endproperty
+  a_mask_shift_next :
+  assert property (p_mask_shift_next);
 
   property p_mask_queue_dense;
     @(posedge i_clk) disable iff (!i_rst_n) (mask_count_r == '0) == (head_mask == '0);

@@ -105,14 +105,15 @@ module bcy_locate_lane
   end
 
   // ==========================================================================
-  // Stages 1 and 2: dx = x - x0, 65 bits
+  // Stages 1 and 2: dx = x - x0, 65 bits, products of its low half
   // ==========================================================================
 
-  logic [  HALF_W:0] s1_sub;
-  logic [HALF_W-1:0] s1_dx_lo_r;
-  logic              s1_borrow_r;
-  logic [HALF_W-1:0] s1_x_hi_r;
-  logic [HALF_W-1:0] s1_x0_hi_r;
+  logic [   HALF_W:0] s1_sub;
+  logic [ HALF_W-1:0] s1_dx_lo_r;
+  logic               s1_borrow_r;
+  logic [ HALF_W-1:0] s1_x_hi_r;
+  logic [ HALF_W-1:0] s1_x0_hi_r;
+  logic [RECIP_W-1:0] s1_recip_r;
 
   assign s1_sub = {1'b0, s0_x_r[HALF_W-1:0]} - {1'b0, s0_x0_r[HALF_W-1:0]};
 
@@ -121,19 +122,28 @@ module bcy_locate_lane
     s1_borrow_r <= s1_sub[HALF_W];
     s1_x_hi_r   <= s0_x_r[2*HALF_W-1:HALF_W];
     s1_x0_hi_r  <= s0_x0_r[2*HALF_W-1:HALF_W];
+    s1_recip_r  <= grid_of(s0_tag_r.staged, s0_tag_r.cand, grid_r, cand_grid_r).recip;
   end
 
   // Two's complement at one width: the sign extension makes the difference signed
-  logic [   DX_W-1:0] s2_dx_r;
-  logic [RECIP_W-1:0] s2_recip_r;
-  logic [   HALF_W:0] s2_dx_hi;
+  logic [   DX_W-1:0]                  s2_dx_r;
+  logic [RECIP_W-1:0]                  s2_recip_r;
+  logic [   HALF_W:0]                  s2_dx_hi;
+  logic [        1:0][1:0][HALF_W-1:0] s2_prod_lo_r;
 
   assign s2_dx_hi = {s1_x_hi_r[HALF_W-1], s1_x_hi_r} - {s1_x0_hi_r[HALF_W-1], s1_x0_hi_r}
                   - (HALF_W + 1)'(s1_borrow_r);
 
+  // The low half of dx is known a stage early, so its products start here
+  // and the reciprocal drives half as many multipliers in each stage.
   always_ff @(posedge i_clk) begin
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        s2_prod_lo_r[i][j] <= s1_dx_lo_r[LIMB_W*i+:LIMB_W] * s1_recip_r[LIMB_W*j+:LIMB_W];
+      end
+    end
     s2_dx_r    <= {s2_dx_hi, s1_dx_lo_r};
-    s2_recip_r <= grid_of(s1_tag_r.staged, s1_tag_r.cand, grid_r, cand_grid_r).recip;
+    s2_recip_r <= s1_recip_r;
   end
 
   // ==========================================================================
@@ -160,7 +170,11 @@ module bcy_locate_lane
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < 4; i++) begin
       for (int j = 0; j < 2; j++) begin
-        s3_prod_r[i][j] <= s2_dx_r[LIMB_W*i+:LIMB_W] * s2_recip_r[LIMB_W*j+:LIMB_W];
+        if (i < 2) begin
+          s3_prod_r[i][j] <= s2_prod_lo_r[i][j];
+        end else begin
+          s3_prod_r[i][j] <= s2_dx_r[LIMB_W*i+:LIMB_W] * s2_recip_r[LIMB_W*j+:LIMB_W];
+        end
       end
     end
     s3_dx_r         <= s2_dx_r;
@@ -219,13 +233,22 @@ module bcy_locate_lane
     s4_above_r <= s4_len_hi[HALF_W+1];
   end
 
-  logic [  T_W-1:0] s5_t_r;
-  logic [DXU_W-1:0] s5_dx_r;
-  logic             s5_below_r;
-  logic             s5_above_r;
+  // The shift amount is picked a stage ahead of its shifter
+  logic [SHIFT_W-1:0] s4_shamt;
+
+  assign s4_shamt = grid_of(
+      s4_tag_r.staged, s4_tag_r.cand, grid_r, cand_grid_r
+  ).shift - SHIFT_W'(ROUND_SH);
+
+  logic [    T_W-1:0] s5_t_r;
+  logic [SHIFT_W-1:0] s5_shamt_r;
+  logic [  DXU_W-1:0] s5_dx_r;
+  logic               s5_below_r;
+  logic               s5_above_r;
 
   always_ff @(posedge i_clk) begin
     s5_t_r     <= {s4_hi_s_r + s4_hi_c_r + T_SPLIT'(s4_t_cy_r), s4_t_lo_r};
+    s5_shamt_r <= s4_shamt;
     s5_dx_r    <= s4_dx_r;
     s5_below_r <= s4_below_r;
     s5_above_r <= s4_above_r;
@@ -235,13 +258,9 @@ module bcy_locate_lane
   // Stage 6: m = t >> (sh - 21), knot estimate and fraction with a round bit
   // ==========================================================================
 
-  logic [SHIFT_W-1:0] s6_shamt;
-  logic [    M_W-1:0] s6_m;
+  logic [M_W-1:0] s6_m;
 
-  assign s6_shamt = grid_of(
-      s5_tag_r.staged, s5_tag_r.cand, grid_r, cand_grid_r
-  ).shift - SHIFT_W'(ROUND_SH);
-  assign s6_m = M_W'(s5_t_r >> s6_shamt);
+  assign s6_m = M_W'(s5_t_r >> s5_shamt_r);
 
   logic [  M_W-1:0] s6_m_r;
   logic [DXU_W-1:0] s6_pitch_r;
@@ -453,23 +472,25 @@ module bcy_locate_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_pend_r <= '0;
-      stage_busy_r <= '0;
-      active_r     <= 1'b0;
-      armed_r      <= 1'b0;
-      nloc_valid_r <= 1'b0;
-      loc_r        <= '0;
-      o_outside    <= 1'b0;
-      stage_done_r <= 1'b0;
+      stage_pend_r    <= '0;
+      stage_busy_r    <= '0;
+      active_r        <= 1'b0;
+      armed_r         <= 1'b0;
+      nloc_valid_r    <= 1'b0;
+      loc_r           <= '0;
+      o_outside       <= 1'b0;
+      stage_done_r    <= 1'b0;
+      stage_outside_r <= 1'b0;
     end else begin
-      stage_pend_r <= stage_pend_nxt;
-      stage_busy_r <= stage_busy_nxt;
-      active_r     <= active_nxt;
-      armed_r      <= armed_nxt;
-      nloc_valid_r <= nloc_valid_nxt;
-      loc_r        <= loc_nxt;
-      o_outside    <= outside_post;
-      stage_done_r <= done_staged;
+      stage_pend_r    <= stage_pend_nxt;
+      stage_busy_r    <= stage_busy_nxt;
+      active_r        <= active_nxt;
+      armed_r         <= armed_nxt;
+      nloc_valid_r    <= nloc_valid_nxt;
+      loc_r           <= loc_nxt;
+      o_outside       <= outside_post;
+      stage_done_r    <= done_staged;
+      stage_outside_r <= done_staged && s9_loc_r.outside;
     end
   end
 
@@ -491,12 +512,8 @@ module bcy_locate_lane
   end
 
   // Done follows the write of the staged result, so a go may use it at once
-  always_ff @(posedge i_clk) begin
-    stage_outside_r <= s9_loc_r.outside;
-  end
-
   assign o_stage_done    = stage_done_r;
-  assign o_stage_outside = stage_done_r && stage_outside_r;
+  assign o_stage_outside = stage_outside_r;
   assign o_loc           = loc_r;
 
   // ==========================================================================

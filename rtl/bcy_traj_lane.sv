@@ -40,6 +40,7 @@ module bcy_traj_lane
 );
 
   localparam int unsigned HALF_W = 32;
+  localparam int unsigned QUARTER_W = 16;
   localparam int unsigned FRAMES_W = 32;
   localparam int unsigned DONE_CNT_W = 2;
 
@@ -56,6 +57,22 @@ module bcy_traj_lane
     BUF_READ  = 2'd2,
     BUF_FULL  = 2'd3
   } buf_state_e;
+
+  // Half of a step add, the upper quarter chosen by the lower carry.
+  // Synthesis builds a whole 32-bit add as one ripple chain when it sees
+  // time to spare, and then misses the clock, so the select keeps that
+  // chain to 16 bits.
+  function automatic logic [HALF_W:0] add_half(input logic [HALF_W-1:0] a,
+                                               input logic [HALF_W-1:0] b, input logic carry);
+    logic [QUARTER_W:0] lower;
+    logic [QUARTER_W:0] upper;
+    logic [QUARTER_W:0] upper_carry;
+    lower = {1'b0, a[QUARTER_W-1:0]} + {1'b0, b[QUARTER_W-1:0]} + (QUARTER_W + 1)'(carry);
+    upper = {1'b0, a[HALF_W-1:QUARTER_W]} + {1'b0, b[HALF_W-1:QUARTER_W]};
+    upper_carry = {1'b0, a[HALF_W-1:QUARTER_W]} + {1'b0, b[HALF_W-1:QUARTER_W]}
+                + (QUARTER_W + 1)'(1);
+    return {lower[QUARTER_W] ? upper_carry : upper, lower[QUARTER_W-1:0]};
+  endfunction
 
   // The reserved bits of a segment word are not kept
   /* verilator lint_off UNUSEDSIGNAL */
@@ -192,9 +209,9 @@ module bcy_traj_lane
   pos_t              d2_step;
 
   assign step_go   = moving_r && !switch_r && !i_abort && i_time.phase == PHASE_W'(PH_FANOUT);
-  assign x_lo_sum  = {1'b0, x_r[HALF_W-1:0]} + {1'b0, d1_r[HALF_W-1:0]};
-  assign d1_lo_sum = {1'b0, d1_r[HALF_W-1:0]} + {1'b0, d2_r[HALF_W-1:0]};
-  assign d2_lo_sum = {1'b0, d2_r[HALF_W-1:0]} + {1'b0, d3_r[HALF_W-1:0]};
+  assign x_lo_sum  = add_half(x_r[HALF_W-1:0], d1_r[HALF_W-1:0], 1'b0);
+  assign d1_lo_sum = add_half(d1_r[HALF_W-1:0], d2_r[HALF_W-1:0], 1'b0);
+  assign d2_lo_sum = add_half(d2_r[HALF_W-1:0], d3_r[HALF_W-1:0], 1'b0);
 
   always_ff @(posedge i_clk) begin
     x_lo_r     <= x_lo_sum[HALF_W-1:0];
@@ -204,11 +221,19 @@ module bcy_traj_lane
     seg_last_r <= steps_r <= FRAMES_W'(1);
   end
 
-  always_comb begin
-    x_step  = {x_r[2*HALF_W-1:HALF_W] + d1_r[2*HALF_W-1:HALF_W] + HALF_W'(carry_r[0]), x_lo_r};
-    d1_step = {d1_r[2*HALF_W-1:HALF_W] + d2_r[2*HALF_W-1:HALF_W] + HALF_W'(carry_r[1]), d1_lo_r};
-    d2_step = {d2_r[2*HALF_W-1:HALF_W] + d3_r[2*HALF_W-1:HALF_W] + HALF_W'(carry_r[2]), d2_lo_r};
-  end
+  // The carry out of a high half wraps away
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HALF_W:0] x_hi_sum;
+  logic [HALF_W:0] d1_hi_sum;
+  logic [HALF_W:0] d2_hi_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign x_hi_sum  = add_half(x_r[2*HALF_W-1:HALF_W], d1_r[2*HALF_W-1:HALF_W], carry_r[0]);
+  assign d1_hi_sum = add_half(d1_r[2*HALF_W-1:HALF_W], d2_r[2*HALF_W-1:HALF_W], carry_r[1]);
+  assign d2_hi_sum = add_half(d2_r[2*HALF_W-1:HALF_W], d3_r[2*HALF_W-1:HALF_W], carry_r[2]);
+  assign x_step    = {x_hi_sum[HALF_W-1:0], x_lo_r};
+  assign d1_step   = {d1_hi_sum[HALF_W-1:0], d1_lo_r};
+  assign d2_step   = {d2_hi_sum[HALF_W-1:0], d2_lo_r};
 
   // ==========================================================================
   // Lane control

@@ -34,6 +34,8 @@ module bcy_ttl
   localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1);
   localparam int unsigned LATE_W = 16;
   localparam int unsigned STAGES_W = 3;
+  // Stamp bits between the delay's width and the upper half
+  localparam int unsigned MID_W = HALF_W - TTL_DELAY_W;
 
   // ==========================================================================
   // Lead tick
@@ -74,8 +76,13 @@ module bcy_ttl
   logic                                     stage2_valid_r;
   logic  [      TTL_W-1:0]                  stage2_channel_r;
   logic                                     stage2_level_r;
-  logic  [       HALF_W:0]                  stage2_sum_lo_r;
+  logic  [  TTL_DELAY_W:0]                  stage2_sum_lo_r;
+  logic  [      MID_W-1:0]                  stage2_mid_r;
+  logic  [      MID_W-1:0]                  stage2_mid_inc_r;
+  logic                                     stage2_mid_ones_r;
   logic  [     HALF_W-1:0]                  stage2_stamp_hi_r;
+  logic  [      MID_W-1:0]                  stage2_mid;
+  logic                                     stage2_carry_hi;
   tick_t                                    stage2_due;
 
   logic                                     stage3_valid_r;
@@ -116,7 +123,10 @@ module bcy_ttl
 
     stage2_channel_r  <= stage1_channel_r;
     stage2_level_r    <= stage1_level_r;
-    stage2_sum_lo_r   <= {1'b0, stage1_stamp_r[HALF_W-1:0]} + (HALF_W + 1)'(stage1_delay_r);
+    stage2_sum_lo_r   <= {1'b0, stage1_stamp_r[TTL_DELAY_W-1:0]} + {1'b0, stage1_delay_r};
+    stage2_mid_r      <= stage1_stamp_r[HALF_W-1:TTL_DELAY_W];
+    stage2_mid_inc_r  <= stage1_stamp_r[HALF_W-1:TTL_DELAY_W] + 1'b1;
+    stage2_mid_ones_r <= &stage1_stamp_r[HALF_W-1:TTL_DELAY_W];
     stage2_stamp_hi_r <= stage1_stamp_r[63:HALF_W];
 
     stage3_channel_r  <= stage2_channel_r;
@@ -128,8 +138,12 @@ module bcy_ttl
     stage4_lo_lt_r    <= stage3_due_r[HALF_W-1:0] < tick_lead_r[HALF_W-1:0];
   end
 
+  // The delay is added to the low bits only, and the carry selects the
+  // incremented middle bits, so no add spans the stamp in one stage
+  assign stage2_mid = stage2_sum_lo_r[TTL_DELAY_W] ? stage2_mid_inc_r : stage2_mid_r;
+  assign stage2_carry_hi = stage2_sum_lo_r[TTL_DELAY_W] && stage2_mid_ones_r;
   assign stage2_due = {
-    stage2_stamp_hi_r + HALF_W'(stage2_sum_lo_r[HALF_W]), stage2_sum_lo_r[HALF_W-1:0]
+    stage2_stamp_hi_r + HALF_W'(stage2_carry_hi), stage2_mid, stage2_sum_lo_r[TTL_DELAY_W-1:0]
   };
 
   // Late: due before the first tick at which the pin can show it, five
@@ -155,7 +169,11 @@ module bcy_ttl
   logic  [N_TTL-1:0]                  apply;
   logic  [N_TTL-1:0]                  apply_level;
   logic  [N_TTL-1:0]                  write;
-  logic  [N_TTL-1:0][OCCUPANCY_W-1:0] pop_count;
+  logic  [N_TTL-1:0][QUEUE_DEPTH-1:0] run;
+  logic  [N_TTL-1:0][  QUEUE_DEPTH:0] run_length;
+  logic  [N_TTL-1:0][    ENTRY_W-1:0] head_nxt;
+  logic  [N_TTL-1:0][OCCUPANCY_W-1:0] occupancy_nxt;
+  logic  [N_TTL-1:0]                  take_event;
 
   always_comb begin
     for (int c = 0; c < N_TTL; c++) begin
@@ -166,23 +184,44 @@ module bcy_ttl
   // Apply the run of due entries from the head, in issue order
   always_comb begin
     for (int c = 0; c < N_TTL; c++) begin
-      logic               run;
       logic [ENTRY_W-1:0] slot;
-      run            = 1'b1;
       pop[c]         = '0;
       apply[c]       = 1'b0;
       apply_level[c] = 1'b0;
-      pop_count[c]   = '0;
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
         slot = head_r[c] + ENTRY_W'(i);
-        if (run && compared_r[c][slot] &&
-            (hi_lt_r[c][slot] || (hi_eq_r[c][slot] && lo_le_r[c][slot]))) begin
+        run[c][i] = compared_r[c][slot] &&
+                    (hi_lt_r[c][slot] || (hi_eq_r[c][slot] && lo_le_r[c][slot]));
+        if (i > 0) begin
+          run[c][i] = run[c][i] && run[c][i-1];
+        end
+        if (run[c][i]) begin
           pop[c][slot]   = 1'b1;
           apply[c]       = 1'b1;
           apply_level[c] = level_r[c][slot];
-          pop_count[c]   = pop_count[c] + 1'b1;
-        end else begin
-          run = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Head and occupancy after the run, selected by its one-hot length from
+  // values formed off the registers, so no adder follows the compare
+  always_comb begin
+    for (int c = 0; c < N_TTL; c++) begin
+      take_event[c]    = accept && (i_evt.channel == TTL_W'(c));
+      run_length[c][0] = !run[c][0];
+      for (int k = 1; k < QUEUE_DEPTH; k++) begin
+        run_length[c][k] = run[c][k-1] && !run[c][k];
+      end
+      run_length[c][QUEUE_DEPTH] = run[c][QUEUE_DEPTH-1];
+
+      head_nxt[c]                = '0;
+      occupancy_nxt[c]           = '0;
+      for (int k = 0; k <= QUEUE_DEPTH; k++) begin
+        if (run_length[c][k]) begin
+          head_nxt[c] = head_nxt[c] | (head_r[c] + ENTRY_W'(k));
+          occupancy_nxt[c] = occupancy_nxt[c] |
+                             (occupancy_r[c] - OCCUPANCY_W'(k) + OCCUPANCY_W'(take_event[c]));
         end
       end
     end
@@ -205,12 +244,11 @@ module bcy_ttl
       for (int c = 0; c < N_TTL; c++) begin
         valid_r[c]    <= (valid_r[c] & ~pop[c]) | (write[c] ? (QUEUE_DEPTH'(1) << tail_r[c]) : '0);
         compared_r[c] <= valid_r[c] & ~pop[c];
-        head_r[c]     <= head_r[c] + ENTRY_W'(pop_count[c]);
+        head_r[c]     <= head_nxt[c];
         if (write[c]) begin
           tail_r[c] <= tail_r[c] + 1'b1;
         end
-        occupancy_r[c] <= occupancy_r[c] - pop_count[c] +
-                          OCCUPANCY_W'(accept && (i_evt.channel == TTL_W'(c)));
+        occupancy_r[c] <= occupancy_nxt[c];
       end
     end
   end
@@ -341,8 +379,27 @@ module bcy_ttl
     assert property (p_safe_while_abort);
   end
 
+  // A tick load reaches the lead tick two cycles late, so the check waits
+  // for two steps of one tick
+  tick_t tick_prev_r;
+  logic  stepped_r;
+  logic  stepped;
+
+  assign stepped = (i_time.tick == tick_prev_r + tick_t'(1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_prev_r <= '1;
+      stepped_r   <= 1'b1;
+    end else begin
+      tick_prev_r <= i_time.tick;
+      stepped_r   <= stepped;
+    end
+  end
+
   property p_lead_tick;
-    @(posedge i_clk) disable iff (!i_rst_n) tick_lead_r == i_time.tick + tick_t'(LEAD);
+    @(posedge i_clk) disable iff (!i_rst_n)
+      stepped && stepped_r |-> tick_lead_r == i_time.tick + tick_t'(LEAD);
   endproperty
   a_lead_tick :
   assert property (p_lead_tick);
