@@ -4,26 +4,32 @@
 
 module bcy_dacout
   import bcy_pkg::*;
-(
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
+#(
+    parameter  int unsigned STREAMS = N_STREAMS,
+    parameter  int unsigned BEATS   = N_BEATS,
+    parameter  int unsigned PIPES   = N_PIPES,
+    localparam int unsigned ELECS   = 2 * STREAMS * BEATS,
+    localparam int unsigned PAIR_W  = $clog2(BEATS)
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
     // Only the phase, fan-out flag and low tick bits are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_time_t                             i_time,
+    input  frame_time_t                           i_time,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                    i_cal_valid,
-    input  pslot_t      [  N_PIPES-1:0]             i_pslot,
-    output logic        [N_STREAMS-1:0]             o_dac_valid,
-    input  logic        [N_STREAMS-1:0]             i_dac_ready,
-    output logic        [N_STREAMS-1:0][      31:0] o_dac_data,
-    output logic        [N_STREAMS-1:0][BEAT_W-1:0] o_dac_pair,
-    output logic                                    o_dac_update,
-    output logic                                    o_underrun,
-    output logic                                    o_restart,
-    output code_t       [   N_ELEC-1:0]             o_applied,
-    output logic                                    o_fault_valid,
-    output fault_t                                  o_fault,
-    input  logic                                    i_fault_ready
+    input  logic                                  i_cal_valid,
+    input  pslot_t      [  PIPES-1:0]             i_pslot,
+    output logic        [STREAMS-1:0]             o_dac_valid,
+    input  logic        [STREAMS-1:0]             i_dac_ready,
+    output logic        [STREAMS-1:0][      31:0] o_dac_data,
+    output logic        [STREAMS-1:0][PAIR_W-1:0] o_dac_pair,
+    output logic                                  o_dac_update,
+    output logic                                  o_underrun,
+    output logic                                  o_restart,
+    output code_t       [  ELECS-1:0]             o_applied,
+    output logic                                  o_fault_valid,
+    output fault_t                                o_fault,
+    input  logic                                  i_fault_ready
 );
 
   // ==========================================================================
@@ -37,16 +43,17 @@ module bcy_dacout
   localparam int unsigned CHECK_PHASE = (STROBE_TICK - 1) % FRAME_CYCLES;
   // First cycle in which frame F is the output frame, 16F + WINDOW_TICK
   localparam int unsigned WINDOW_TICK = STROBE_TICK - FRAME_CYCLES;
-  localparam int unsigned BEAT_ELEC = 2 * N_STREAMS;
-  localparam int unsigned BEAT_COUNT_W = BEAT_W + 1;
-  localparam int unsigned STREAM_W = $clog2(N_STREAMS);
+  localparam int unsigned BEAT_ELEC = 2 * STREAMS;
+  localparam int unsigned SLOTS = ELECS / PIPES;
+  localparam int unsigned BEAT_COUNT_W = PAIR_W + 1;
+  localparam int unsigned STREAM_W = $clog2(STREAMS);
   localparam int unsigned FAULT_INDEX_W = 8;
 
   // First output cycle of a frame in which every code of a beat is readable
   function automatic logic [PHASE_W-1:0] beat_ready_cycle(int unsigned stream, int unsigned beat);
     int unsigned last_slot;
     int unsigned readable;
-    last_slot = (BEAT_ELEC * beat + N_STREAMS + stream) / N_PIPES;
+    last_slot = (BEAT_ELEC * beat + STREAMS + stream) / PIPES;
     readable  = ARRIVE_TICK + last_slot + 1;
     return (readable > WINDOW_TICK) ? PHASE_W'(readable - WINDOW_TICK) : '0;
   endfunction
@@ -65,14 +72,14 @@ module bcy_dacout
 
   // Flops, not a RAM: every slot writes 16 codes and every stream reads its
   // own pair in the same cycle
-  code_t [1:0][N_ELEC-1:0] buffer_r;
-  logic [N_PIPES-1:0] write_parity;
+  code_t [1:0][ELECS-1:0] buffer_r;
+  logic [PIPES-1:0] write_parity;
   logic [PHASE_W:0] frame_base;
 
   // Frame parity of an arriving slot, from 16F = tick - ARRIVE_TICK - slot
   always_comb begin
     frame_base = '0;
-    for (int p = 0; p < N_PIPES; p++) begin
+    for (int p = 0; p < PIPES; p++) begin
       frame_base = i_time.tick[PHASE_W:0] - (PHASE_W + 1)'(ARRIVE_TICK) -
           (PHASE_W + 1)'(i_pslot[p].slot);
       write_parity[p] = frame_base[PHASE_W];
@@ -80,10 +87,10 @@ module bcy_dacout
   end
 
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < N_PIPES; p++) begin
-      for (int s = 0; s < N_SLOTS; s++) begin
+    for (int p = 0; p < PIPES; p++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (i_pslot[p].valid && (i_pslot[p].slot == SLOT_W'(s))) begin
-          buffer_r[write_parity[p]][N_PIPES*s+p] <= i_pslot[p].code;
+          buffer_r[write_parity[p]][PIPES*s+p] <= i_pslot[p].code;
         end
       end
     end
@@ -93,16 +100,16 @@ module bcy_dacout
   // Frame control
   // ==========================================================================
 
-  logic                 send_new_r;
-  logic                 send_old_r;
-  logic                 sending_r;
-  logic                 out_parity_r;
-  logic                 strobe_parity_r;
-  logic                 update_r;
-  logic                 underrun_r;
-  logic [N_STREAMS-1:0] complete;
-  logic                 all_complete;
-  logic [ STREAM_W-1:0] first_incomplete;
+  logic                send_new_r;
+  logic                send_old_r;
+  logic                sending_r;
+  logic                out_parity_r;
+  logic                strobe_parity_r;
+  logic                update_r;
+  logic                underrun_r;
+  logic [ STREAMS-1:0] complete;
+  logic                all_complete;
+  logic [STREAM_W-1:0] first_incomplete;
 
   // Send flags of the two frames fanned out and not yet on the streams. An
   // underrun drops the older one as it takes the streams and clears the
@@ -144,7 +151,7 @@ module bcy_dacout
 
   always_comb begin
     first_incomplete = '0;
-    for (int t = N_STREAMS - 1; t >= 0; t--) begin
+    for (int t = STREAMS - 1; t >= 0; t--) begin
       if (!complete[t]) begin
         first_incomplete = STREAM_W'(t);
       end
@@ -159,23 +166,23 @@ module bcy_dacout
   // Streams
   // ==========================================================================
 
-  logic [N_STREAMS-1:0]                   valid_r;
-  logic [N_STREAMS-1:0][            31:0] data_r;
-  logic [N_STREAMS-1:0][      BEAT_W-1:0] pair_r;
-  logic [N_STREAMS-1:0][BEAT_COUNT_W-1:0] beat_count_r;
-  logic [N_STREAMS-1:0]                   load;
-  logic [N_STREAMS-1:0]                   codes_ready;
-  logic [N_STREAMS-1:0][            31:0] beat_data;
+  logic [STREAMS-1:0]                   valid_r;
+  logic [STREAMS-1:0][            31:0] data_r;
+  logic [STREAMS-1:0][      PAIR_W-1:0] pair_r;
+  logic [STREAMS-1:0][BEAT_COUNT_W-1:0] beat_count_r;
+  logic [STREAMS-1:0]                   load;
+  logic [STREAMS-1:0]                   codes_ready;
+  logic [STREAMS-1:0][            31:0] beat_data;
 
   // Beat words of the output frame, gathered by pair
   always_comb begin
-    for (int t = 0; t < N_STREAMS; t++) begin
+    for (int t = 0; t < STREAMS; t++) begin
       beat_data[t]   = '0;
       codes_ready[t] = 1'b0;
-      for (int b = 0; b < N_BEATS; b++) begin
+      for (int b = 0; b < BEATS; b++) begin
         if (beat_count_r[t] == BEAT_COUNT_W'(b)) begin
           beat_data[t] = {
-            buffer_r[out_parity_r][BEAT_ELEC*b+N_STREAMS+t], buffer_r[out_parity_r][BEAT_ELEC*b+t]
+            buffer_r[out_parity_r][BEAT_ELEC*b+STREAMS+t], buffer_r[out_parity_r][BEAT_ELEC*b+t]
           };
           codes_ready[t] = (out_cycle >= beat_ready_cycle(t, b));
         end
@@ -184,9 +191,9 @@ module bcy_dacout
   end
 
   always_comb begin
-    for (int t = 0; t < N_STREAMS; t++) begin
+    for (int t = 0; t < STREAMS; t++) begin
       load[t] = sending_r && load_window && codes_ready[t] && (!valid_r[t] || i_dac_ready[t]);
-      complete[t] = (beat_count_r[t] == BEAT_COUNT_W'(N_BEATS)) && (!valid_r[t] || i_dac_ready[t]);
+      complete[t] = (beat_count_r[t] == BEAT_COUNT_W'(BEATS)) && (!valid_r[t] || i_dac_ready[t]);
     end
   end
 
@@ -195,7 +202,7 @@ module bcy_dacout
       valid_r      <= '0;
       beat_count_r <= '0;
     end else begin
-      for (int t = 0; t < N_STREAMS; t++) begin
+      for (int t = 0; t < STREAMS; t++) begin
         if (load[t]) begin
           valid_r[t] <= 1'b1;
         end else if (i_dac_ready[t]) begin
@@ -212,10 +219,10 @@ module bcy_dacout
   end
 
   always_ff @(posedge i_clk) begin
-    for (int t = 0; t < N_STREAMS; t++) begin
+    for (int t = 0; t < STREAMS; t++) begin
       if (load[t]) begin
         data_r[t] <= beat_data[t];
-        pair_r[t] <= BEAT_W'(beat_count_r[t]);
+        pair_r[t] <= PAIR_W'(beat_count_r[t]);
       end
     end
   end
@@ -228,7 +235,7 @@ module bcy_dacout
   // Applied codes
   // ==========================================================================
 
-  code_t [N_ELEC-1:0] applied_r;
+  code_t [ELECS-1:0] applied_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,20 +278,20 @@ module bcy_dacout
 
 `ifndef SYNTHESIS
   // Frame sequence and tags of the beats on the streams
-  logic [         31:0]                   seq_r;
-  logic [N_STREAMS-1:0]                   leftover_r;
-  logic [N_STREAMS-1:0][            31:0] tag_r;
-  logic [N_STREAMS-1:0][BEAT_COUNT_W-1:0] accepted_r;
-  logic [N_STREAMS-1:0]                   accept;
-  logic [N_STREAMS-1:0]                   accept_own;
-  logic                                   strobe_counts_ok;
+  logic [       31:0]                   seq_r;
+  logic [STREAMS-1:0]                   leftover_r;
+  logic [STREAMS-1:0][            31:0] tag_r;
+  logic [STREAMS-1:0][BEAT_COUNT_W-1:0] accepted_r;
+  logic [STREAMS-1:0]                   accept;
+  logic [STREAMS-1:0]                   accept_own;
+  logic                                 strobe_counts_ok;
 
   always_comb begin
     strobe_counts_ok = 1'b1;
-    for (int t = 0; t < N_STREAMS; t++) begin
+    for (int t = 0; t < STREAMS; t++) begin
       accept[t]     = valid_r[t] && i_dac_ready[t];
       accept_own[t] = accept[t] && (tag_r[t] == seq_r);
-      if ((32'(accepted_r[t]) + 32'(accept_own[t])) != N_BEATS) begin
+      if ((32'(accepted_r[t]) + 32'(accept_own[t])) != BEATS) begin
         strobe_counts_ok = 1'b0;
       end
     end
@@ -297,7 +304,7 @@ module bcy_dacout
       tag_r      <= '0;
       accepted_r <= '0;
     end else begin
-      for (int t = 0; t < N_STREAMS; t++) begin
+      for (int t = 0; t < STREAMS; t++) begin
         if (load[t]) begin
           tag_r[t] <= seq_r;
         end
@@ -311,14 +318,14 @@ module bcy_dacout
         seq_r      <= seq_r + 1;
         accepted_r <= '0;
       end else begin
-        for (int t = 0; t < N_STREAMS; t++) begin
+        for (int t = 0; t < STREAMS; t++) begin
           accepted_r[t] <= accepted_r[t] + BEAT_COUNT_W'(accept_own[t]);
         end
       end
     end
   end
 
-  for (genvar t = 0; t < N_STREAMS; t++) begin : g_stream_checks
+  for (genvar t = 0; t < STREAMS; t++) begin : g_stream_checks
     property p_beat_held;
       @(posedge i_clk) disable iff (!i_rst_n)
         valid_r[t] && !i_dac_ready[t] |=>
@@ -346,7 +353,7 @@ module bcy_dacout
     assert property (p_pair_order);
 
     property p_beats_per_frame;
-      @(posedge i_clk) disable iff (!i_rst_n) 32'(accepted_r[t]) <= N_BEATS;
+      @(posedge i_clk) disable iff (!i_rst_n) 32'(accepted_r[t]) <= BEATS;
     endproperty
     a_beats_per_frame :
     assert property (p_beats_per_frame);
@@ -403,12 +410,12 @@ module bcy_dacout
   a_fault_not_overwritten :
   assert property (p_fault_not_overwritten);
 
-  for (genvar p = 0; p < N_PIPES; p++) begin : g_pslot_checks
+  for (genvar p = 0; p < PIPES; p++) begin : g_pslot_checks
     property p_pslot_schedule;
       @(posedge i_clk) disable iff (!i_rst_n)
         i_pslot[p].valid |->
           (i_pslot[p].slot == SLOT_W'(i_time.phase - PHASE_W'(ARRIVE_TICK))) &&
-          (32'(i_pslot[p].slot) < N_SLOTS);
+          (32'(i_pslot[p].slot) < SLOTS);
     endproperty
     a_pslot_schedule :
     assert property (p_pslot_schedule);

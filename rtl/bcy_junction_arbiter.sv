@@ -5,7 +5,11 @@
 module bcy_junction_arbiter
   import bcy_pkg::*;
   import bcy_junction_pkg::*;
-(
+#(
+    parameter int unsigned NUM_LANES = N_LANES,
+    parameter int unsigned NUM_ELEC  = N_ELEC,
+    parameter int unsigned NUM_JUNC  = N_JUNC
+) (
     input logic                     i_clk,
     input logic                     i_rst_n,
     input logic [      PHASE_W-1:0] i_phase,
@@ -15,23 +19,35 @@ module bcy_junction_arbiter
     input logic [ACQ_TIMEOUT_W-1:0] i_acquire_timeout,
 
     // requests and the owner maps as they stand at the coming boundary
-    input lane_req_t [N_LANES-1:0] i_req,
-    input owner_t    [ N_ELEC-1:0] i_view,
-    input owner_t    [ N_JUNC-1:0] i_jview,
+    input lane_req_t [NUM_LANES-1:0] i_req,
+    input owner_t    [ NUM_ELEC-1:0] i_view,
+    input owner_t    [ NUM_JUNC-1:0] i_jview,
 
     // grants and drops of this frame
-    output logic   [N_LANES-1:0] o_grant,
-    output logic   [N_LANES-1:0] o_drop,
-    output owner_t [ N_ELEC-1:0] o_gmap,
-    output owner_t [ N_JUNC-1:0] o_gjmap,
+    output logic   [NUM_LANES-1:0] o_grant,
+    output logic   [NUM_LANES-1:0] o_drop,
+    output owner_t [ NUM_ELEC-1:0] o_gmap,
+    output owner_t [ NUM_JUNC-1:0] o_gjmap,
 
     // faults
-    output logic [N_LANES-1:0] o_timeout_pend,
-    input  logic [N_LANES-1:0] i_timeout_take,
-    output logic               o_deadlock_pend,
-    output logic [N_LANES-1:0] o_deadlock_mask,
-    input  logic               i_deadlock_take
+    output logic [NUM_LANES-1:0] o_timeout_pend,
+    input  logic [NUM_LANES-1:0] i_timeout_take,
+    output logic                 o_deadlock_pend,
+    output logic [NUM_LANES-1:0] o_deadlock_mask,
+    input  logic                 i_deadlock_take
 );
+
+  typedef logic [NUM_ELEC-1:0] emask_t;
+  typedef logic [NUM_JUNC-1:0] jmask_t;
+  typedef logic [NUM_LANES-1:0][NUM_LANES-1:0] rel_t;
+
+  function automatic emask_t span_mask(span_t span);
+    emask_t mask;
+    for (int unsigned e = 0; e < NUM_ELEC; e++) begin
+      mask[e] = in_span(span, ELEC_W'(e));
+    end
+    return mask;
+  endfunction
 
   // One register stage per cycle, starting at PH_SNAP. Grants leave in
   // phase PH_SNAP + 9 and the grant map is ready one cycle later.
@@ -46,6 +62,13 @@ module bcy_junction_arbiter
   localparam int unsigned ST_GRANT = 8;
   localparam int unsigned ST_MAP = 9;
   localparam int unsigned N_STAGES = 10;
+
+  // Three squarings close paths over at most eight lanes
+  localparam int unsigned MAX_LANES = 8;
+
+  if (NUM_LANES > MAX_LANES) begin : g_lane_limit
+    $error("bcy_junction_arbiter: NUM_LANES above %0d", MAX_LANES);
+  end
 
   logic                start;
   logic [N_STAGES-1:0] stage_r;
@@ -66,12 +89,12 @@ module bcy_junction_arbiter
   // Relation helpers
   // ==========================================================================
 
-  function automatic lane_rel_t rel_compose(lane_rel_t a, lane_rel_t b);
-    lane_rel_t c;
-    for (int unsigned i = 0; i < N_LANES; i++) begin
-      for (int unsigned j = 0; j < N_LANES; j++) begin
+  function automatic rel_t rel_compose(rel_t a, rel_t b);
+    rel_t c;
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
+      for (int unsigned j = 0; j < NUM_LANES; j++) begin
         c[i][j] = 1'b0;
-        for (int unsigned k = 0; k < N_LANES; k++) begin
+        for (int unsigned k = 0; k < NUM_LANES; k++) begin
           c[i][j] = c[i][j] | (a[i][k] & b[k][j]);
         end
       end
@@ -79,7 +102,7 @@ module bcy_junction_arbiter
     return c;
   endfunction
 
-  function automatic lane_rel_t rel_close_step(lane_rel_t a);
+  function automatic rel_t rel_close_step(rel_t a);
     return a | rel_compose(a, a);
   endfunction
 
@@ -87,24 +110,24 @@ module bcy_junction_arbiter
   // Capture and age order
   // ==========================================================================
 
-  lane_req_t [N_LANES-1:0] req_r;
-  owner_t    [ N_ELEC-1:0] view_r;
-  owner_t    [ N_JUNC-1:0] jview_r;
-  lane_rel_t               older_r;
-  logic      [N_LANES-1:0] queued_r;
-  logic      [N_LANES-1:0] queued_tag_r;
-  logic      [N_LANES-1:0] fresh;
-  logic      [N_LANES-1:0] kept;
-  lane_rel_t               older_nxt;
+  lane_req_t [NUM_LANES-1:0] req_r;
+  owner_t    [ NUM_ELEC-1:0] view_r;
+  owner_t    [ NUM_JUNC-1:0] jview_r;
+  rel_t                      older_r;
+  logic      [NUM_LANES-1:0] queued_r;
+  logic      [NUM_LANES-1:0] queued_tag_r;
+  logic      [NUM_LANES-1:0] fresh;
+  logic      [NUM_LANES-1:0] kept;
+  rel_t                      older_nxt;
 
   always_comb begin
-    for (int unsigned i = 0; i < N_LANES; i++) begin
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
       fresh[i] = i_req[i].valid && (!queued_r[i] || (i_req[i].tag != queued_tag_r[i]));
       kept[i]  = i_req[i].valid && !fresh[i];
     end
     // older_nxt[i][j]: lane j's request is older than lane i's
-    for (int unsigned i = 0; i < N_LANES; i++) begin
-      for (int unsigned j = 0; j < N_LANES; j++) begin
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
+      for (int unsigned j = 0; j < NUM_LANES; j++) begin
         if (fresh[i]) begin
           older_nxt[i][j] = kept[j] || (fresh[j] && (j < i));
         end else begin
@@ -120,7 +143,7 @@ module bcy_junction_arbiter
       queued_tag_r <= '0;
       older_r      <= '0;
     end else if (start) begin
-      for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned i = 0; i < NUM_LANES; i++) begin
         queued_r[i]     <= i_req[i].valid;
         queued_tag_r[i] <= i_req[i].tag;
       end
@@ -140,15 +163,15 @@ module bcy_junction_arbiter
   // Requested electrodes
   // ==========================================================================
 
-  elec_mask_t [N_LANES-1:0] mask_r;
-  junc_mask_t [N_LANES-1:0] jmask_r;
+  emask_t [NUM_LANES-1:0] mask_r;
+  jmask_t [NUM_LANES-1:0] jmask_r;
 
   always_ff @(posedge i_clk) begin
     if (stage_r[ST_CAPTURE]) begin
-      for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned i = 0; i < NUM_LANES; i++) begin
         if (req_r[i].valid) begin
           mask_r[i]  <= span_mask(req_r[i].win0) | (req_r[i].two ? span_mask(req_r[i].win1) : '0);
-          jmask_r[i] <= req_r[i].junc;
+          jmask_r[i] <= req_r[i].junc[NUM_JUNC-1:0];
         end else begin
           mask_r[i]  <= '0;
           jmask_r[i] <= '0;
@@ -161,36 +184,36 @@ module bcy_junction_arbiter
   // Hold and shared-free relations
   // ==========================================================================
 
-  elec_mask_t [N_LANES-1:0] held;
-  junc_mask_t [N_LANES-1:0] jheld;
-  elec_mask_t               free_elec;
-  junc_mask_t               free_junc;
-  lane_rel_t                hold_nxt;
-  lane_rel_t                share_nxt;
-  lane_rel_t                hold_r;
-  lane_rel_t                share_r;
+  emask_t [NUM_LANES-1:0] held;
+  jmask_t [NUM_LANES-1:0] jheld;
+  emask_t                 free_elec;
+  jmask_t                 free_junc;
+  rel_t                   hold_nxt;
+  rel_t                   share_nxt;
+  rel_t                   hold_r;
+  rel_t                   share_r;
 
   always_comb begin
-    for (int unsigned j = 0; j < N_LANES; j++) begin
-      for (int unsigned e = 0; e < N_ELEC; e++) begin
+    for (int unsigned j = 0; j < NUM_LANES; j++) begin
+      for (int unsigned e = 0; e < NUM_ELEC; e++) begin
         held[j][e] = view_r[e].valid && (view_r[e].lane == LANE_W'(j));
       end
-      for (int unsigned k = 0; k < N_JUNC; k++) begin
+      for (int unsigned k = 0; k < NUM_JUNC; k++) begin
         jheld[j][k] = jview_r[k].valid && (jview_r[k].lane == LANE_W'(j));
       end
     end
-    for (int unsigned e = 0; e < N_ELEC; e++) begin
+    for (int unsigned e = 0; e < NUM_ELEC; e++) begin
       free_elec[e] = !view_r[e].valid;
     end
-    for (int unsigned k = 0; k < N_JUNC; k++) begin
+    for (int unsigned k = 0; k < NUM_JUNC; k++) begin
       free_junc[k] = !jview_r[k].valid;
     end
   end
 
   // A merge survivor treats its donor's electrodes as its own
   always_comb begin
-    for (int unsigned i = 0; i < N_LANES; i++) begin
-      for (int unsigned j = 0; j < N_LANES; j++) begin
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
+      for (int unsigned j = 0; j < NUM_LANES; j++) begin
         if ((i == j) || (req_r[i].donor_valid && (req_r[i].donor == LANE_W'(j)))) begin
           hold_nxt[i][j] = 1'b0;
         end else begin
@@ -217,9 +240,9 @@ module bcy_junction_arbiter
   // Reach over hold edges
   // ==========================================================================
 
-  lane_rel_t reach2_r;
-  lane_rel_t reach4_r;
-  lane_rel_t reach_r;
+  rel_t reach2_r;
+  rel_t reach4_r;
+  rel_t reach_r;
 
   always_ff @(posedge i_clk) begin
     if (stage_r[ST_EDGE]) begin
@@ -239,12 +262,12 @@ module bcy_junction_arbiter
 
   // An age edge i -> j is dropped when the older lane j already reaches i
   // over hold edges, because i would then wait for a lane that waits for i.
-  lane_rel_t waitfor_nxt;
-  lane_rel_t waitfor_r;
+  rel_t waitfor_nxt;
+  rel_t waitfor_r;
 
   always_comb begin
-    for (int unsigned i = 0; i < N_LANES; i++) begin
-      for (int unsigned j = 0; j < N_LANES; j++) begin
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
+      for (int unsigned j = 0; j < NUM_LANES; j++) begin
         waitfor_nxt[i][j] = hold_r[i][j] || (older_r[i][j] && share_r[i][j] && !reach_r[j][i]);
       end
     end
@@ -260,12 +283,12 @@ module bcy_junction_arbiter
   // Grant candidates and wait counts
   // ==========================================================================
 
-  logic [N_LANES-1:0]                    no_edge;
-  logic [N_LANES-1:0]                    cand_r;
-  logic [N_LANES-1:0][ACQ_TIMEOUT_W-1:0] count_r;
+  logic [NUM_LANES-1:0]                    no_edge;
+  logic [NUM_LANES-1:0]                    cand_r;
+  logic [NUM_LANES-1:0][ACQ_TIMEOUT_W-1:0] count_r;
 
   always_comb begin
-    for (int unsigned i = 0; i < N_LANES; i++) begin
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
       no_edge[i] = (waitfor_r[i] == '0);
     end
   end
@@ -275,7 +298,7 @@ module bcy_junction_arbiter
   // with that primitive's rows.
   always_ff @(posedge i_clk) begin
     if (stage_r[ST_WAIT]) begin
-      for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned i = 0; i < NUM_LANES; i++) begin
         cand_r[i] <= req_r[i].valid && req_r[i].eligible && no_edge[i];
       end
     end
@@ -286,7 +309,7 @@ module bcy_junction_arbiter
     if (!i_rst_n) begin
       count_r <= '0;
     end else begin
-      for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned i = 0; i < NUM_LANES; i++) begin
         if (start && fresh[i]) begin
           count_r[i] <= '0;
         end else if (stage_r[ST_WAIT] && req_r[i].valid && req_r[i].eligible && !no_edge[i]
@@ -301,13 +324,13 @@ module bcy_junction_arbiter
   // Grants and drops
   // ==========================================================================
 
-  logic [N_LANES-1:0] grant_r;
-  logic [N_LANES-1:0] drop_r;
-  logic [N_LANES-1:0] timeout_pend_r;
-  logic [N_LANES-1:0] same_req;
+  logic [NUM_LANES-1:0] grant_r;
+  logic [NUM_LANES-1:0] drop_r;
+  logic [NUM_LANES-1:0] timeout_pend_r;
+  logic [NUM_LANES-1:0] same_req;
 
   always_comb begin
-    for (int unsigned i = 0; i < N_LANES; i++) begin
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
       same_req[i] = i_req[i].valid && (i_req[i].tag == req_r[i].tag);
     end
   end
@@ -317,7 +340,7 @@ module bcy_junction_arbiter
       grant_r <= '0;
       drop_r  <= '0;
     end else if (stage_r[ST_FREE]) begin
-      for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned i = 0; i < NUM_LANES; i++) begin
         grant_r[i] <= cand_r[i] && same_req[i];
         drop_r[i]  <= !cand_r[i] && same_req[i] && req_r[i].valid && req_r[i].eligible
                    && (i_acquire_timeout != '0) && (count_r[i] >= i_acquire_timeout)
@@ -343,18 +366,18 @@ module bcy_junction_arbiter
   // Grant map
   // ==========================================================================
 
-  owner_t [N_ELEC-1:0] gmap_r;
-  owner_t [N_JUNC-1:0] gjmap_r;
-  owner_t [N_ELEC-1:0] gmap_nxt;
-  owner_t [N_JUNC-1:0] gjmap_nxt;
-  logic                gmap_clash;
+  owner_t [NUM_ELEC-1:0] gmap_r;
+  owner_t [NUM_JUNC-1:0] gjmap_r;
+  owner_t [NUM_ELEC-1:0] gmap_nxt;
+  owner_t [NUM_JUNC-1:0] gjmap_nxt;
+  logic                  gmap_clash;
 
   // A grant also takes the electrodes and junctions of a merge donor
   always_comb begin
     gmap_clash = 1'b0;
-    for (int unsigned e = 0; e < N_ELEC; e++) begin
+    for (int unsigned e = 0; e < NUM_ELEC; e++) begin
       gmap_nxt[e] = '0;
-      for (int unsigned g = 0; g < N_LANES; g++) begin
+      for (int unsigned g = 0; g < NUM_LANES; g++) begin
         if (grant_r[g] && (mask_r[g][e] || (req_r[g].donor_valid && view_r[e].valid
                                           && (view_r[e].lane == req_r[g].donor)))) begin
           gmap_clash  = gmap_clash || gmap_nxt[e].valid;
@@ -362,9 +385,9 @@ module bcy_junction_arbiter
         end
       end
     end
-    for (int unsigned k = 0; k < N_JUNC; k++) begin
+    for (int unsigned k = 0; k < NUM_JUNC; k++) begin
       gjmap_nxt[k] = '0;
-      for (int unsigned g = 0; g < N_LANES; g++) begin
+      for (int unsigned g = 0; g < NUM_LANES; g++) begin
         if (grant_r[g] && (jmask_r[g][k] || (req_r[g].donor_valid && jview_r[k].valid
                                            && (jview_r[k].lane == req_r[g].donor)))) begin
           gmap_clash   = gmap_clash || gjmap_nxt[k].valid;
@@ -392,13 +415,13 @@ module bcy_junction_arbiter
   // Deadlock detection
   // ==========================================================================
 
-  lane_rel_t               wait2_r;
-  lane_rel_t               wait4_r;
-  lane_rel_t               wait8_r;
-  logic      [N_LANES-1:0] on_cycle;
-  logic      [N_LANES-1:0] cycle_seen_r;
-  logic                    deadlock_pend_r;
-  logic      [N_LANES-1:0] deadlock_mask_r;
+  rel_t                 wait2_r;
+  rel_t                 wait4_r;
+  rel_t                 wait8_r;
+  logic [NUM_LANES-1:0] on_cycle;
+  logic [NUM_LANES-1:0] cycle_seen_r;
+  logic                 deadlock_pend_r;
+  logic [NUM_LANES-1:0] deadlock_mask_r;
 
   always_ff @(posedge i_clk) begin
     if (stage_r[ST_WAIT]) begin
@@ -413,7 +436,7 @@ module bcy_junction_arbiter
   end
 
   always_comb begin
-    for (int unsigned i = 0; i < N_LANES; i++) begin
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
       on_cycle[i] = wait8_r[i][i];
     end
   end
@@ -453,8 +476,8 @@ module bcy_junction_arbiter
 
   always_comb begin
     grant_share = 1'b0;
-    for (int unsigned i = 0; i < N_LANES; i++) begin
-      for (int unsigned j = 0; j < N_LANES; j++) begin
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
+      for (int unsigned j = 0; j < NUM_LANES; j++) begin
         if (grant_r[i] && grant_r[j] && (share_r[i][j] || hold_r[i][j])) begin
           grant_share = 1'b1;
         end

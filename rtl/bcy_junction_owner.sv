@@ -5,7 +5,11 @@
 module bcy_junction_owner
   import bcy_pkg::*;
   import bcy_junction_pkg::*;
-(
+#(
+    parameter int unsigned NUM_LANES = N_LANES,
+    parameter int unsigned NUM_ELEC  = N_ELEC,
+    parameter int unsigned NUM_JUNC  = N_JUNC
+) (
     input logic               i_clk,
     input logic               i_rst_n,
     input logic [PHASE_W-1:0] i_phase,
@@ -13,18 +17,28 @@ module bcy_junction_owner
     input logic               i_abort_clear,
 
     // what each lane does at the coming boundary, and the grants landing there
-    input lane_act_t [N_LANES-1:0] i_act,
-    input owner_t    [ N_ELEC-1:0] i_gmap,
-    input owner_t    [ N_JUNC-1:0] i_gjmap,
+    input lane_act_t [NUM_LANES-1:0] i_act,
+    input owner_t    [ NUM_ELEC-1:0] i_gmap,
+    input owner_t    [ NUM_JUNC-1:0] i_gjmap,
 
     // owner maps of the current frame
-    output owner_t [N_ELEC-1:0] o_owner,
-    output owner_t [N_JUNC-1:0] o_jowner,
+    output owner_t [NUM_ELEC-1:0] o_owner,
+    output owner_t [NUM_JUNC-1:0] o_jowner,
 
     // owner maps with the settle-frame ends of the coming boundary applied
-    output owner_t [N_ELEC-1:0] o_view,
-    output owner_t [N_JUNC-1:0] o_jview
+    output owner_t [NUM_ELEC-1:0] o_view,
+    output owner_t [NUM_JUNC-1:0] o_jview
 );
+
+  typedef logic [NUM_ELEC-1:0] emask_t;
+
+  function automatic emask_t span_mask(span_t span);
+    emask_t mask;
+    for (int unsigned e = 0; e < NUM_ELEC; e++) begin
+      mask[e] = in_span(span, ELEC_W'(e));
+    end
+    return mask;
+  endfunction
 
   logic pre;
   logic sample;
@@ -32,10 +46,10 @@ module bcy_junction_owner
   assign pre    = (i_phase == PHASE_W'(PH_PRE));
   assign sample = i_sample;
 
-  owner_t     [ N_ELEC-1:0] owner_r;
-  owner_t     [ N_JUNC-1:0] jowner_r;
-  owner_t     [ N_ELEC-1:0] pre_r;
-  owner_t     [ N_JUNC-1:0] jpre_r;
+  owner_t [ NUM_ELEC-1:0] owner_r;
+  owner_t [ NUM_JUNC-1:0] jowner_r;
+  owner_t [ NUM_ELEC-1:0] pre_r;
+  owner_t [ NUM_JUNC-1:0] jpre_r;
 
   // ==========================================================================
   // Settle-frame ends
@@ -44,25 +58,25 @@ module bcy_junction_owner
   // A split hands its part to the partner, and an exit frees its junctions,
   // at the boundary after the settle frame. Both are known a frame ahead, so
   // the arbiter already sees them.
-  elec_mask_t [N_LANES-1:0] part_mask;
-  logic       [N_LANES-1:0] split_end;
-  logic       [N_LANES-1:0] exit_end;
-  owner_t     [ N_ELEC-1:0] view;
-  owner_t     [ N_JUNC-1:0] jview;
+  emask_t [NUM_LANES-1:0] part_mask;
+  logic   [NUM_LANES-1:0] split_end;
+  logic   [NUM_LANES-1:0] exit_end;
+  owner_t [ NUM_ELEC-1:0] view;
+  owner_t [ NUM_JUNC-1:0] jview;
 
   always_comb begin
-    for (int unsigned l = 0; l < N_LANES; l++) begin
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
       part_mask[l] = span_mask(i_act[l].part);
       split_end[l] = i_act[l].settle && i_act[l].split;
       exit_end[l]  = i_act[l].settle && i_act[l].exit;
     end
-    for (int unsigned e = 0; e < N_ELEC; e++) begin
+    for (int unsigned e = 0; e < NUM_ELEC; e++) begin
       view[e] = owner_r[e];
       if (owner_r[e].valid && split_end[owner_r[e].lane] && part_mask[owner_r[e].lane][e]) begin
         view[e].lane = i_act[owner_r[e].lane].partner;
       end
     end
-    for (int unsigned k = 0; k < N_JUNC; k++) begin
+    for (int unsigned k = 0; k < NUM_JUNC; k++) begin
       jview[k] = jowner_r[k];
       if (jowner_r[k].valid && exit_end[jowner_r[k].lane]) begin
         jview[k].valid = 1'b0;
@@ -77,11 +91,11 @@ module bcy_junction_owner
   // Releases and grants, formed the cycle before the sample point
   // ==========================================================================
 
-  owner_t [N_ELEC-1:0] pre_nxt;
-  owner_t [N_JUNC-1:0] jpre_nxt;
+  owner_t [NUM_ELEC-1:0] pre_nxt;
+  owner_t [NUM_JUNC-1:0] jpre_nxt;
 
   always_comb begin
-    for (int unsigned e = 0; e < N_ELEC; e++) begin
+    for (int unsigned e = 0; e < NUM_ELEC; e++) begin
       pre_nxt[e] = view[e];
       if (view[e].valid && i_act[view[e].lane].drop_all) begin
         pre_nxt[e].valid = 1'b0;
@@ -90,7 +104,7 @@ module bcy_junction_owner
         pre_nxt[e] = i_gmap[e];
       end
     end
-    for (int unsigned k = 0; k < N_JUNC; k++) begin
+    for (int unsigned k = 0; k < NUM_JUNC; k++) begin
       jpre_nxt[k] = jview[k];
       if (jview[k].valid && i_act[jview[k].lane].drop_all) begin
         jpre_nxt[k].valid = 1'b0;
@@ -117,21 +131,21 @@ module bcy_junction_owner
 
   // A starting lane keeps only its new window, and the junctions that the
   // candidate not taken would have brought in are freed.
-  elec_mask_t [N_LANES-1:0] go_mask;
-  owner_t     [ N_ELEC-1:0] owner_nxt;
-  owner_t     [ N_JUNC-1:0] jowner_nxt;
+  emask_t [NUM_LANES-1:0] go_mask;
+  owner_t [ NUM_ELEC-1:0] owner_nxt;
+  owner_t [ NUM_JUNC-1:0] jowner_nxt;
 
   always_comb begin
-    for (int unsigned l = 0; l < N_LANES; l++) begin
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
       go_mask[l] = span_mask(i_act[l].go_win);
     end
-    for (int unsigned e = 0; e < N_ELEC; e++) begin
+    for (int unsigned e = 0; e < NUM_ELEC; e++) begin
       owner_nxt[e] = pre_r[e];
       if (pre_r[e].valid && i_act[pre_r[e].lane].go && !go_mask[pre_r[e].lane][e]) begin
         owner_nxt[e].valid = 1'b0;
       end
     end
-    for (int unsigned k = 0; k < N_JUNC; k++) begin
+    for (int unsigned k = 0; k < NUM_JUNC; k++) begin
       jowner_nxt[k] = jpre_r[k];
       if (jpre_r[k].valid && i_act[jpre_r[k].lane].go && i_act[jpre_r[k].lane].go_jdrop[k]) begin
         jowner_nxt[k].valid = 1'b0;
@@ -164,14 +178,14 @@ module bcy_junction_owner
 
   always_comb begin
     steal = 1'b0;
-    for (int unsigned e = 0; e < N_ELEC; e++) begin
+    for (int unsigned e = 0; e < NUM_ELEC; e++) begin
       if (view[e].valid && owner_nxt[e].valid && (view[e].lane != owner_nxt[e].lane)
           && !(i_act[owner_nxt[e].lane].land && i_act[owner_nxt[e].lane].donor_valid
                && (i_act[owner_nxt[e].lane].donor == view[e].lane))) begin
         steal = 1'b1;
       end
     end
-    for (int unsigned k = 0; k < N_JUNC; k++) begin
+    for (int unsigned k = 0; k < NUM_JUNC; k++) begin
       if (jview[k].valid && jowner_nxt[k].valid && (jview[k].lane != jowner_nxt[k].lane)
           && !(i_act[jowner_nxt[k].lane].land && i_act[jowner_nxt[k].lane].donor_valid
                && (i_act[jowner_nxt[k].lane].donor == jview[k].lane))) begin

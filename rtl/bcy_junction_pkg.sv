@@ -24,9 +24,7 @@ package bcy_junction_pkg;
 
   localparam int unsigned ACQ_TIMEOUT_W = 16;
 
-  typedef logic [N_ELEC-1:0] elec_mask_t;
   typedef logic [N_JUNC-1:0] junc_mask_t;
-  typedef logic [N_LANES-1:0][N_LANES-1:0] lane_rel_t;
 
   // Inclusive electrode span
   typedef struct packed {
@@ -74,15 +72,11 @@ package bcy_junction_pkg;
   } lane_act_t;
 
   // ==========================================================================
-  // Electrode mask of a span
+  // Electrode in a span
   // ==========================================================================
 
-  function automatic elec_mask_t span_mask(span_t span);
-    elec_mask_t mask;
-    for (int unsigned e = 0; e < N_ELEC; e++) begin
-      mask[e] = (ELEC_W'(e) >= span.lo) && (ELEC_W'(e) <= span.hi);
-    end
-    return mask;
+  function automatic logic in_span(span_t span, elec_t elec);
+    return (elec >= span.lo) && (elec <= span.hi);
   endfunction
 
 endpackage
