@@ -120,7 +120,7 @@ module bcy_junction
   logic       [N_LANES-1:0][        1:0] bank_ref;
 
   logic       [N_LANES-1:0]              lane_fault_valid;
-  fault_e     [N_LANES-1:0]              lane_fault_code;
+  fault_t     [N_LANES-1:0]              lane_fault;
   logic       [N_LANES-1:0]              lane_fault_take;
   logic       [N_LANES-1:0]              timeout_pend;
   logic       [N_LANES-1:0]              timeout_take;
@@ -230,7 +230,7 @@ module bcy_junction
         .o_state          (o_lane_state[l]),
         .o_bank_ref       (bank_ref[l]),
         .o_fault_valid    (lane_fault_valid[l]),
-        .o_fault_code     (lane_fault_code[l]),
+        .o_fault          (lane_fault[l]),
         .i_fault_take     (lane_fault_take[l])
     );
 
@@ -310,7 +310,8 @@ module bcy_junction
   // ==========================================================================
 
   // Deadlock first, then timeouts, then lane faults, lowest lane first.
-  // Every source holds its fault until taken, so nothing is lost.
+  // Every source holds its fault until taken, so nothing is lost. A lane
+  // fault carries its own index, which is the channel for RESULT_LOST.
   logic   fault_valid_r;
   fault_t fault_r;
   logic   fault_load;
@@ -340,7 +341,7 @@ module bcy_junction
       for (int unsigned l = 0; l < N_LANES; l++) begin
         if (!pick_valid && lane_fault_valid[l]) begin
           pick_valid         = 1'b1;
-          pick               = '{code: lane_fault_code[l], index: 8'(l)};
+          pick               = lane_fault[l];
           lane_fault_take[l] = fault_load;
         end
       end
@@ -373,6 +374,15 @@ module bcy_junction
   endproperty
   a_fault_held :
   assert property (p_fault_held);
+
+  property p_lane_fault_index;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_fault_valid && (o_fault.code != FLT_DEADLOCK) |->
+        (o_fault.code == FLT_RESULT_LOST) ? (o_fault.index < 8'(N_DET))
+                                          : (o_fault.index < 8'(N_LANES));
+  endproperty
+  a_lane_fault_index :
+  assert property (p_lane_fault_index);
 
   property p_go_at_sample;
     @(posedge i_clk) disable iff (!i_rst_n) (o_go != '0) |-> i_time.sample;

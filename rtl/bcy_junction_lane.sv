@@ -68,7 +68,7 @@ module bcy_junction_lane
 
     // faults
     output logic   o_fault_valid,
-    output fault_e o_fault_code,
+    output fault_t o_fault,
     input  logic   i_fault_take
 );
 
@@ -174,7 +174,7 @@ module bcy_junction_lane
   logic       [    ROW_W:0]                         ctx_stride_r;
   logic       [N_PIPES-1:0][  ROW_W-1:0]            ctx_rows_r;
   logic                                             fault_valid_r;
-  fault_e                                           fault_code_r;
+  fault_t                                           fault_r;
 
   logic                                             armed;
   logic                                             settled;
@@ -231,6 +231,7 @@ module bcy_junction_lane
   logic     watch;
   logic     decide;
   logic     no_decision;
+  logic     lost;
 
   always_ff @(posedge i_clk) begin
     level_r <= i_results[cmd_r.arm_channel][cmd_r.arm_window[1:0]];
@@ -245,11 +246,15 @@ module bcy_junction_lane
   assign seen = bcast_hit || level_hit;
   assign watch = (state_r == CMD_STAGE) && armed && !dec_valid_r;
 
-  // An entry that already holds a newer window of the channel counts as no
-  // decision, because the named window can no longer be seen.
+  // An entry that already holds a newer window of the channel has lost the
+  // decision. The arm is checked for this before it requests anything, and
+  // again while it waits. The entry compare is modulo the window number, so
+  // a reference that the sequencer found stale is lost whatever the entry
+  // holds.
   always_comb begin
     decide      = 1'b0;
     no_decision = 1'b0;
+    lost        = 1'b0;
     if (watch) begin
       if (seen) begin
         case (seen_result)
@@ -257,9 +262,11 @@ module bcy_junction_lane
           RES_BRIGHT, RES_DARK: decide = 1'b1;
           default: no_decision = 1'b1;
         endcase
-      end else if (level_newer) begin
-        no_decision = 1'b1;
+      end else begin
+        lost = level_newer;
       end
+    end else if ((state_r == CMD_CHECK) && armed) begin
+      lost = cmd_r.arm_stale || (level_newer && !seen);
     end
   end
 
@@ -398,7 +405,7 @@ module bcy_junction_lane
         end
 
         CMD_CHECK: begin
-          if (legal) begin
+          if (legal && !lost) begin
             state_r <= CMD_STAGE;
             tag_r   <= !tag_r;
           end else begin
@@ -411,7 +418,7 @@ module bcy_junction_lane
             state_r     <= CMD_EMPTY;
             granted_r   <= 1'b0;
             dec_valid_r <= 1'b0;
-          end else if (i_drop || no_decision) begin
+          end else if (i_drop || no_decision || lost) begin
             state_r <= CMD_EMPTY;
           end else begin
             if (i_grant && !granted_r) begin
@@ -686,23 +693,26 @@ module bcy_junction_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fault_valid_r <= 1'b0;
-      fault_code_r  <= FLT_ILLEGAL_LANE;
+      fault_r       <= '{code: FLT_ILLEGAL_LANE, index: 8'(LANE)};
     end else if (pop && refuse_pop) begin
       fault_valid_r <= 1'b1;
-      fault_code_r  <= FLT_ILLEGAL_LANE;
+      fault_r       <= '{code: FLT_ILLEGAL_LANE, index: 8'(LANE)};
     end else if (check_fail && !i_abort && !i_abort_clear) begin
       fault_valid_r <= 1'b1;
-      fault_code_r  <= FLT_ILLEGAL_LANE;
+      fault_r       <= '{code: FLT_ILLEGAL_LANE, index: 8'(LANE)};
+    end else if (lost && !i_abort && !i_abort_clear) begin
+      fault_valid_r <= 1'b1;
+      fault_r       <= '{code: FLT_RESULT_LOST, index: 8'(cmd_r.arm_channel)};
     end else if (no_decision && !go && !i_abort && !i_abort_clear) begin
       fault_valid_r <= 1'b1;
-      fault_code_r  <= FLT_ARM_NO_DECISION;
+      fault_r       <= '{code: FLT_ARM_NO_DECISION, index: 8'(LANE)};
     end else if (i_fault_take) begin
       fault_valid_r <= 1'b0;
     end
   end
 
   assign o_fault_valid = fault_valid_r;
-  assign o_fault_code  = fault_code_r;
+  assign o_fault       = fault_r;
 
   // ==========================================================================
   // Assertions
@@ -770,6 +780,41 @@ module bcy_junction_lane
   endproperty
   a_traj_done_in_fanout :
   assert property (p_traj_done_in_fanout);
+
+  // A lost decision drops the arm with the channel as the index
+  property p_lost_dropped;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_fault_valid && (o_fault.code == FLT_RESULT_LOST) |->
+        armed && (o_fault.index == 8'(cmd_r.arm_channel)) && (state_r == CMD_EMPTY)
+        && !o_req.valid;
+  endproperty
+  a_lost_dropped :
+  assert property (p_lost_dropped);
+
+  // A stale arm never requests and posts its loss at the check, unless it is
+  // refused there
+  property p_stale_arm_lost;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == CMD_CHECK) && armed && cmd_r.arm_stale && legal && !i_abort && !i_abort_clear
+        |=> o_fault_valid && (o_fault.code == FLT_RESULT_LOST) && (state_r == CMD_EMPTY);
+  endproperty
+  a_stale_arm_lost :
+  assert property (p_stale_arm_lost);
+
+  property p_stale_arm_not_staged;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == CMD_STAGE) && armed |-> !cmd_r.arm_stale;
+  endproperty
+  a_stale_arm_not_staged :
+  assert property (p_stale_arm_not_staged);
+
+  // The entry is looked up a cycle late, so the check needs a settled command
+  property p_check_entry_current;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == CMD_CHECK) |-> $stable(
+        cmd_r
+    );
+  endproperty
+  a_check_entry_current :
+  assert property (p_check_entry_current);
 
   property p_ctx_at_sample;
     @(posedge i_clk) disable iff (!i_rst_n) !$past(

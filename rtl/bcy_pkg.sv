@@ -86,6 +86,7 @@ package bcy_pkg;
   localparam int unsigned LLR_W = 24;
   localparam int unsigned WEIGHT_W = 16;
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned ZONE_COUNT_W = 32;
   localparam int unsigned WIN_NUM_W = 8;
   localparam int unsigned WIN_LEN_W = 16;
   localparam int unsigned GATE_DELAY_W = 8;
@@ -93,6 +94,7 @@ package bcy_pkg;
 
   typedef logic signed [63:0] pos_t;
   typedef logic [63:0] tick_t;
+  typedef logic [ZONE_COUNT_W-1:0] zone_count_t;
   typedef logic [ROW_W-1:0] knot_t;
   typedef logic [U_W-1:0] frac_t;
   typedef logic signed [COEF_W-1:0] coef_t;
@@ -135,6 +137,10 @@ package bcy_pkg;
     logic [TBL_ADDR_W-1:0] addr;
     logic [WORD_W-1:0]     data;
   } tbl_wr_t;
+
+  // Register stages from the DMA's bus register to the deepest table memory
+  // (bus output, unit entry, group copy). The DMA counts writes through them.
+  localparam int unsigned TBL_WR_STAGES = 3;
 
   // ==========================================================================
   // Table row formats
@@ -280,6 +286,7 @@ package bcy_pkg;
     lane_t                 partner;
     logic [DET_W-1:0]      arm_channel;
     win_num_t              arm_window;
+    logic                  arm_stale;
     tick_t                 time_stamp;
   } lane_cmd_t;
 
@@ -473,6 +480,8 @@ package bcy_pkg;
   localparam logic [15:0] REG_SEQ_PC = 16'h0018;
   localparam logic [15:0] REG_TICK_LO = 16'h001c;
   localparam logic [15:0] REG_TICK_HI = 16'h0020;
+  localparam logic [15:0] REG_TICK_LOAD_LO = 16'h0024;
+  localparam logic [15:0] REG_TICK_LOAD_HI = 16'h0028;
   localparam logic [15:0] REG_DMA_ADDR_LO = 16'h0030;
   localparam logic [15:0] REG_DMA_ADDR_HI = 16'h0034;
   localparam logic [15:0] REG_DMA_LENGTH = 16'h0038;
@@ -491,6 +500,7 @@ package bcy_pkg;
   localparam logic [15:0] REG_LANE_STATE = 16'h0080;
   localparam logic [15:0] REG_CLAMP_STICKY = 16'h00c0;
   localparam logic [15:0] REG_ZONE_BASE = 16'h1000;
+  localparam logic [15:0] REG_ZONE_COUNT = 16'h1030;
   localparam logic [15:0] REG_TTL_BASE = 16'h2000;
 
 endpackage

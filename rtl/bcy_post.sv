@@ -75,7 +75,7 @@ module bcy_post
   assign frame_in = frame_line_r[HORNER_LAT-1];
 
   logic unused_time;
-  assign unused_time = i_time.sample;
+  assign unused_time = ^{i_time.sample, i_time.tick};
 
   // Slot of the Horner record due in the next cycle, decoded a cycle ahead
   // because it addresses the history of all 16 pipelines
@@ -148,6 +148,8 @@ module bcy_post
   logic [N_PIPES-1:0][ SLOT_W-1:0] cand_slot;
   logic [N_PIPES-1:0]              cand_step;
   logic [N_PIPES-1:0]              take;
+  logic [N_PIPES-1:0]              out_hold;
+  logic [ SLOT_W-1:0]              out_slot;
 
   // Word w holds electrodes 2w and 2w + 1, which share a slot on two pipes
   for (genvar p = 0; p < N_PIPES; p++) begin : g_pipe
@@ -179,6 +181,8 @@ module bcy_post
         .i_cal_wr_data (cal_t'(cal_wr_data_r[(p%2)*CAL_BITS+:CAL_BITS])),
         .i_clamp_clear (i_clamp_clear),
         .i_take        (take[p]),
+        .i_out_hold    (out_hold[p]),
+        .i_out_slot    (out_slot),
         .o_pslot       (o_pslot[p]),
         .o_clamp       (pipe_clamp[p]),
         .o_sticky      (pipe_sticky[p]),
@@ -230,6 +234,15 @@ module bcy_post
 
   assign o_fault_valid = fault_valid_r;
   assign o_fault       = fault_r;
+
+  // The electrode of a fault still offered keeps its sticky bit
+  assign out_slot = fault_r.index[PIPE_W+:SLOT_W];
+
+  always_comb begin
+    for (int p = 0; p < N_PIPES; p++) begin
+      out_hold[p] = fault_valid_r && !i_fault_ready && (fault_r.index[PIPE_W-1:0] == PIPE_W'(p));
+    end
+  end
 
   // ==========================================================================
   // Clamp count
@@ -283,11 +296,27 @@ module bcy_post
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  localparam int unsigned WARM_W = $clog2(FIRST_OUT + 1);
+  localparam int unsigned READ_SPAN = 7;
+  localparam int unsigned N_BANKS = 2;
+
+  // Cycles since reset, saturating, so that a tick loaded below FIRST_OUT
+  // does not switch the schedule check off
+  logic [WARM_W-1:0] warm_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      warm_r <= '0;
+    end else if (warm_r != WARM_W'(FIRST_OUT)) begin
+      warm_r <= warm_r + WARM_W'(1);
+    end
+  end
+
   logic              pslot_due;
   logic [SLOT_W-1:0] pslot_due_slot;
 
   assign pslot_due_slot = SLOT_W'(i_time.phase - PHASE_W'(FIRST_OUT));
-  assign pslot_due      = (i_time.tick >= 64'(FIRST_OUT)) && (pslot_due_slot < SLOT_W'(N_SLOTS));
+  assign pslot_due      = (warm_r == WARM_W'(FIRST_OUT)) && (pslot_due_slot < SLOT_W'(N_SLOTS));
 
   for (genvar p = 0; p < N_PIPES; p++) begin : g_check
     property p_pslot_schedule;
@@ -340,6 +369,42 @@ module bcy_post
   endproperty
   a_count_monotonic :
   assert property (p_count_monotonic);
+
+  // Banks read by the records in flight, from the filter read to the limit
+  // read six cycles later
+  logic [  N_BANKS-1:0]              bank_read;
+  logic [READ_SPAN-2:0][N_BANKS-1:0] bank_read_r;
+  logic [  N_BANKS-1:0]              bank_in_flight;
+
+  always_comb begin
+    bank_read = '0;
+    for (int p = 0; p < N_PIPES; p++) begin
+      if (i_hslot[p].valid && frame_in.ramp) begin
+        bank_read[frame_in.bank] = 1'b1;
+      end else if (i_hslot[p].valid && i_hslot[p].eval) begin
+        bank_read[i_hslot[p].bank] = 1'b1;
+      end
+    end
+    bank_in_flight = bank_read;
+    for (int k = 0; k < READ_SPAN - 1; k++) begin
+      bank_in_flight = bank_in_flight | bank_read_r[k];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_read_r <= '0;
+    end else begin
+      bank_read_r <= {bank_read_r[READ_SPAN-3:0], bank_read};
+    end
+  end
+
+  // Old and new calibration never meet in one frame of a lane
+  property p_cal_write_unread;
+    @(posedge i_clk) disable iff (!i_rst_n) cal_wr_valid_r |-> !bank_in_flight[cal_wr_bank_r];
+  endproperty
+  a_cal_write_unread :
+  assert property (p_cal_write_unread);
 `endif
 
 endmodule

@@ -25,6 +25,8 @@ module bcy_post_pipe
     input  cal_t                 i_cal_wr_data,
     input  logic                 i_clamp_clear,
     input  logic                 i_take,
+    input  logic                 i_out_hold,
+    input  logic   [ SLOT_W-1:0] i_out_slot,
     output pslot_t               o_pslot,
     output logic                 o_clamp,
     output logic   [N_SLOTS-1:0] o_sticky,
@@ -383,6 +385,9 @@ module bcy_post_pipe
 
   logic [N_SLOTS-1:0] flag_onehot;
   logic [N_SLOTS-1:0] take_onehot;
+  logic [N_SLOTS-1:0] out_onehot;
+  logic [N_SLOTS-1:0] held;
+  logic [N_SLOTS-1:0] sticky_kept;
   logic               raise;
   logic               cand_valid_r;
   logic [ SLOT_W-1:0] cand_slot_r;
@@ -391,15 +396,20 @@ module bcy_post_pipe
   logic [ SLOT_W-1:0] cand_slot_nxt;
   logic               cand_step_nxt;
 
-  // Sticky clear counts as earlier than a clamp flagged in the same cycle
-  assign raise = flag_clamp_r && (i_clamp_clear || !(|(sticky_r & flag_onehot)));
-
   always_comb begin
     for (int s = 0; s < N_SLOTS; s++) begin
       flag_onehot[s] = flag_slot_r == SLOT_W'(s);
       take_onehot[s] = i_take && (cand_slot_r == SLOT_W'(s));
+      out_onehot[s]  = i_out_hold && (i_out_slot == SLOT_W'(s));
     end
   end
+
+  // A clear keeps the sticky bit of a fault not yet accepted by the fault
+  // arbiter, so a second clamp can never merge into it. The clear counts as
+  // earlier than a clamp flagged in the same cycle.
+  assign held        = (pend_r & ~take_onehot) | out_onehot;
+  assign sticky_kept = i_clamp_clear ? held : sticky_r;
+  assign raise       = flag_clamp_r && !(|(sticky_kept & flag_onehot));
 
   always_comb begin
     hist_valid_nxt = hist_valid_r;
@@ -431,7 +441,7 @@ module bcy_post_pipe
   end
 
   always_comb begin
-    sticky_nxt    = (i_clamp_clear ? '0 : sticky_r) | (flag_clamp_r ? flag_onehot : '0);
+    sticky_nxt    = sticky_kept | (flag_clamp_r ? flag_onehot : '0);
     pend_nxt      = (pend_r & ~take_onehot) | (raise ? flag_onehot : '0);
     pend_step_nxt = pend_step_r;
     if (raise) begin
@@ -556,6 +566,24 @@ module bcy_post_pipe
   endproperty
   a_take_has_candidate :
   assert property (p_take_has_candidate);
+
+  property p_pending_sticky;
+    @(posedge i_clk) disable iff (!i_rst_n) (pend_r & ~sticky_r) == '0;
+  endproperty
+  a_pending_sticky :
+  assert property (p_pending_sticky);
+
+  property p_out_sticky;
+    @(posedge i_clk) disable iff (!i_rst_n) i_out_hold |-> sticky_r[i_out_slot];
+  endproperty
+  a_out_sticky :
+  assert property (p_out_sticky);
+
+  property p_raise_unmerged;
+    @(posedge i_clk) disable iff (!i_rst_n) raise |-> !(|(held & flag_onehot));
+  endproperty
+  a_raise_unmerged :
+  assert property (p_raise_unmerged);
 
   property p_candidate_pending;
     @(posedge i_clk) disable iff (!i_rst_n) cand_valid_r |-> pend_r[cand_slot_r];

@@ -16,7 +16,20 @@ module bcy_ram_1r1w #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  localparam int unsigned SPAN = 2 ** ADDR_W;
+
+  logic [WIDTH-1:0] mem      [DEPTH];
+  logic [WIDTH-1:0] read_view[ SPAN];
+
+  // Words past the end of a depth that is not a power of two read as zero,
+  // so no address gives an undefined word
+  for (genvar w = 0; w < SPAN; w++) begin : g_view
+    if (w < DEPTH) begin : g_word
+      assign read_view[w] = mem[w];
+    end else begin : g_pad
+      assign read_view[w] = '0;
+    end
+  end
 
   // Same-address read and write returns the old word
   always_ff @(posedge i_clk) begin
@@ -24,7 +37,7 @@ module bcy_ram_1r1w #(
       mem[i_waddr] <= i_wdata;
     end
     if (i_re) begin
-      o_rdata <= mem[i_raddr];
+      o_rdata <= read_view[i_raddr];
     end
   end
 

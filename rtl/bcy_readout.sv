@@ -20,7 +20,8 @@ module bcy_readout
     output result_t     [  N_DET-1:0] o_dec,
     output logic                      o_fault_valid,
     output fault_t                    o_fault,
-    input  logic                      i_fault_ready
+    input  logic                      i_fault_ready,
+    output zone_count_t [  N_DET-1:0] o_zone_count
 );
 
   localparam int unsigned OWED_W = 2;
@@ -61,6 +62,7 @@ module bcy_readout
   logic [N_DET-1:0] chan_free;
   logic [N_DET-1:0] chan_accept;
   logic [N_DET-1:0] chan_timeout;
+  logic [N_DET-1:0] chan_count_inc;
 
   assign o_win_cmd_ready = !i_abort && chan_free[i_win_cmd.channel];
 
@@ -88,9 +90,28 @@ module bcy_readout
         .i_abort    (i_abort),
         .o_dec_valid(o_dec_valid[ch]),
         .o_dec      (o_dec[ch]),
-        .o_timeout  (chan_timeout[ch])
+        .o_timeout  (chan_timeout[ch]),
+        .o_count_inc(chan_count_inc[ch])
     );
   end
+
+  // ==========================================================================
+  // Photon counts
+  // ==========================================================================
+
+  zone_count_t [N_DET-1:0] zone_count_r;
+
+  for (genvar ch = 0; ch < N_DET; ch++) begin : g_count
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        zone_count_r[ch] <= '0;
+      end else if (chan_count_inc[ch]) begin
+        zone_count_r[ch] <= zone_count_r[ch] + zone_count_t'(1);
+      end
+    end
+  end
+
+  assign o_zone_count = zone_count_r;
 
   // ==========================================================================
   // Timeout faults
@@ -171,6 +192,26 @@ module bcy_readout
     endproperty
     a_owed_no_wrap :
     assert property (p_owed_no_wrap);
+
+    property p_count_step;
+      @(posedge i_clk) i_rst_n && $past(
+          i_rst_n
+      ) |-> (zone_count_r[ch] == $past(
+          zone_count_r[ch]
+      ) + zone_count_t'($past(
+          chan_count_inc[ch]
+      )));
+    endproperty
+    a_count_step :
+    assert property (p_count_step);
+
+    property p_count_from_edge;
+      @(posedge i_clk) i_rst_n && chan_count_inc[ch] |-> $past(
+          edge_r[ch]
+      );
+    endproperty
+    a_count_from_edge :
+    assert property (p_count_from_edge);
 
     property p_edge_single;
       @(posedge i_clk) i_rst_n && edge_r[ch] |=> !edge_r[ch];

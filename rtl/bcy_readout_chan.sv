@@ -4,31 +4,35 @@
 
 module bcy_readout_chan
   import bcy_pkg::*;
-(
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  frame_time_t               i_time,
-    input  logic                      i_edge,
-    input  zone_cfg_t                 i_zone,
-    input  pos_t        [N_LANES-1:0] i_pos,
-    input  pos_t        [N_LANES-1:0] i_vel,
-    input  logic                      i_cmd_valid,
-    input  win_cmd_t                  i_cmd,
-    output logic                      o_free,
-    input  logic                      i_abort,
-    output logic                      o_dec_valid,
-    output result_t                   o_dec,
-    output logic                      o_timeout
+#(
+    parameter int unsigned LANES   = N_LANES,
+    parameter int unsigned DELAY_W = GATE_DELAY_W,
+    parameter int unsigned LEN_W   = WIN_LEN_W
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  frame_time_t             i_time,
+    input  logic                    i_edge,
+    input  zone_cfg_t               i_zone,
+    input  pos_t        [LANES-1:0] i_pos,
+    input  pos_t        [LANES-1:0] i_vel,
+    input  logic                    i_cmd_valid,
+    input  win_cmd_t                i_cmd,
+    output logic                    o_free,
+    input  logic                    i_abort,
+    output logic                    o_dec_valid,
+    output result_t                 o_dec,
+    output logic                    o_timeout,
+    output logic                    o_count_inc
 );
 
   localparam int unsigned N_CTX = 2;
   localparam int unsigned HALF_W = 32;
   localparam int unsigned FRAME_W = 64 - PHASE_W;
   localparam int unsigned FHALF_W = FRAME_W / 2;
-  localparam int unsigned N_TAPS = 20;
-  localparam int unsigned TAP_W = 5;
-  localparam int unsigned LEAD_W = 9;
   localparam int unsigned SUM_W = LLR_W + 2;
+  localparam int unsigned LANE_SEL_W = $clog2(LANES);
+  localparam int unsigned DELAY_MAX = (1 << DELAY_W) - 1;
 
   // Windows open in this phase, and each frame's gate is shifted in at the
   // end of PH_PUSH, once the gate pipeline has seen the positions of the
@@ -38,10 +42,15 @@ module bcy_readout_chan
 
   // Ticks from the cycle after the open to the first interval start, less g
   localparam int unsigned LEAD_BASE = STROBE_OFFSET - 32'(PH_OPEN);
+  localparam int unsigned LEAD_W = $clog2(LEAD_BASE + DELAY_MAX + 1);
 
   // The gate of an interval's frame sits at tap (TAP_BASE + g) / 16 of the
   // shift register in the interval's last tick.
   localparam int unsigned TAP_BASE = STROBE_OFFSET + FRAME_CYCLES - 1 - 32'(PH_PUSH);
+  localparam int unsigned N_TAPS = (TAP_BASE + DELAY_MAX) / FRAME_CYCLES + 1;
+  localparam int unsigned TAP_W = $clog2(N_TAPS);
+  localparam int unsigned TAP_SPAN = 1 << TAP_W;
+  localparam int unsigned TAP_SUM_W = $clog2(TAP_BASE + DELAY_MAX + 1);
 
   localparam logic signed [SUM_W-1:0] LLR_MAX = SUM_W'((1 << (LLR_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] LLR_MIN = -SUM_W'(1 << (LLR_W - 1));
@@ -107,8 +116,8 @@ module bcy_readout_chan
   assign vmax = vmax_r;
 
   always_ff @(posedge i_clk) begin
-    pos_a_r <= i_pos[i_zone.lane];
-    vel_a_r <= i_vel[i_zone.lane];
+    pos_a_r <= i_pos[LANE_SEL_W'(i_zone.lane)];
+    vel_a_r <= i_vel[LANE_SEL_W'(i_zone.lane)];
     {nvmax_carry_r, nvmax_lo_r} <= {1'b0, ~vmax[HALF_W-1:0]} + (HALF_W + 1)'(1);
 
     xlo_hi_gt_r <= $signed(pos_a_r[63:HALF_W]) > $signed(i_zone.x_lo[63:HALF_W]);
@@ -140,35 +149,37 @@ module bcy_readout_chan
   // Window contexts
   // ==========================================================================
 
-  ctx_state_e  [  N_CTX-1:0]                state_r;
-  ctx_state_e  [  N_CTX-1:0]                state_nxt;
-  logic                                     old_r;
-  win_num_t    [  N_CTX-1:0]                window_r;
-  logic        [  N_CTX-1:0][WIN_LEN_W-1:0] length_r;
-  tick_t       [  N_CTX-1:0]                stamp_r;
-  logic        [  N_CTX-1:0][WIN_LEN_W-1:0] frames_left_r;
-  logic        [  N_CTX-1:0][WIN_LEN_W-1:0] ints_left_r;
-  logic        [  N_CTX-1:0][   LEAD_W-1:0] lead_r;
-  logic        [  N_CTX-1:0][    TAP_W-1:0] tap_r;
-  logic        [  N_CTX-1:0][  PHASE_W-1:0] slot_r;
-  logic        [  N_CTX-1:0][  COUNT_W-1:0] count_r;
-  logic signed [  N_CTX-1:0][    LLR_W-1:0] llr_r;
-  logic        [  N_CTX-1:0]                any_open_r;
-  logic        [  N_CTX-1:0]                abort_r;
-  logic        [ N_TAPS-1:0]                gates_r;
-  logic        [PHASE_W-1:0]                shadow_r;
+  ctx_state_e  [   N_CTX-1:0]              state_r;
+  ctx_state_e  [   N_CTX-1:0]              state_nxt;
+  logic                                    old_r;
+  win_num_t    [   N_CTX-1:0]              window_r;
+  logic        [   N_CTX-1:0][  LEN_W-1:0] length_r;
+  tick_t       [   N_CTX-1:0]              stamp_r;
+  logic        [   N_CTX-1:0][  LEN_W-1:0] frames_left_r;
+  logic        [   N_CTX-1:0][  LEN_W-1:0] ints_left_r;
+  logic        [   N_CTX-1:0][ LEAD_W-1:0] lead_r;
+  logic        [   N_CTX-1:0][  TAP_W-1:0] tap_r;
+  logic        [   N_CTX-1:0][PHASE_W-1:0] tap_rem_r;
+  logic        [   N_CTX-1:0][PHASE_W-1:0] slot_r;
+  logic        [   N_CTX-1:0][COUNT_W-1:0] count_r;
+  logic signed [   N_CTX-1:0][  LLR_W-1:0] llr_r;
+  logic        [   N_CTX-1:0]              any_open_r;
+  logic        [   N_CTX-1:0]              abort_r;
+  logic        [  N_TAPS-1:0]              gates_r;
+  logic        [TAP_SPAN-1:0]              gates_all;
+  logic        [ PHASE_W-1:0]              shadow_r;
 
-  logic                                     acc_ctx;
-  logic                                     open_valid;
-  logic                                     open_ctx;
-  logic                                     push;
-  logic        [  N_CTX-1:0]                running;
-  logic                                     run_any;
-  logic        [  N_CTX-1:0]                span;
-  logic        [  N_CTX-1:0]                count_en;
-  logic        [  N_CTX-1:0]                closing;
-  logic        [  N_CTX-1:0][  COUNT_W-1:0] count_now;
-  logic        [  N_CTX-1:0]                post_free;
+  logic                                    acc_ctx;
+  logic                                    open_valid;
+  logic                                    open_ctx;
+  logic                                    push;
+  logic        [   N_CTX-1:0]              running;
+  logic                                    run_any;
+  logic        [   N_CTX-1:0]              span;
+  logic        [   N_CTX-1:0]              count_en;
+  logic        [   N_CTX-1:0]              closing;
+  logic        [   N_CTX-1:0][COUNT_W-1:0] count_now;
+  logic        [   N_CTX-1:0]              post_free;
 
   assign acc_ctx = (state_r[0] == CTX_FREE) ? 1'b0 : 1'b1;
   assign o_free  = (state_r[0] == CTX_FREE) || (state_r[1] == CTX_FREE);
@@ -179,6 +190,9 @@ module bcy_readout_chan
   // the tick and phase alone
   logic unused_inputs;
   assign unused_inputs = ^{i_cmd.channel, i_time.tick[PHASE_W-1:0], i_time.sample, i_time.fanout};
+
+  logic [DELAY_W-1:0] gate_delay;
+  assign gate_delay = DELAY_W'(i_zone.gate_delay);
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
@@ -222,6 +236,10 @@ module bcy_readout_chan
   // The oldest waiting window is picked in phase 0, compared with the frame
   // number in phase 1 and 2, and opens at PH_OPEN if nothing else is
   // running. Picking it a cycle ahead keeps the stamp select off the compare.
+  //
+  // A pick whose context is freed on the way is dropped. A one-cycle abort
+  // can free a waiting context and fill it again with a newer window within
+  // these cycles, which would then open on the old window's stamp.
   logic               cand;
   logic               cand_valid;
   logic               cand_r0;
@@ -251,8 +269,8 @@ module bcy_readout_chan
       cand_valid_r2 <= 1'b0;
     end else begin
       cand_valid_r0 <= cand_valid;
-      cand_valid_r1 <= cand_valid_r0;
-      cand_valid_r2 <= cand_valid_r1;
+      cand_valid_r1 <= cand_valid_r0 && !post_free[cand_r0];
+      cand_valid_r2 <= cand_valid_r1 && !post_free[cand_r1];
     end
   end
 
@@ -282,12 +300,19 @@ module bcy_readout_chan
   // A closing interval is captured, and the capture enters the pipeline in
   // the next cycle: the product over two 8x8 halves beside LLR - W0, then the
   // saturated sum, then the thresholds. When both contexts close in one
-  // tick, context 1 waits a cycle in the second capture register.
+  // tick, context 1 waits a cycle in the second capture register, and is
+  // dropped there if it was aborted, because the abort can free it and a
+  // new window fill it before the capture moves on.
+  //
+  // The context's LLR is captured with its count, which keeps the context
+  // select off the subtract. It cannot change before the capture is used,
+  // because a context updates it only from its own previous capture.
   typedef struct packed {
-    logic               ctx;
-    logic [COUNT_W-1:0] count;
-    logic               open;
-    logic               last;
+    logic                    ctx;
+    logic [COUNT_W-1:0]      count;
+    logic                    open;
+    logic                    last;
+    logic signed [LLR_W-1:0] llr;
   } capture_t;
 
   capture_t    [    N_CTX-1:0] closed;
@@ -314,14 +339,19 @@ module bcy_readout_chan
   logic                        s3_live;
   result_e                     s3_result;
 
+  // Taps past the shift register read as closed. A context that is not
+  // running can hold any tap, and its read must still be defined.
+  assign gates_all = TAP_SPAN'(gates_r);
+
   // Interval results as they close
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
       closed[c] = '{
           ctx: 1'(c),
           count: count_now[c],
-          open: gates_r[tap_r[c]],
-          last: (ints_left_r[c] == WIN_LEN_W'(1))
+          open: gates_all[tap_r[c]],
+          last: (ints_left_r[c] == LEN_W'(1)),
+          llr: llr_r[c]
       };
     end
   end
@@ -331,7 +361,7 @@ module bcy_readout_chan
       cap_valid_r  <= 1'b0;
       cap2_valid_r <= 1'b0;
     end else begin
-      cap_valid_r  <= (closing != '0) || cap2_valid_r;
+      cap_valid_r  <= (closing != '0) || (cap2_valid_r && !abort_r[1]);
       cap2_valid_r <= (closing == '1);
     end
   end
@@ -365,7 +395,7 @@ module bcy_readout_chan
     s1_last_r    <= cap_r.last;
     s1_prod_lo_r <= cap_r.count * w1_r[COUNT_W-1:0];
     s1_prod_hi_r <= cap_r.count * w1_r[WEIGHT_W-1:COUNT_W];
-    s1_base_r    <= SUM_W'($signed(llr_r[cap_r.ctx])) - $signed(SUM_W'(w0_r));
+    s1_base_r    <= SUM_W'($signed(cap_r.llr)) - $signed(SUM_W'(w0_r));
   end
 
   assign s2_sum = s1_base_r + $signed(
@@ -463,6 +493,44 @@ module bcy_readout_chan
   assign o_timeout   = timeout_r;
 
   // ==========================================================================
+  // Counted pulses
+  // ==========================================================================
+
+  // An interval's gate reaches its closing tap at the frame push inside the
+  // interval, so earlier slots read it one tap lower. The remainder of
+  // TAP_BASE + g tells which slots come after that push.
+  logic [TAP_SUM_W-1:0]            tap_sum;
+  logic [    N_CTX-1:0][TAP_W-1:0] live_tap;
+  logic [    N_CTX-1:0]            live_gate;
+  logic                            count_hit;
+  logic                            count_inc_r;
+
+  assign tap_sum = TAP_SUM_W'(TAP_BASE) + TAP_SUM_W'(gate_delay);
+
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      if (({1'b0, tap_rem_r[c]} + {1'b0, slot_r[c]}) >= (PHASE_W + 1)'(FRAME_CYCLES - 1)) begin
+        live_tap[c] = tap_r[c];
+      end else begin
+        live_tap[c] = tap_r[c] - TAP_W'(1);
+      end
+      live_gate[c] = gates_all[live_tap[c]];
+    end
+  end
+
+  assign count_hit = |(count_en & live_gate);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_inc_r <= 1'b0;
+    end else begin
+      count_inc_r <= count_hit;
+    end
+  end
+
+  assign o_count_inc = count_inc_r;
+
+  // ==========================================================================
   // Context state
   // ==========================================================================
 
@@ -475,7 +543,7 @@ module bcy_readout_chan
         state_nxt[c] = CTX_WAIT;
       end else if (open_valid && (open_ctx == 1'(c))) begin
         state_nxt[c] = CTX_RUN;
-      end else if (push && (state_r[c] == CTX_RUN) && (frames_left_r[c] == WIN_LEN_W'(1))) begin
+      end else if (push && (state_r[c] == CTX_RUN) && (frames_left_r[c] == LEN_W'(1))) begin
         state_nxt[c] = CTX_DRAIN;
       end
     end
@@ -517,22 +585,23 @@ module bcy_readout_chan
     for (int c = 0; c < N_CTX; c++) begin
       if (i_cmd_valid && (acc_ctx == 1'(c))) begin
         window_r[c] <= i_cmd.window;
-        length_r[c] <= (i_cmd.length == '0) ? WIN_LEN_W'(1) : i_cmd.length;
+        length_r[c] <= (i_cmd.length == '0) ? LEN_W'(1) : LEN_W'(i_cmd.length);
         stamp_r[c]  <= i_cmd.time_stamp;
       end
 
       if (open_valid && (open_ctx == 1'(c))) begin
         frames_left_r[c] <= length_r[c];
         ints_left_r[c]   <= length_r[c];
-        lead_r[c]        <= LEAD_W'(LEAD_BASE) + LEAD_W'(i_zone.gate_delay);
-        tap_r[c]         <= TAP_W'((LEAD_W'(TAP_BASE) + LEAD_W'(i_zone.gate_delay)) >> PHASE_W);
+        lead_r[c]        <= LEAD_W'(LEAD_BASE) + LEAD_W'(gate_delay);
+        tap_r[c]         <= TAP_W'(tap_sum >> PHASE_W);
+        tap_rem_r[c]     <= tap_sum[PHASE_W-1:0];
         slot_r[c]        <= '0;
         count_r[c]       <= '0;
         llr_r[c]         <= '0;
         any_open_r[c]    <= 1'b0;
       end else begin
         if (push && (state_r[c] == CTX_RUN)) begin
-          frames_left_r[c] <= frames_left_r[c] - WIN_LEN_W'(1);
+          frames_left_r[c] <= frames_left_r[c] - LEN_W'(1);
         end
         if (running[c] && (lead_r[c] != '0)) begin
           lead_r[c] <= lead_r[c] - LEAD_W'(1);
@@ -541,7 +610,7 @@ module bcy_readout_chan
           slot_r[c] <= slot_r[c] + PHASE_W'(1);
         end
         if (closing[c]) begin
-          ints_left_r[c] <= ints_left_r[c] - WIN_LEN_W'(1);
+          ints_left_r[c] <= ints_left_r[c] - LEN_W'(1);
           count_r[c]     <= '0;
         end else begin
           count_r[c] <= count_now[c];
@@ -600,7 +669,24 @@ module bcy_readout_chan
     endproperty
     a_tap_in_range :
     assert property (p_tap_in_range);
+
+    // The frame push inside an interval moves its gate by one tap
+    property p_live_gate_steady;
+      @(posedge i_clk) i_rst_n && span[c] && (slot_r[c] != '0) |-> live_gate[c] == $past(
+          live_gate[c]
+      );
+    endproperty
+    a_live_gate_steady :
+    assert property (p_live_gate_steady);
   end
+
+  property p_count_inc_edge;
+    @(posedge i_clk) i_rst_n && o_count_inc |-> $past(
+        i_edge && (count_en != '0)
+    );
+  endproperty
+  a_count_inc_edge :
+  assert property (p_count_inc_edge);
 
   property p_timeout_with_dec;
     @(posedge i_clk) i_rst_n && o_timeout |-> o_dec_valid && (o_dec.result == RES_TIMEOUT);

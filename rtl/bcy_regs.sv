@@ -50,6 +50,7 @@ module bcy_regs
     // Tables and banks
     output tbl_wr_t       o_tbl_wr,
     output logic          o_bank,
+    output logic          o_stage_bank,
     input  logic    [1:0] i_bank_ref,
     output logic          o_cal_valid,
 
@@ -58,6 +59,8 @@ module bcy_regs
     output pc_t         o_seq_start_pc,
     output logic        o_seq_halt,
     input  logic        i_seq_halted,
+    output logic        o_tick_load,
+    output tick_t       o_tick_load_value,
     input  pc_t         i_seq_pc,
     input  logic        i_seq_irq,
     input  logic [15:0] i_seq_late_count,
@@ -93,6 +96,9 @@ module bcy_regs
     input  logic        [       15:0] i_clamp_count,
     input  lane_state_e [N_LANES-1:0] i_lane_state,
 
+    // Photon counts
+    input zone_count_t [N_DET-1:0] i_zone_count,
+
     // Interrupt and DMA faults
     output logic   o_irq,
     output logic   o_fault_valid,
@@ -110,6 +116,10 @@ module bcy_regs
   localparam int unsigned N_STICKY = N_ELEC / STICKY_W;
   localparam int unsigned STICKY_SEL_W = 3;
 
+  // Channel field of the zone window
+  localparam int unsigned ZONE_CH_LSB = 6;
+  localparam int unsigned ZONE_SPAN_LSB = ZONE_CH_LSB + DET_W;
+
   // CTRL bits
   localparam int unsigned CTRL_RUN = 0;
   localparam int unsigned CTRL_HALT = 1;
@@ -117,6 +127,7 @@ module bcy_regs
   localparam int unsigned CTRL_ABORT_CLEAR = 3;
   localparam int unsigned CTRL_COMMIT = 4;
   localparam int unsigned CTRL_CLAMP_CLEAR = 5;
+  localparam int unsigned CTRL_TICK_LOAD = 6;
 
   // IRQ_STATUS bits, 0 and 1 levels and the rest sticky
   localparam int unsigned IRQ_FAULT = 0;
@@ -130,7 +141,7 @@ module bcy_regs
   localparam int unsigned IRQ_STICKY_LSB = 2;
 
   // Registers below 0x100, read-only and write-only ones included
-  localparam int unsigned N_MISC = 24;
+  localparam int unsigned N_MISC = 26;
   localparam logic [N_MISC-1:0][REG_ADDR_W-1:0] MISC_REGS = {
     REG_ID,
     REG_CTRL,
@@ -141,6 +152,8 @@ module bcy_regs
     REG_SEQ_PC,
     REG_TICK_LO,
     REG_TICK_HI,
+    REG_TICK_LOAD_LO,
+    REG_TICK_LOAD_HI,
     REG_DMA_ADDR_LO,
     REG_DMA_ADDR_HI,
     REG_DMA_LENGTH,
@@ -181,9 +194,14 @@ module bcy_regs
            (addr[REG_ADDR_W-1:WORD_LSB] < REG_STICKY_END[REG_ADDR_W-1:WORD_LSB]);
   endfunction
 
+  function automatic logic is_zone_count(logic [REG_ADDR_W-1:0] addr);
+    return (addr[REG_ADDR_W-1:ZONE_SPAN_LSB] == REG_ZONE_COUNT[REG_ADDR_W-1:ZONE_SPAN_LSB]) &&
+           (addr[ZONE_CH_LSB-1:WORD_LSB] == REG_ZONE_COUNT[ZONE_CH_LSB-1:WORD_LSB]);
+  endfunction
+
   function automatic logic is_misc(logic [REG_ADDR_W-1:0] addr);
     logic hit;
-    hit = is_lane(addr) || is_sticky(addr);
+    hit = is_lane(addr) || is_sticky(addr) || is_zone_count(addr);
     for (int r = 0; r < N_MISC; r++) begin
       hit = hit || is_reg(addr, MISC_REGS[r]);
     end
@@ -329,6 +347,7 @@ module bcy_regs
       .i_m_rid      (i_m_rid),
       .o_tbl_wr     (o_tbl_wr),
       .o_bank       (o_bank),
+      .o_stage_bank (o_stage_bank),
       .i_bank_ref   (i_bank_ref),
       .o_cal_valid  (o_cal_valid),
       .i_seq_halted (i_seq_halted),
@@ -353,6 +372,7 @@ module bcy_regs
   pc_t                seq_start_r;
   logic [WMARK_W-1:0] wmark_r;
   logic [       15:0] acq_timeout_r;
+  tick_t              tick_load_value_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -398,13 +418,32 @@ module bcy_regs
   assign o_seq_start_pc    = seq_start_r;
   assign o_acquire_timeout = acq_timeout_r;
 
+  // Tick load value
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_load_value_r <= '0;
+    end else if (wr_valid) begin
+      if (is_reg(wr_addr, REG_TICK_LOAD_LO)) begin
+        tick_load_value_r[31:0] <= wr_data;
+      end
+      if (is_reg(wr_addr, REG_TICK_LOAD_HI)) begin
+        tick_load_value_r[63:32] <= wr_data;
+      end
+    end
+  end
+
+  assign o_tick_load_value = tick_load_value_r;
+
   // Control pulses
   logic seq_run_r;
   logic seq_halt_r;
   logic abort_req_r;
   logic abort_clear_req_r;
   logic clamp_clear_r;
+  logic tick_load_r;
 
+  // A run in the write of a tick load is dropped, because the sequencer
+  // would set its cursor from the old tick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seq_run_r         <= 1'b0;
@@ -412,8 +451,10 @@ module bcy_regs
       abort_req_r       <= 1'b0;
       abort_clear_req_r <= 1'b0;
       clamp_clear_r     <= 1'b0;
+      tick_load_r       <= 1'b0;
     end else begin
-      seq_run_r         <= wr_ctrl && wr_data[CTRL_RUN];
+      seq_run_r         <= wr_ctrl && wr_data[CTRL_RUN] && !wr_data[CTRL_TICK_LOAD];
+      tick_load_r       <= wr_ctrl && wr_data[CTRL_TICK_LOAD] && i_seq_halted;
       seq_halt_r        <= wr_ctrl && wr_data[CTRL_HALT];
       abort_req_r       <= wr_ctrl && wr_data[CTRL_ABORT];
       abort_clear_req_r <= wr_ctrl && wr_data[CTRL_ABORT_CLEAR];
@@ -426,6 +467,7 @@ module bcy_regs
   assign o_abort_req       = abort_req_r;
   assign o_abort_clear_req = abort_clear_req_r;
   assign o_clamp_clear     = clamp_clear_r;
+  assign o_tick_load       = tick_load_r;
 
   // ==========================================================================
   // Interrupt
@@ -507,6 +549,7 @@ module bcy_regs
   // registered once, then ORed with the shadow word.
   logic [         LANE_W-1:0]       rd_lane;
   logic [   STICKY_SEL_W-1:0]       rd_sticky;
+  logic [          DET_W-1:0]       rd_zone_ch;
   logic [2**STICKY_SEL_W-1:0][31:0] sticky_words;
   logic [               31:0]       status_word;
   logic [               31:0]       dma_dest_word;
@@ -522,6 +565,7 @@ module bcy_regs
 
   assign rd_lane = rd_addr[WORD_LSB+:LANE_W];
   assign rd_sticky = rd_addr[WORD_LSB+:STICKY_SEL_W];
+  assign rd_zone_ch = rd_addr[ZONE_SPAN_LSB-1:ZONE_CH_LSB];
   assign sticky_words = {{((2 ** STICKY_SEL_W - N_STICKY) * STICKY_W) {1'b0}}, i_clamp_sticky};
 
   assign status_word = {
@@ -562,7 +606,7 @@ module bcy_regs
   // yet and read as zero.
   always_comb begin
     rd_misc = '0;
-    unique case (1'b1)
+    case (1'b1)
       is_reg(rd_addr, REG_ID):           rd_misc = ID_VALUE;
       is_reg(rd_addr, REG_STATUS):       rd_misc = status_word;
       is_reg(rd_addr, REG_IRQ_STATUS):   rd_misc = 32'(irq_status);
@@ -571,6 +615,8 @@ module bcy_regs
       is_reg(rd_addr, REG_SEQ_PC):       rd_misc = 32'(i_seq_pc);
       is_reg(rd_addr, REG_TICK_LO):      rd_misc = i_time.tick[31:0];
       is_reg(rd_addr, REG_TICK_HI):      rd_misc = tick_hi_r;
+      is_reg(rd_addr, REG_TICK_LOAD_LO): rd_misc = tick_load_value_r[31:0];
+      is_reg(rd_addr, REG_TICK_LOAD_HI): rd_misc = tick_load_value_r[63:32];
       is_reg(rd_addr, REG_DMA_ADDR_LO):  rd_misc = dma_addr_r[31:0];
       is_reg(rd_addr, REG_DMA_ADDR_HI):  rd_misc = dma_addr_r[63:32];
       is_reg(rd_addr, REG_DMA_LENGTH):   rd_misc = 32'(dma_length_r);
@@ -586,6 +632,7 @@ module bcy_regs
       is_reg(rd_addr, REG_ACQ_TIMEOUT):  rd_misc = {16'd0, acq_timeout_r};
       is_lane(rd_addr):                  rd_misc = 32'(i_lane_state[rd_lane]);
       is_sticky(rd_addr):                rd_misc = sticky_words[rd_sticky];
+      is_zone_count(rd_addr):            rd_misc = i_zone_count[rd_zone_ch];
       default:                           rd_misc = '0;
     endcase
   end
@@ -651,6 +698,12 @@ module bcy_regs
   endproperty
   a_irq_off_after_reset :
   assert property (p_irq_off_after_reset);
+
+  property p_tick_load_halted;
+    @(posedge i_clk) i_rst_n && o_tick_load |-> $past(i_seq_halted) && i_seq_halted;
+  endproperty
+  a_tick_load_halted :
+  assert property (p_tick_load_halted);
 
   property p_push_not_full;
     @(posedge i_clk) i_rst_n && dma_push |-> !dma_full;

@@ -13,6 +13,8 @@ module bcy_seq
     input  pc_t                                         i_start_pc,
     input  logic                                        i_halt,
     output logic                                        o_halted,
+    input  logic                                        i_tick_load,
+    input  tick_t                                       i_tick_load_value,
     output pc_t                                         o_pc,
     output logic                                        o_irq,
     output logic        [     15:0]                     o_late_count,
@@ -41,6 +43,7 @@ module bcy_seq
   localparam int unsigned LOOP_W = 32;
   localparam int unsigned LOOP_SEL_W = $clog2(N_LOOPS);
   localparam int unsigned SLOT_SEL_W = $clog2(N_RESULT_SLOTS);
+  localparam int unsigned ISSUED_W = $clog2(N_RESULT_SLOTS + 1);
   localparam int unsigned N_UNITS = 3;
   localparam int unsigned UNIT_LANE = 0;
   localparam int unsigned UNIT_WIN = 1;
@@ -123,6 +126,13 @@ module bcy_seq
     endcase
   endfunction
 
+  function automatic logic [ISSUED_W-1:0] issued_after(input logic [ISSUED_W-1:0] issued);
+    if (issued == ISSUED_W'(N_RESULT_SLOTS)) begin
+      return issued;
+    end
+    return issued + ISSUED_W'(1);
+  endfunction
+
   function automatic time_cmp_t compare_time(input tick_t tick, input logic [63:0] limit);
     time_cmp_t cmp;
     cmp.hi_gt = (tick[63:HALF_W] > limit[63:HALF_W]);
@@ -140,10 +150,12 @@ module bcy_seq
   tick_t       tick_next;
 
   bcy_seq_timebase u_timebase (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_time     (time_now),
-      .o_tick_next(tick_next)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load      (i_tick_load),
+      .i_load_value(i_tick_load_value),
+      .o_time      (time_now),
+      .o_tick_next (tick_next)
   );
 
   assign o_time   = time_now;
@@ -211,6 +223,7 @@ module bcy_seq
   logic                                  exec_stale_r;
 
   logic     [  N_DET-1:0][WIN_NUM_W-1:0] last_window_r;
+  logic     [  N_DET-1:0][ ISSUED_W-1:0] issued_r;
   logic     [N_LOOPS-1:0][   LOOP_W-1:0] loop_count_r;
 
   assign start = halted_r && i_run && !i_abort;
@@ -239,13 +252,15 @@ module bcy_seq
   // Decode stage
   // ==========================================================================
 
-  op_kind_t             decode_kind;
-  logic     [DET_W-1:0] decode_channel;
-  win_num_t             decode_back;
-  win_num_t             decode_latest;
-  win_num_t             decode_window;
+  op_kind_t                decode_kind;
+  logic     [   DET_W-1:0] decode_channel;
+  win_num_t                decode_back;
+  win_num_t                decode_latest;
+  logic     [ISSUED_W-1:0] decode_issued;
+  win_num_t                decode_window;
 
-  // The latest window number forwards a WINDOW in execute on the same channel
+  // The latest window number and the issued count forward a WINDOW in
+  // execute on the same channel
   always_comb begin
     decode_kind = kind_of(decode_instr.opcode);
     if (decode_kind.lane_arm) begin
@@ -257,8 +272,10 @@ module bcy_seq
     end
     if (exec_valid_r && exec_kind_r.window && (exec_channel_r == decode_channel)) begin
       decode_latest = exec_window_r;
+      decode_issued = issued_after(issued_r[decode_channel]);
     end else begin
       decode_latest = last_window_r[decode_channel];
+      decode_issued = issued_r[decode_channel];
     end
     if (decode_kind.window) begin
       decode_window = decode_latest + WIN_NUM_W'(1);
@@ -299,7 +316,7 @@ module bcy_seq
       exec_target_r  <= decode_instr.target;
       exec_imm_r     <= decode_instr.imm;
       exec_lane_op_r <= lane_op_of(decode_instr.opcode);
-      exec_stale_r   <= (decode_back >= WIN_NUM_W'(N_RESULT_SLOTS));
+      exec_stale_r   <= (decode_back >= WIN_NUM_W'(decode_issued));
       exec_channel_r <= decode_channel;
       exec_window_r  <= decode_window;
     end
@@ -350,8 +367,9 @@ module bcy_seq
 
   // Until the named window's pending mark shows, its entry may still hold an
   // older window of the same number, so neither a decision nor a loss counts.
-  // A back-reference of four or more names an entry that a later window has
-  // reused, even when that window's pending mark is not visible yet.
+  // A back-reference is stale when it reaches past the windows issued since
+  // the run started, or four or more back. The second names an entry that a
+  // later window has reused, even while that window is still buffered.
   assign result_none = (exec_result.result == RES_NONE);
   assign result_lost    = exec_stale_r ||
       (!result_decided && !window_in_flight && (!result_match || result_none));
@@ -508,10 +526,13 @@ module bcy_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_window_r <= '0;
+      issued_r      <= '0;
     end else if (start) begin
       last_window_r <= '0;
+      issued_r      <= '0;
     end else if (exec_retire && exec_kind_r.window) begin
       last_window_r[window_sel] <= exec_window_r;
+      issued_r[window_sel]      <= issued_after(issued_r[window_sel]);
     end
   end
 
@@ -537,6 +558,7 @@ module bcy_seq
     if (exec_kind_r.lane_arm) begin
       lane_cmd_new.arm_channel = exec_channel_r;
       lane_cmd_new.arm_window  = exec_window_r;
+      lane_cmd_new.arm_stale   = exec_stale_r;
     end
 
     win_cmd_new.channel    = exec_channel_r;
@@ -783,6 +805,22 @@ module bcy_seq
   endproperty
   a_fault_stable :
   assert property (p_fault_stable);
+
+  // Only a stale reference can find its entry lost, because the window that
+  // reuses the entry of a fresh one has not been issued yet
+  property p_fresh_reference_kept;
+    @(posedge i_clk) i_rst_n && !i_abort && exec_valid_r && exec_kind_r.wait_result &&
+      !exec_stale_r |-> !result_lost;
+  endproperty
+  a_fresh_reference_kept :
+  assert property (p_fresh_reference_kept);
+
+  property p_stale_only_arm;
+    @(posedge i_clk) i_rst_n && o_lane_cmd_valid && o_lane_cmd.arm_stale |->
+      (o_lane_cmd.op == LCMD_ARM);
+  endproperty
+  a_stale_only_arm :
+  assert property (p_stale_only_arm);
 
   property p_no_command_aborted;
     @(posedge i_clk) i_rst_n && i_abort |->

@@ -1,5 +1,5 @@
 // ============================================================================
-// bcy_seq_timebase.sv : tick counter and frame phase
+// bcy_seq_timebase.sv : tick counter, tick load and frame phase
 // ============================================================================
 
 module bcy_seq_timebase
@@ -7,6 +7,11 @@ module bcy_seq_timebase
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  logic        i_load,
+    // Bits below the frame parity are kept, not loaded
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tick_t       i_load_value,
+    /* verilator lint_on UNUSEDSIGNAL */
     output frame_time_t o_time,
     output tick_t       o_tick_next
 );
@@ -14,6 +19,10 @@ module bcy_seq_timebase
   localparam int unsigned HALF_W = 32;
 
   localparam logic [HALF_W-1:0] LO_BEFORE_WRAP = {{(HALF_W - 1) {1'b1}}, 1'b0};
+
+  // A load replaces the bits above the frame parity, so the frame schedule
+  // and the frame buffer parity run on undisturbed
+  localparam int unsigned KEEP_W = PHASE_W + 1;
 
   // ==========================================================================
   // Next-tick counter
@@ -25,6 +34,15 @@ module bcy_seq_timebase
   logic [HALF_W-1:0] next_lo_r;
   logic [HALF_W-1:0] next_hi_r;
   logic              next_wrap_r;
+  logic [HALF_W-1:0] base_lo;
+  logic [HALF_W-1:0] base_hi;
+  logic              base_wrap;
+
+  // Tick of the coming cycle, loaded or counted
+  assign base_lo = i_load ? {i_load_value[HALF_W-1:KEEP_W], next_lo_r[KEEP_W-1:0]} : next_lo_r;
+  assign base_hi = i_load ? i_load_value[63:HALF_W] : next_hi_r;
+  assign base_wrap = i_load ? ((&i_load_value[HALF_W-1:KEEP_W]) && (&next_lo_r[KEEP_W-1:0])) :
+                              next_wrap_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -32,9 +50,9 @@ module bcy_seq_timebase
       next_hi_r   <= '0;
       next_wrap_r <= 1'b0;
     end else begin
-      next_lo_r   <= next_lo_r + HALF_W'(1);
-      next_hi_r   <= next_hi_r + HALF_W'(next_wrap_r);
-      next_wrap_r <= (next_lo_r == LO_BEFORE_WRAP);
+      next_lo_r   <= base_lo + HALF_W'(1);
+      next_hi_r   <= base_hi + HALF_W'(base_wrap);
+      next_wrap_r <= (base_lo == LO_BEFORE_WRAP);
     end
   end
 
@@ -56,7 +74,7 @@ module bcy_seq_timebase
       sample_r <= 1'b1;
       fanout_r <= 1'b0;
     end else begin
-      tick_r   <= o_tick_next;
+      tick_r   <= {base_hi, base_lo};
       phase_r  <= next_lo_r[PHASE_W-1:0];
       sample_r <= (next_lo_r[PHASE_W-1:0] == PHASE_W'(PH_SAMPLE));
       fanout_r <= (next_lo_r[PHASE_W-1:0] == PHASE_W'(PH_FANOUT));
@@ -74,12 +92,22 @@ module bcy_seq_timebase
 
 `ifndef SYNTHESIS
   property p_tick_step;
-    @(posedge i_clk) i_rst_n |=> (tick_r == $past(
+    @(posedge i_clk) i_rst_n && !i_load |=> (tick_r == $past(
         tick_r
     ) + 64'd1);
   endproperty
   a_tick_step :
   assert property (p_tick_step);
+
+  property p_tick_load;
+    @(posedge i_clk) i_rst_n && i_load |=> (tick_r[63:KEEP_W] == $past(
+        i_load_value[63:KEEP_W]
+    )) && (tick_r[KEEP_W-1:0] == $past(
+        tick_r[KEEP_W-1:0]
+    ) + KEEP_W'(1));
+  endproperty
+  a_tick_load :
+  assert property (p_tick_load);
 
   property p_wrap_ahead;
     @(posedge i_clk) i_rst_n |-> (next_wrap_r == (next_lo_r == '1));

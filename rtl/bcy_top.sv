@@ -69,6 +69,7 @@ module bcy_top
   frame_time_t                                       frame_time;
   tbl_wr_t                                           tbl_wr;
   logic                                              bank;
+  logic                                              stage_bank;
   logic        [            1:0]                     bank_ref;
   logic                                              cal_valid;
 
@@ -77,6 +78,8 @@ module bcy_top
   pc_t                                               seq_start_pc;
   logic                                              seq_halt;
   logic                                              seq_halted;
+  logic                                              tick_load;
+  tick_t                                             tick_load_value;
   pc_t                                               seq_pc;
   logic                                              seq_irq;
   logic        [           15:0]                     seq_late_count;
@@ -137,6 +140,7 @@ module bcy_top
   zone_cfg_t   [      N_DET-1:0]                     zone_cfg;
   ttl_cfg_t    [      N_TTL-1:0]                     ttl_cfg;
   logic        [           31:0]                     abort_enable;
+  zone_count_t [      N_DET-1:0]                     zone_count;
   logic        [      N_DET-1:0]                     dec_valid;
   result_t     [      N_DET-1:0]                     dec;
   result_t     [      N_DET-1:0][N_RESULT_SLOTS-1:0] results;
@@ -212,12 +216,15 @@ module bcy_top
       .i_m_rid            (i_m_rid),
       .o_tbl_wr           (tbl_wr),
       .o_bank             (bank),
+      .o_stage_bank       (stage_bank),
       .i_bank_ref         (bank_ref),
       .o_cal_valid        (cal_valid),
       .o_seq_run          (seq_run),
       .o_seq_start_pc     (seq_start_pc),
       .o_seq_halt         (seq_halt),
       .i_seq_halted       (seq_halted),
+      .o_tick_load        (tick_load),
+      .o_tick_load_value  (tick_load_value),
       .i_seq_pc           (seq_pc),
       .i_seq_irq          (seq_irq),
       .i_seq_late_count   (seq_late_count),
@@ -244,6 +251,7 @@ module bcy_top
       .i_clamp_sticky     (clamp_sticky),
       .i_clamp_count      (clamp_count),
       .i_lane_state       (lane_state),
+      .i_zone_count       (zone_count),
       .o_irq              (o_irq),
       .o_fault_valid      (fault_valid[FSRC_REGS]),
       .o_fault            (fault[FSRC_REGS]),
@@ -263,6 +271,8 @@ module bcy_top
       .i_start_pc      (seq_start_pc),
       .i_halt          (seq_halt),
       .o_halted        (seq_halted),
+      .i_tick_load     (tick_load),
+      .i_tick_load_value(tick_load_value),
       .o_pc            (seq_pc),
       .o_irq           (seq_irq),
       .o_late_count    (seq_late_count),
@@ -296,7 +306,7 @@ module bcy_top
       .i_rst_n            (i_rst_n),
       .i_time             (frame_time),
       .i_tbl_wr           (tbl_wr),
-      .i_bank             (bank),
+      .i_bank             (stage_bank),
       .o_bank_ref         (bank_ref),
       .i_lane_cmd_valid   (lane_cmd_valid),
       .i_lane_cmd         (lane_cmd),
@@ -453,7 +463,8 @@ module bcy_top
       .o_dec          (dec),
       .o_fault_valid  (fault_valid[FSRC_READOUT]),
       .o_fault        (fault[FSRC_READOUT]),
-      .i_fault_ready  (fault_ready[FSRC_READOUT])
+      .i_fault_ready  (fault_ready[FSRC_READOUT]),
+      .o_zone_count   (zone_count)
   );
 
   bcy_fb u_fb (
