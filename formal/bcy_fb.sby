@@ -1,3 +1,7 @@
+# ============================================================================
+# bcy_fb.sby : fault and result queue order
+# ============================================================================
+
 [tasks]
 fault
 result
@@ -9,15 +13,13 @@ result: mode bmc
 result: depth 10
 
 [engines]
-fault: smtbmc yices
-result: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -DFORMAL --top bcy_fb_env rtl/bcy_pkg.sv rtl/bcy_ram_1r1w.sv rtl/bcy_fifo.sv rtl/bcy_fb.sv formal/bcy_ram_view.sv formal/bcy_fb_props.sv formal/bcy_fb_env.sv
 prep -flatten -top bcy_fb_env
 fault: chformal -remove c:*.a_result_* c:*.m_result_*
-result: chformal -remove c:*.a_fault_* c:*.m_fault_*
-select -list t:$check
+result: chformal -remove c:*.a_fault_* c:*.m_fault_* c:*.h_fault_*
 
 [files]
 rtl/bcy_pkg.sv          rtl/bcy_pkg.sv

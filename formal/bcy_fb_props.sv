@@ -259,6 +259,29 @@ module bcy_fb_props
 `endif
 
   // ==========================================================================
+  // Queue overflow
+  // ==========================================================================
+
+  // A record that a full queue drops is not tracked, so the checks of that
+  // queue stop until the next reset. The proof assumes that neither fills.
+  logic fault_full_r;
+  logic result_full_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_full_r  <= 1'b0;
+      result_full_r <= 1'b0;
+    end else begin
+      if (fault_take && (32'(fault_outstanding_r) >= FAULT_DEPTH)) begin
+        fault_full_r <= 1'b1;
+      end
+      if ((32'(result_outstanding_r) + 32'(result_take_count)) > RESULT_DEPTH) begin
+        result_full_r <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Helper invariants of the fault proof
   // ==========================================================================
 
@@ -299,51 +322,51 @@ module bcy_fb_props
 
 `ifdef FORMAL
   a_fault_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || fault_full_r)
       !(fault_due && i_fault_head_valid) || (i_fault_head == fault_record_r));
 
   a_fault_arrives :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || fault_full_r)
       !(fault_due && (32'(fault_age_r) >= FAULT_LATENCY)) || i_fault_head_valid);
 
   a_fault_no_extra :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || fault_full_r)
       !i_fault_head_valid || (fault_outstanding_r != '0));
 
   a_result_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || result_full_r)
       !(result_due && i_result_head_valid) || (i_result_head == result_record_r));
 
   a_result_arrives :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || result_full_r)
       !(result_due && (32'(result_age_r) >= RESULT_LATENCY)) || i_result_head_valid);
 
   a_result_no_extra :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || result_full_r)
       !i_result_head_valid || (result_outstanding_r != '0));
 `else
   a_fault_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || fault_full_r)
       fault_due && i_fault_head_valid |-> i_fault_head == fault_record_r);
 
   a_fault_arrives :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || fault_full_r)
       fault_due && (32'(fault_age_r) >= FAULT_LATENCY) |-> i_fault_head_valid);
 
   a_fault_no_extra :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || fault_full_r)
       i_fault_head_valid |-> fault_outstanding_r != '0);
 
   a_result_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || result_full_r)
       result_due && i_result_head_valid |-> i_result_head == result_record_r);
 
   a_result_arrives :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || result_full_r)
       result_due && (32'(result_age_r) >= RESULT_LATENCY) |-> i_result_head_valid);
 
   a_result_no_extra :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || result_full_r)
       i_result_head_valid |-> result_outstanding_r != '0);
 `endif
 

@@ -1,12 +1,19 @@
+# ============================================================================
+# bcy_junction.sby : lane ownership, age order and progress
+# ============================================================================
+
 [tasks]
 prove
+cover
 bmc
 
 [options]
 prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 40
 bmc: mode bmc
-prove: depth 3
-bmc: depth 20
+bmc: depth 40
 
 [engines]
 smtbmc yices

@@ -1,3 +1,7 @@
+# ============================================================================
+# bcy_ttl.sby : TTL event issue order
+# ============================================================================
+
 [tasks]
 prove
 
@@ -10,8 +14,6 @@ abc pdr
 [script]
 read_slang -DFORMAL -DBCY_TTL_WATCH=5 --top bcy_ttl_env rtl/bcy_pkg.sv rtl/bcy_ram_1r1w.sv rtl/bcy_fifo.sv rtl/bcy_ttl.sv formal/bcy_ttl_props.sv formal/bcy_ttl_env.sv
 prep -flatten -top bcy_ttl_env
-opt -fast -full
-stat
 
 [files]
 rtl/bcy_pkg.sv              rtl/bcy_pkg.sv
