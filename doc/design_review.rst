@@ -28,7 +28,7 @@ are run by ``make test``, the formal proofs by ``make formal``.
      - Two ions in a convoy request in the same frame. Lane 0 holds 0-23 and asks for 0-35, lane 1 holds 24-47 and asks for 24-59. Lane 1 was blocked by the older request on electrodes it already held, a cycle was seen and nothing was granted.
      - high
      - A resource the requester holds never blocks it. The wait-for relation uses the same rule, and oldest first applies to free resources only.
-     - top-level ``convoy_same`` case; the arbiter checker runs bound in simulation, and its formal proof has not finished (README known issues)
+     - top-level ``convoy_same`` case; ``a_oldest_first``, ``a_progress`` and ``a_deadlock`` proved by ``bcy_junction:prove`` at 4 lanes
    * - 2
      - A decision broadcast while an armed lane was staging, or while the sequencer stalled on a full queue, was missed and the wait hung. A branch issued before the next window opened used the previous window's result.
      - high
@@ -43,7 +43,7 @@ are run by ``make test``, the formal proofs by ``make formal``.
      - After a split the partner's electrodes were never settled and its position was stale, so its zone never gated. A merge was blocked by the donor's window and timed out.
      - high
      - The partner is reserved during the split, takes its part of the window with the descriptor's end position, and the settle frame covers the whole window. A merge treats the donor's electrodes as the survivor's own.
-     - top-level ``split_merge`` case
+     - top-level ``split_merge`` case; the part and donor transfers proved by ``a_owner_source`` and ``a_grant_whole`` in ``bcy_junction:prove`` at 4 lanes
    * - 5
      - A TTL event issued after a wait carried a cursor from before the decision, so every feedback edge was late. The TTL budget left out the queues, the delay add and the compare.
      - medium
@@ -58,7 +58,7 @@ are run by ``make test``, the formal proofs by ``make formal``.
      - A commit that lowered a gate delay made two intervals overlap, so one photon was counted twice.
      - medium
      - The gate delay is latched at window open, and a window's first interval never starts before the previous one ends.
-     - top-level ``gate_delay`` case
+     - top-level ``gate_delay`` case; ``a_edge_once`` and ``a_no_overlap`` of the bcy_readout_chan proof, with 2 lanes and windows of up to 3 frames
    * - 8
      - With one 16-bit channel per beat a stream was busy every cycle, so one cycle of backpressure pushed the last beat past the strobe.
      - high
@@ -73,7 +73,7 @@ are run by ``make test``, the formal proofs by ``make formal``.
      - A lane in HOLD keeps its window, so two lanes that each asked for the other's electrodes waited forever. Releasing the window after the settle frame was proposed.
      - medium
      - Not adopted, because a released window lets another lane drive the electrodes under a resting ion. Such a cycle needs two requests on a collision course and raises a deadlock fault, and lanes crossing at a junction are ordered oldest first.
-     - top-level ``junction_cross`` and ``collision`` cases
+     - top-level ``junction_cross`` and ``collision`` cases; ``a_deadlock`` proved by ``bcy_junction:prove`` at 4 lanes
    * - 11
      - A rounded-down reciprocal of unstated format and a truncated fraction gave errors of up to 12 ulp.
      - low
@@ -83,17 +83,17 @@ are run by ``make test``, the formal proofs by ``make formal``.
      - The plan said a grant never overwrites another lane's entry, but a merge moves the donor's window.
      - low
      - Split and merge are named transfers, and the ownership property allows exactly those.
-     - arbiter checker bound in the ``junction_tie`` and ``split_merge`` runs; its formal proof has not finished
+     - arbiter checker bound in the ``junction_tie`` and ``split_merge`` runs; ``a_no_steal``, ``a_owner_source`` and ``a_grant_whole`` proved by ``bcy_junction:prove`` at 4 lanes
    * - 13
      - Frame F + 1 fanned out 16 cycles after F and sent its first beat one cycle before the strobe of F, so a DAC with one input register per channel applied a mixed frame.
      - high
      - A frame's beats are sent only between the strobe of the previous frame and its own strobe, so every strobe applies codes of one frame.
-     - stream-rule and frame checks of every top-level run, and the DAC frame checker bound in simulation
+     - stream-rule and frame checks of every top-level run, and the DAC frame checker bound in simulation; ``a_strobe_one_frame`` and ``a_no_early_beat`` of the bcy_dacout proof, at 2 streams of 2 beats
    * - 14
      - Lane 0 rests on 0-3 and asks for 0-11, lane 1 rests on 4-7 and then asks for 4-15. Lane 1 was blocked by lane 0's older claim on the free 8-11 while lane 0 waited for lane 1, and a false deadlock was raised.
      - high
      - An older request's claim on free resources is ignored when that request waits, over hold edges, for the younger lane. The wait-for relation uses the same rule.
-     - top-level ``convoy`` case
+     - top-level ``convoy`` case; ``a_oldest_first`` and ``a_deadlock`` proved by ``bcy_junction:prove`` at 4 lanes
    * - 15
      - A coefficient load failed halfway, the queue went on, and the following swap put a partly loaded bank into play.
      - high
@@ -113,4 +113,4 @@ are run by ``make test``, the formal proofs by ``make formal``.
      - A partial frame was dropped after an underrun and the next beat landed in the wrong DAC channels, because beats carried no channel index.
      - medium
      - Beats carry the channel-pair index on ``o_dac_pair``, so a DAC loads each beat into its own channels. A beat already offered stays valid until accepted.
-     - top-level run with ``+dac_stress=2`` and the stream checker
+     - top-level run with ``+dac_stress=2`` and the stream checker; ``a_restart_pair0``, ``a_pair_order`` and ``a_beat_held`` of the bcy_dacout proof, at 2 streams of 2 beats

@@ -61,7 +61,8 @@ parameters of ``bcy_pkg``.
    * - ``i_det``
      - in
      - 32
-     - Detector discriminator pulses, asynchronous
+     - Detector discriminator pulses, asynchronous, active high, at least
+       4 ns high and 4 ns low (section 8.4)
    * - ``i_trigger``
      - in
      - 1
@@ -120,6 +121,30 @@ of reset. Frame ``F`` starts at its sample point, tick ``16F``. The fan-out
 cycle ``c0`` of frame ``F`` is tick ``16F + 1``. All timestamps in commands are
 ticks.
 
+Software can load the timebase while the sequencer is halted. A write of
+``CTRL.TICK_LOAD`` while ``STATUS.HALTED`` is set replaces tick bits 63:5 with
+bits 63:5 of ``TICK_LOAD_HI:TICK_LOAD_LO`` in the cycle after the write is
+performed. Tick bits 4:0 keep counting through the load, so the frame phase
+and the parity of the frame number never slip, and bits 4:0 of
+``TICK_LOAD_LO`` are ignored. A write of ``CTRL.TICK_LOAD`` while the
+sequencer is not halted is ignored. The loaded tick is shown by every
+``TICK_LO`` read whose address is accepted after the response of that
+``CTRL`` write, and by the ``TICK_HI`` value latched by such a read. For
+example, loading ``0x0000_0000_FFFF_FFE0`` and reading ``TICK_LO`` at least
+32 ticks later shows a ``TICK_HI`` of 1. A write that sets both ``TICK_LOAD``
+and ``RUN`` loads the tick and ignores ``RUN``.
+
+A halted sequencer has no wait in progress, and its next ``CTRL.RUN`` sets
+the cursor from the loaded tick, so every later wait on time compares with
+the new tick. Lane commands, readout windows and TTL events already in the
+queues of their units keep their timestamps and due ticks and are compared
+with the new tick. Those that are due act at once, without a late count or
+fault, and the rest wait for the new tick to reach them. A command still in
+the sequencer's command buffer is checked against the new tick when it
+leaves, so it can be late (section 6.1). The tick should therefore be loaded
+while these queues are empty. Frame numbers in fault records follow the new
+tick.
+
 3.2 Mapping
 -----------
 
@@ -159,7 +184,9 @@ which leaves five cycles of backpressure that a stream can absorb. A beat
 that has been offered stays valid with unchanged data and pair index until
 it is accepted. A DAC array loads each accepted beat into the input registers
 named by ``o_dac_pair`` and transfers all 16 input registers to its outputs
-on ``o_dac_update``.
+on ``o_dac_update``. When a strobe is withheld (section 11), the next frame
+sent starts again at pair 0 on every stream, after the beat left offered
+from the dropped frame, if any, has been accepted.
 
 No beat and no strobe is sent until the calibration-valid flag is set
 (section 7.4). From the first frame whose fan-out cycle follows that, a frame
@@ -327,6 +354,19 @@ swing per segment in codes. The tests use ``s <= 1024`` codes,
 by 0.005 codes. Every code is then within 1 LSB, and a code differs from the
 round-to-nearest value only when the exact value lies within that error of a
 rounding boundary.
+
+The taps cancel a board line filter with one pole ``p`` per electrode when
+``f0 = 1 / (1 - p)`` and ``f1 = -p / (1 - p)``. Passed through a filter of unit
+gain at DC with ``p = -f1 / f0``, the codes of every frame must give the
+planned voltage ``gain * h + offset`` of the electrode, with ``h`` the spline at
+the exact position and no pre-emphasis, within 0.55 LSB. Rounding to 16 bits
+after the taps adds at most 0.5 LSB and the arithmetic 0.005, which the
+filter passes with a gain of at most 1, and the Q16.8 coefficients differ
+from the unrounded spline by at most 0.008 codes. The tests use taps that sum
+to exactly one, which makes the filter the exact inverse of the taps, and
+``p <= 0.5`` follows from ``|f0| + |f1| <= 3``. A code without history or a clamped code enters the
+filter as an unshaped step, so its electrode is not compared in that frame
+and the 23 after it, leaving less than ``2^-25`` of the step (0.002 LSB).
 
 5 Tables
 ========
@@ -509,12 +549,46 @@ Writing ``CTRL.RUN`` while the sequencer is halted starts the program at
 numbers, and sets the cursor to the current tick plus the issue latency of
 12 ticks. Straight-line code issues one instruction per cycle, and a taken
 branch costs at most three cycles. Lane commands, readout windows and TTL
-events carry the cursor as their timestamp and pass through a two-entry
-command buffer per unit (lanes, windows, TTL) in the sequencer into the
-queue of their unit. The sequencer stalls while that buffer is full, which
-happens when the unit's queue has been full for two commands. A command that leaves the
-sequencer with a timestamp below the current tick is late: it is still
-issued, ``LATE_CMD`` is posted and the late count is incremented.
+events carry the cursor as their timestamp.
+
+Each of the three kinds of command has its own command buffer in the
+sequencer. The buffer is one FIFO of two entries, shared by every lane,
+channel or TTL channel of its unit. A command leaves its buffer in issue
+order, at the earliest in the cycle after it is issued, as soon as its own
+lane, channel or TTL channel has room. The command at the head of a buffer
+therefore holds up every later command of its kind, including those for
+other targets. While a buffer holds two commands, the sequencer stalls on
+the next command of that kind, and commands of the other kinds already
+buffered keep leaving. The table below gives the commands that one target
+can hold, and the command that stalls the sequencer when a program sends
+commands of one kind to one idle target and nothing else.
+
+.. list-table:: Command capacity
+   :header-rows: 1
+
+   * - Kind
+     - Held by the target
+     - Held by the buffer
+     - Sequencer stalls on
+   * - Lane commands
+     - 3 per lane, one staged and two queued (section 8.1)
+     - 2
+     - The 6th
+   * - Readout windows
+     - 2 per channel, each until its result is posted (section 8.4)
+     - 2
+     - The 5th
+   * - TTL events
+     - 4 per TTL channel (section 8.6)
+     - 2
+     - The 7th
+
+The stalled instruction issues in the cycle after the head of its buffer
+leaves. A command is late when it leaves its buffer in a tick later than
+its timestamp. It is still delivered, ``LATE_CMD`` is posted with the
+unit's index and the late count is incremented. A command is checked when it
+leaves the buffer, not when it is issued, so a command issued on time turns
+late when its target stays full past its timestamp.
 
 A wait resolves in the cycle that the sequencer sees its condition, and sets
 the cursor to that tick plus 12 (the issue latency). A wait until time
@@ -523,23 +597,57 @@ rising edge of the synchronized trigger sets a pending flag, and one wait for
 the trigger consumes it.
 
 Writing ``CTRL.HALT`` stops the sequencer after the instruction in progress.
-An instruction that is blocked on a wait or a full queue is abandoned, and
-``SEQ_PC`` then shows it. ``SEQ_PC`` shows the instruction being executed.
-Commands already in a unit's queue stay queued. ``CTRL.RUN`` is ignored while
-the sequencer runs or an abort is active. A pending trigger survives
-``CTRL.RUN``. LOOP on a counter that is already zero wraps it to
-``2^32 - 1`` and jumps.
+An instruction that is blocked on a wait or a full command buffer is
+abandoned, and ``SEQ_PC`` then shows it. ``SEQ_PC`` shows the instruction
+being executed. A halt drops no command. Commands already issued stay in
+the command buffers and in the queues of their units, leave the buffers as
+their targets make room, and are checked for lateness when they leave. Only
+an abort empties the buffers, and their commands are then dropped without a
+late check (section 11). ``CTRL.RUN`` is ignored while the sequencer runs or
+an abort is active. A pending trigger survives ``CTRL.RUN``. LOOP on a
+counter that is already zero wraps it to ``2^32 - 1`` and jumps.
 
 6.2 Windows and results
 -----------------------
 
-The sequencer numbers the windows it opens on each channel, 1 for the first
-after ``CTRL.RUN``, modulo 256. A wait, branch or arm names a window by
-channel and by a back-reference ``back``: 0 is the latest window opened on the
-channel, 1 the one before it, and so on. The named window number is
-``latest - back``, resolved when the instruction executes. Each channel keeps
-four result entries, so a back-reference of 4 or more always names an
-overwritten window.
+The sequencer numbers the windows it issues on each channel, 1 for the first
+after ``CTRL.RUN``, modulo 256. A window is issued when its WINDOW instruction
+executes, which can be well before it leaves the window buffer and opens. A
+wait, branch or arm names a window by channel and by a back-reference
+``back``: 0 is the latest window issued on the channel, 1 the one before it,
+and so on. The named window number is ``latest - back``, resolved when the
+instruction executes.
+
+Each channel keeps four result entries, and a window takes the entry of the
+window issued four before it on its channel. Let ``n`` be the number of
+windows issued on the channel since ``CTRL.RUN`` when the wait, branch or arm
+executes, counting those still in the window buffer. The named window is
+overwritten when ``back >= 4``, because the window issued four after it has
+taken its entry or will take it when it leaves the buffer. It was never
+issued in this run when ``back >= n``. Either way the named window is lost,
+and ``RESULT_LOST`` is posted with the channel whatever its result entry
+holds. The outcome for each back-reference is listed below.
+
+.. list-table:: Back-references
+   :header-rows: 1
+
+   * - ``back``
+     - Windows issued on the channel since ``CTRL.RUN``
+     - Outcome
+   * - 0 to 3
+     - More than ``back``
+     - Window ``latest - back`` is named, and its decision is awaited
+   * - 0 to 3
+     - ``back`` or fewer
+     - Lost, never issued in this run
+   * - 4 to 255
+     - Any
+     - Lost, overwritten
+
+For example, after windows 1 to 5 have been issued on a channel, ``back = 4``
+names window 1 and is lost even while window 5 is still in the window buffer
+and window 1's entry still shows its decision. After one window, ``back = 200``
+is lost, and so is ``back = 1``.
 
 6.3 Instruction set
 -------------------
@@ -614,10 +722,11 @@ be zero.
 
 The result codes used by BRANCH masks and in result records are 2 BRIGHT,
 3 DARK, 4 UNDECIDED, 5 TIMEOUT and 6 ABORTED. An undefined opcode posts
-``ILLEGAL_INSTR`` with the low 8 bits of its index and halts. A wait, branch
-or arm whose named window has been overwritten in the result register file
-posts ``RESULT_LOST`` with the channel and halts the sequencer (or, for an
-arm, disarms the lane).
+``ILLEGAL_INSTR`` with the low 8 bits of its index and halts. A wait or branch
+that names a lost window (section 6.2) posts ``RESULT_LOST`` with the channel
+and halts the sequencer. An arm that names a lost window is issued as usual,
+and its lane posts ``RESULT_LOST`` with the channel and drops the arm
+(section 8.3).
 
 7 Host memory and DMA
 =====================
@@ -659,12 +768,52 @@ pointer is left unchanged, so a partly loaded bank never plays.
 7.4 Bank swap and calibration valid
 -----------------------------------
 
+Every word of a load passes a fixed pipeline of registers on its way to
+its table memory, and is written there at most 4 cycles after its read beat
+is accepted. A load is complete in the cycle after the write of its last word,
+which is 5 cycles after its last read beat is accepted. Only then does it
+leave the queue and count in ``DMA_STATUS``, so ``STATUS.DMA_BUSY`` falls and
+``IRQ_STATUS.DMA_DONE`` is set only when every word of the queue's loads is in
+its memory. A failed load ends in the same way, after the words taken before
+the error. ``CTRL.RUN`` written after ``DMA_DONE`` of an instruction load
+therefore runs the loaded program.
+
 A swap at the head of the queue is applied at the first sample point at
-which no lane references the fill bank, after every earlier descriptor has
-completed. ``P`` then toggles, ``IRQ_STATUS.SWAP`` is set, and lanes that stage
-afterwards use the new bank, while lanes already playing finish on the old
-one. A lane references a bank from the cycle it starts staging until the end
-of its settle frame, or until its staged command is dropped.
+which no lane references the fill bank and no table write is in flight,
+after every earlier descriptor has completed. A swap that directly follows a
+load is therefore applied at the earliest at a sample point 6 cycles after
+the load's last read beat is accepted. ``P`` then toggles, ``IRQ_STATUS.SWAP``
+is set, and lanes that stage afterwards use the new bank, while lanes
+already playing finish on the old one. A lane references a bank from the
+cycle it starts staging until the end of its settle frame, or until its
+staged command is dropped. A settle frame ends before the next sample point,
+so a swap that waits for it is applied at that sample point.
+
+Coefficients, segments, descriptors and calibration are all read from the
+bank that the lane latched. Calibration is kept per electrode, and an
+evaluated electrode takes it from the bank of the lane that owns the
+electrode in that frame, so within one frame the electrodes of a lane on the
+old bank and those of a lane on the new bank use different calibration, and
+no frame of one lane mixes the two. A ramp frame (section 11) takes every
+electrode's calibration from ``P`` as it is after the swaps of its sample
+point.
+
+A lane starts to reference only the playing bank, and table writes in flight
+only go to the fill bank. The fill bank becomes playing only through a swap,
+which waits until no write is in flight, so no lane ever reads a word that is
+still on its way. A lane starts staging at a sample point when its command
+leaves the sequencer in that tick, or when its previous command starts or
+takes effect there. A lane that starts staging at the sample point at which a
+swap is applied latches the bank before the swap, and a lane that starts
+staging one tick later latches the new bank. The first lane then references
+the new fill bank, and the next load into that bank waits at the head of the
+queue until the reference ends.
+
+A load that waits for a reference to end also waits until no code of the
+lane's last frame is still being computed from that bank. After a settle
+frame ``F`` it starts at the earliest at tick ``16(F + 2) + 1``, and after a
+dropped staged command at the earliest in the cycle after the next sample
+point.
 
 The calibration-valid flag is cleared by reset. It is set by the first swap
 whose new playing bank has received a complete calibration load since reset.
@@ -677,19 +826,58 @@ an abort holds every code.
 8.1 Lane commands
 -----------------
 
-Each lane has a command queue of two entries, and the sequencer stalls on a
-command for a lane whose queue is full. A lane takes the next command from
-its queue when it has no command staged. It latches ``P`` as its bank, reads
-the descriptor, stages the trajectory and the start location, and requests
-its resource set. The command starts at the first sample point that is at or
+Each lane has a command queue of two entries. A lane takes the next command
+from its queue when it has no command staged, so it holds at most three
+commands, one staged and two queued. A staged command leaves the lane when
+it starts, when it takes effect (a release), and when it is refused or
+dropped. A command for a lane whose queue is full waits in the sequencer's
+lane buffer and holds up the lane commands behind it (section 6.1).
+
+A lane that takes a command latches ``P`` as its bank, reads the
+descriptor, stages the trajectory and the start location, and requests its
+resource set. The command starts at the first sample point that is at or
 after its timestamp, after staging and the grant, and after the lane's
 previous primitive has passed its settle frame.
 
-Commands of one lane are carried out in order, and staging of a command
-completes within 32 cycles of the lane taking it. A lane may stage its next
-command while it plays, but it is granted nothing at a boundary where it
-still evaluates its previous primitive, unless it starts there, because new
-electrodes would otherwise be evaluated with the old primitive's rows.
+Commands of one lane are carried out in order. Let ``L`` be the tick in which
+a command leaves the sequencer for a lane that has an empty queue and nothing
+staged. The command is then ready to start at the first sample point ``S`` with
+``S >= L + K``, so it starts at the first sample point that is at or after both
+its timestamp and ``L + K``, once it is granted and the previous primitive has
+passed its settle frame. A command that leaves one tick later than ``S - K``
+misses the arbiter's request snapshot in phase 2 of the frame before ``S`` and
+starts 16 ticks later at the earliest. ``K`` depends on the number of
+descriptor words read, as listed in the table below.
+
+.. list-table:: Staging time
+   :header-rows: 1
+
+   * - Command
+     - Descriptor words read
+     - ``K`` (ticks)
+   * - ``LANE_START``, ``MERGE``
+     - 3
+     - 22
+   * - ``SPLIT``
+     - 4
+     - 23
+   * - ``LANE_ARM``
+     - 6 (two candidates)
+     - 25
+
+For example, a ``LANE_START`` that directly follows a ``WAIT_TIME`` resolving
+at tick ``W`` leaves the sequencer at ``W + 2`` with timestamp ``W + 12``, and
+starts at the first sample point at or after ``W + 24``. An arm also waits for
+its decision (section 8.3). The figures hold when no other lane reads a
+descriptor and no table write reaches the bank being read. Descriptors are
+read for one lane at a time, in round-robin lane order, and a table write to
+the bank being read takes the read port for its cycle, so either can delay
+staging further.
+
+A lane may stage its next command while it plays, but it is granted nothing
+at a boundary where it still evaluates its previous primitive, unless it
+starts there, because new electrodes would otherwise be evaluated with the
+old primitive's rows.
 ``LANE_RELEASE`` is timestamped like a start and takes effect at the first
 sample point at or after its timestamp once the previous primitive has passed
 its settle frame.
@@ -736,11 +924,16 @@ A request with no wait edges is granted. A resource that the requester holds
 never blocks it, so two ions in a convoy never block each other. The
 wait-for relation is evaluated every frame. A cycle in it raises ``DEADLOCK``
 once, with the cycle's lanes as a bit mask in the index, and grants nothing
-to those lanes. Each waiting request also counts frames, and at
-``ACQUIRE_TIMEOUT`` frames (0 disables) it is dropped with
-``ACQUIRE_TIMEOUT``. Only frames in which the lane could have been granted
-are counted. The owner map stores one lane per electrode and junction,
-so each has at most one owner in every frame.
+to those lanes. The fault is raised before the sample point that ends the
+frame in which the cycle is first found. When the previous ``DEADLOCK`` of
+the arbiter has not yet been posted, it is raised instead in the first later
+frame in which the cycle still stands. A cycle whose lanes were all on a
+cycle in the previous frame is not raised again. Each waiting request also
+counts frames, and in the frame in which its count reaches
+``ACQUIRE_TIMEOUT`` (0 disables) it is dropped with ``ACQUIRE_TIMEOUT``
+instead of being granted. Only frames in which the request is eligible and
+has a wait edge are counted. The owner map stores one lane per electrode and
+junction, so each has at most one owner in every frame.
 
 8.3 Arm, split and merge
 ------------------------
@@ -750,10 +943,25 @@ resource sets. When the named window's decision is BRIGHT it starts
 candidate ``b``, and when it is DARK candidate ``c``, at the first sample point
 after both the decision and the grant. The start releases what only the
 other candidate needed. Any other result disarms the lane, posts
-``ARM_NO_DECISION``, and the lane keeps what it holds. When the named result
-entry already holds a newer window, the decision is lost and the lane is
-disarmed the same way. A decision broadcast in the last cycle of a frame
-still starts the lane at the next sample point.
+``ARM_NO_DECISION``, and the lane keeps what it holds. A decision broadcast
+in the last cycle of a frame still starts the lane at the next sample point.
+
+The decision is lost when the arm names a lost window (section 6.2), or when
+the named result entry holds a newer window of the channel, whose number is 1
+to 127 above the named one modulo 256. The sequencer finds the first when it
+issues the arm and marks the lane command, so the entry is not consulted for
+it. The second arises after the arm is issued, when the window issued four
+after the named one leaves the window buffer and takes the entry. The lane
+checks the arm for a loss once its descriptors have been read, before it
+requests any resource, and again in every cycle while it waits for the
+decision. A lost decision raises ``RESULT_LOST`` with the channel as its index
+and disarms the lane, which keeps what it holds and takes its next command.
+``ARM_NO_DECISION`` is not posted for it. The fault is raised at that check,
+even while the trajectory and start location are still being staged, and
+does not wait for the arm's timestamp, a grant or the end of any window. An
+arm that is refused at the check (section 8.2) raises ``ILLEGAL_LANE`` only.
+An entry that still holds an older window is not a loss, and the lane waits,
+because the named window's pending mark may not be visible yet.
 
 A split names a partner lane, which must be IDLE with an empty queue.
 Commands to the partner are refused with ``ILLEGAL_LANE`` until the split's
@@ -768,20 +976,68 @@ to the survivor with its electrodes.
 8.4 Readout windows and gating
 ------------------------------
 
-A window command opens at the first frame whose sample point is at or after
-its timestamp and lasts its length in frames. Each channel holds one open
-window and one waiting window, and the sequencer stalls on a third. The gate
-of frame ``f`` on channel ``ch`` is open while the window is open, the zone's
-lane has its frame-``f`` position inside ``[x_lo, x_hi]`` (both ends inclusive)
-and ``|v| < v_max``.
+A channel holds two windows. A window takes a place in its channel when it
+leaves the sequencer, and gives it up in the cycle in which the channel
+posts its result, so a window waiting at the head of the sequencer's window
+buffer can leave in that cycle. A window opens in the first frame ``F``
+whose sample point ``16F`` is at or after its timestamp and later than the
+tick in which it left the sequencer, and in which the channel's other
+window is not open. It then lasts its length in frames. A window is open
+from its first frame through its last, or until its result is posted when
+it decides earlier, and a result posted by tick ``16F + 3`` lets the other
+window open in frame ``F``. Windows of one channel open in issue order.
+
+A window keeps its place after its last frame ``L`` until its last interval
+has been counted and decided, which is by tick ``16L + 61 + g`` on a
+channel with gate delay ``g`` (section 8.5). Windows shorter than that can
+hold both places after they have ended, and a third window then leaves the
+buffer only when the first is decided.
+For example, with ``g = 0``, one-frame windows issued early and stamped for
+frames ``F``, ``F + 1`` and ``F + 2`` open in frames ``F``, ``F + 1`` and
+``F + 4``, and the third is late.
+
+The gate of frame ``f`` on channel ``ch`` is open while the window is open,
+the zone's lane has its frame-``f`` position inside ``[x_lo, x_hi]`` (both
+ends inclusive) and ``|v| < v_max``.
+
+Detector pulses are active high. A pulse is high for at least 4 ns, and its
+channel stays low for at least 4 ns before the next pulse, so the rising
+edges of one channel are at least 8 ns apart. Both times are longer than two
+clock periods, so every pulse is sampled high and every gap sampled low by
+at least two clock edges, and each pulse gives exactly one synchronized
+edge. Shorter pulses or gaps can be lost or merged.
+
+A pulse whose rising edge is first sampled high by the clock edge that ends
+tick ``n`` is seen at tick ``n + 3``, after a two-flop synchronizer and a
+registered edge detector. The edge that first samples a pulse depends on its
+phase to the clock, and on the flop for a rising edge close to a clock edge,
+which is why the rule is stated by that clock edge.
+A rising edge that falls inside the setup and hold window of the first
+synchronizer flop may be taken by either of the two clock edges around it,
+so such a pulse can be seen one tick later than its phase suggests.
 
 The counting interval of frame ``f`` is ticks ``[16f + 41 + g, 16f + 57 + g)``,
 where ``g`` is the channel's gate delay, latched when the window opens. A
 window's first interval begins no earlier than the end of the channel's
-previous interval. A detector pulse whose rising edge is first sampled high
-by the clock edge that ends tick ``n`` counts at tick ``n + 3``, and is counted
-once, in the interval that contains that tick, when that interval's gate is
-open. Pulses and gaps are at least 4 ns wide.
+previous interval, and the ticks before that begin count nothing. A pulse
+seen at tick ``t`` is counted once, in the interval that contains ``t``, and
+only when that interval's gate is open. A pulse seen at ``16f + 41 + g`` is
+the first of frame ``f``, one seen at ``16f + 56 + g`` is the last, and one
+seen at ``16f + 57 + g`` belongs to frame ``f + 1``, where it is not counted
+if the window has no such frame or its gate is closed. Pulses seen outside
+the intervals of an open window, after the window was aborted, or in the
+rest of an interval that was in progress when its window decided are not
+counted.
+
+Every counted pulse adds one to the channel's ``ZONE_COUNT`` register
+(section 9.2). A pulse seen at tick ``t`` is included in every read of
+``ZONE_COUNT`` whose address is accepted at tick ``t + 1`` or later, and in
+no read accepted earlier. A decision or an abort never takes back a pulse
+already counted. The pulses of an interval in progress at an early decision
+that were seen before the cycle in which the result is posted stay counted,
+although they never reach the SPRT. When an abort takes effect at sample
+point ``16F`` (section 11), pulses seen up to tick ``16F + 1`` are counted
+and later ones are not.
 
 8.5 SPRT and results
 --------------------
@@ -831,7 +1087,8 @@ The AXI4-Lite slave has one outstanding transaction per channel. The write
 address and write data channels may arrive in either order. Byte strobes are
 ignored: every write writes the whole register. A read of an unmapped
 address returns zero with SLVERR, and a write to one is answered with SLVERR
-and has no effect. A read and a write in the same cycle are independent, and
+and has no effect. A write to a read-only register is answered OKAY and has
+no effect. A read and a write in the same cycle are independent, and
 a read of an address being written in that cycle returns the old value.
 
 Shadowed registers are written to a shadow copy and read back from it. A
@@ -861,7 +1118,7 @@ shadowed register.
    * - 0x0004
      - CTRL
      - WO
-     - 0 RUN, 1 HALT, 2 ABORT, 3 ABORT_CLEAR, 4 COMMIT, 5 CLAMP_CLEAR
+     - 0 RUN, 1 HALT, 2 ABORT, 3 ABORT_CLEAR, 4 COMMIT, 5 CLAMP_CLEAR, 6 TICK_LOAD (ignored unless HALTED, section 3.1)
    * - 0x0008
      - STATUS
      - RO
@@ -890,6 +1147,14 @@ shadowed register.
      - TICK_HI
      - RO
      - Latched tick 63:32
+   * - 0x0024
+     - TICK_LOAD_LO
+     - RW
+     - Tick 31:0 for ``CTRL.TICK_LOAD`` (bits 4:0 stored, not loaded)
+   * - 0x0028
+     - TICK_LOAD_HI
+     - RW
+     - Tick 63:32 for ``CTRL.TICK_LOAD``
    * - 0x0030
      - DMA_ADDR_LO
      - RW
@@ -937,7 +1202,7 @@ shadowed register.
    * - 0x0064
      - CLAMP_COUNT
      - RO
-     - 15:0 clamped codes
+     - 15:0 clamped codes since reset, saturating at 65,535 (section 10.1)
    * - 0x0068
      - LATE_COUNT
      - RO
@@ -994,6 +1259,10 @@ shadowed register.
      - ZONE_GATE_DELAY
      - RW Sh
      - 7:0 ``g`` in cycles
+   * - 0x1030 + 64ch
+     - ZONE_COUNT
+     - RO
+     - Pulses counted on channel ``ch`` since reset (section 8.4), 32 bits, wrapping
    * - 0x2000 + 8ch
      - TTL_DELAY
      - RW Sh
@@ -1043,7 +1312,7 @@ below.
    * - 6
      - RESULT_LOST
      - channel
-     - A wait, branch or arm names an overwritten window
+     - A wait, branch or arm names a lost window (section 6.2, 6.3, 8.3)
    * - 7
      - ILLEGAL_LANE
      - lane
@@ -1088,6 +1357,53 @@ below.
      - LATE_TTL
      - TTL channel
      - A TTL event is queued after its due tick
+
+A fault starts an abort when it is accepted from its source, so a fault that
+the full queue drops still starts an abort when its bit in ``ABORT_ENABLE``
+is set.
+
+10.1 Clamp records
+------------------
+
+A code is clamped when the window clamp or the step clamp of section 4.5
+changes it in a frame in which its electrode is evaluated. Ramp steps are
+never clamps. Every clamped code of electrode ``e`` is recorded in the three
+places listed below.
+
+.. list-table:: Clamp records
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Record
+     - Effect of one clamped code of electrode ``e``
+   * - ``CLAMP_COUNT``
+     - Incremented by one, whether or not a fault is posted. It saturates at
+       65,535 and is cleared only by reset.
+   * - ``CLAMP_STICKY`` bit ``e``
+     - Set. ``CTRL.CLAMP_CLEAR`` clears it, except while a clamp fault of
+       ``e`` is still waiting inside the block (see below).
+   * - Fault queue
+     - One fault with index ``e`` when bit ``e`` was clear before the clamp:
+       ``WINDOW_CLAMP`` when the window clamp changed the code, and
+       ``STEP_CLAMP`` otherwise. No fault when the bit was set.
+
+A clamp fault waits inside the block until the fault arbiter accepts it,
+which takes several cycles when many electrodes clamp at once, and enters
+the fault queue in the next cycle. A ``CTRL.CLAMP_CLEAR`` written during
+that wait leaves bit ``e`` set, so the next clamp of ``e`` is counted but
+posts no second fault, and software reads the waiting fault before it can
+clear the bit. A clear and a clamp of the same electrode in the same cycle
+act as the clear followed by the clamp. Every rise of a sticky bit
+therefore posts exactly one clamp fault, and no clamp fault is ever merged
+with another.
+
+When the fault queue is full, a clamp fault is dropped like any other fault
+and the dropped count of ``FAULT_INFO`` is incremented (saturating at
+65,535). The sticky bit stays set and ``CLAMP_COUNT`` is still incremented.
+A dropped fault has left the block, so a later ``CTRL.CLAMP_CLEAR`` clears
+the bit, and software that sees dropped faults finds the electrodes in
+``CLAMP_STICKY``. Clamp faults of different electrodes are posted in no
+specified order.
 
 11 Abort and underrun
 =====================
@@ -1171,6 +1487,8 @@ the table below.
      - Applied in issue order, so the later level shows
    * - A swap and a lane staging at one sample point
      - The lane latches the bank before the swap
+   * - A swap and the end of a settle frame on the fill bank at one sample point
+     - The swap is applied, and a lane that starts staging in the next tick latches the new bank
    * - ``CTRL.ABORT_CLEAR`` before abort-done
      - Ignored
    * - A load into the instruction memory while running

@@ -50,6 +50,13 @@ is set while ``phase`` is 0 and ``fanout`` while ``phase`` is 1. Frame ``F``
 has its sample point at tick ``16F`` and its fan-out cycle ``c0`` at tick
 ``16F + 1``. Every unit takes the frame number from ``tick[63:4]``.
 
+``tick_load`` from bcy_regs is a one-cycle pulse, sent only while the
+sequencer is halted. In the next cycle the timebase shows ``tick[63:5]``
+from ``tick_load_value`` and keeps counting ``tick[4:0]``, so the phase and
+the frame parity that bcy_dacout uses for its frame buffers never jump.
+Units that derive a tick from ``tick`` over registers (the lead tick of
+bcy_ttl, the next sample point of bcy_junction) follow two cycles later.
+
 The fixed frame schedule is given in the table below, in cycles after ``c0``.
 
 .. list-table:: Frame schedule
@@ -182,6 +189,19 @@ and index). A fault is held until accepted. bcy_fb accepts at most one fault
 per cycle in source order, round robin, and stamps it with the frame number
 of the cycle it was accepted.
 
+Each lane of bcy_junction holds at most one fault, with its code and index,
+and takes no command while it waits. The index is the lane, except for
+``RESULT_LOST`` of an arm, whose index is the arm's channel. bcy_junction
+offers a deadlock first, then acquire timeouts, then lane faults, lowest lane
+first.
+
+Each bcy_post pipeline keeps one pending clamp fault per electrode, and the
+lowest pipeline with a pending fault moves it into the output register of
+bcy_post. ``clamp_clear`` clears the sticky bit of every electrode except
+those with a pending fault or the fault in the output register that bcy_fb
+has not accepted. Because a fault is raised only when the sticky bit is
+clear, an electrode has at most one clamp fault waiting in bcy_post.
+
 7 Result entries
 ================
 
@@ -189,3 +209,167 @@ bcy_seq marks a window pending with ``pend_valid`` in the cycle its window
 command is accepted, and bcy_fb shows the pending entry on ``results`` in the
 next cycle. A wait, branch or arm therefore never judges an entry earlier
 than two cycles after the window it names was issued.
+
+A back-reference can be judged stale without its entry. bcy_seq keeps a
+count per channel of the windows issued since ``CTRL.RUN``, saturating at
+four, and sets ``exec_stale_r`` when the back-reference is at least that
+count. A stale wait or branch posts ``RESULT_LOST`` at once. A stale arm
+is issued with ``arm_stale`` set in its ``lane_cmd_t``, and the lane drops
+it with ``RESULT_LOST`` at its check, whatever the entry holds. The lane's
+own entry compare is modulo 256, so it cannot tell a reference far back
+from a recent one, and before the window that reuses an entry leaves the
+window buffer, the entry still holds the named window.
+
+8 Table write bus
+=================
+
+8.1 Stages
+----------
+
+The DMA writes at most one table word per cycle, and the table write bus
+(``tbl_wr_t``) has no backpressure. A word passes the register stages listed
+below on its way from the read channel to its memory. Every stage resets its
+valid bit. An entry stage passes only the writes to its own unit's table,
+and a group copy only the words addressed to its group.
+
+.. list-table:: Table write stages
+   :header-rows: 1
+
+   * - Stage
+     - Placed in
+     - Drives
+   * - Bus register
+     - bcy_regs_dma (``tbl_wr_r``)
+     - The output stage
+   * - Output stage
+     - bcy_regs_dma (``u_bus_out``), where the bus leaves bcy_regs
+     - The five entry stages
+   * - Entry stage
+     - bcy_seq_fetch, bcy_junction_fetch, bcy_traj, bcy_horner, bcy_post
+     - Descriptor and segment macros (8 each), calibration registers, group copies
+   * - Group copy
+     - bcy_seq_fetch (4 copies), bcy_horner (16 copies)
+     - 8 instruction macros, or the 4 coefficient macros of one pipeline
+
+The instruction memory is built as four groups of 2,048 words, each behind
+its own RAM wrapper and group copy. A fetch reads the group named by
+``pc[13:12]``, and the read data is selected by that group one cycle later.
+
+The table below gives the cycle, counted from the cycle in which the read
+beat is accepted, in which each table's memory is written.
+
+.. list-table:: Write latency
+   :header-rows: 1
+
+   * - Table
+     - Written in cycle
+   * - Instructions, coefficients
+     - 4
+   * - Trajectory segments, primitive descriptors, calibration
+     - 3
+
+8.2 Writes in flight
+--------------------
+
+The DMA follows the bus register with a valid shift register of
+``TBL_WR_STAGES`` bits (3), the depth of the deepest path. A load leaves the
+queue, counts as completed and lets ``STATUS.DMA_BUSY`` fall only when the bus
+register and every bit of this shift register are clear, and a swap applies
+only under the same condition. The shorter paths are then empty as well.
+``TBL_WR_STAGES`` must be raised with any stage added on the bus. bcy_horner
+and bcy_seq_fetch check their own depth against it when the simulator
+elaborates them, and their assertions check that each write arrives after
+exactly that depth.
+
+A lane latches the playing bank when it takes its command, and loads into
+the playing bank are refused, so every write in flight goes to the fill bank.
+The fill bank becomes playing only through a swap, which waits for the
+writes to drain. The assertion ``a_flight_fill_bank`` in bcy_regs_dma checks
+at every stage that a banked write in flight goes to the fill bank and that
+no lane references that bank.
+
+8.3 Bank swap
+-------------
+
+bcy_regs_dma checks a swap in two steps. At a sample point it arms the swap
+when the swap is at the head of the queue and no write is in flight. In the
+fan-out cycle that follows it applies the swap if no lane then references
+the fill bank. A lane whose settle frame ended at the sample point has
+dropped its reference by the fan-out cycle, so the swap is not held back a
+frame by it. The two bank signals that leave bcy_regs are listed below.
+
+.. list-table:: Bank signals
+   :header-rows: 1
+
+   * - Signal
+     - Taken by
+     - Value in the fan-out cycle of a swap
+   * - ``bank``, ``cal_valid``
+     - bcy_post, bcy_dacout and the status register, at the fan-out cycle
+     - After the swap
+   * - ``stage_bank``
+     - bcy_junction, when a lane takes a command
+     - Before the swap
+
+A lane that takes its command in the fan-out cycle started staging at the
+sample point, so it latches the bank from before the swap (interface
+datasheet, section 7.4). ``a_swap_on_time`` checks that a swap is not applied later than this,
+and ``a_stage_bank_stable`` that ``stage_bank`` holds through the sample
+point and the fan-out cycle.
+
+A lane's settle frame is still in the post pipelines until 14 cycles after
+the sample point that ends its reference, and its last calibration reads
+come from the lane's bank. A load therefore treats a bank as referenced
+until the first sample point at which no lane references it
+(``ref_hold_r``). The assertion ``a_cal_write_unread`` in bcy_post checks
+that no calibration write reaches a bank that a record in flight still
+reads, between its filter read and its limit read.
+
+9 Command buffers
+=================
+
+bcy_seq sends lane commands, windows and TTL events through one
+bcy_seq_cmdq each. A buffer is a head register that drives the port and a
+skid register behind it. The full flag is the skid register's valid bit, so
+the stall of the execute stage never depends on a ready input in the same
+cycle, and an instruction stalled on a full buffer retires in the cycle
+after the head is accepted. Only ``abort`` flushes a buffer. A halt leaves
+it to drain.
+
+Every ready input depends on the target of the command at the head, as
+listed in the table below, so one full target holds up its whole buffer.
+
+.. list-table:: Command ready
+   :header-rows: 1
+
+   * - Port
+     - Ready while
+   * - ``lane_cmd``
+     - The named lane's queue in bcy_junction_lane holds fewer than two commands
+   * - ``win_cmd``
+     - The named channel of bcy_readout_chan has a free context and no abort
+       is active. A context is freed in the cycle its result leaves the channel
+   * - ``ttl_evt``
+     - The named channel of bcy_ttl holds fewer than four events and its
+       late-fault FIFO has room, or an abort is active
+
+bcy_seq_fault compares each accepted command's timestamp with the tick of
+its accept cycle, in two halves over that cycle and the next. Late faults of
+one unit are counted rather than queued. Issue to a unit stops while it owes
+248 faults to the fault port, which keeps the count from wrapping.
+
+10 Photon counts
+================
+
+A context of bcy_readout_chan adds an edge to its interval with
+``count_en``. The gate of the interval's frame is at the closing tap
+``tap_r`` once the frame push inside the interval has passed, and one tap
+lower before it. ``tap_rem_r`` holds the low four bits of ``TAP_BASE + g``,
+so slot ``s`` reads the closing tap when ``s + tap_rem_r`` is at least 15.
+An edge counted under an open gate raises ``count_inc`` in the next cycle,
+and bcy_readout adds it to the channel's 32-bit counter one cycle later.
+bcy_regs selects one of the 32 counters by ``rd_addr[10:6]`` in the cycle
+after the address handshake, in the same stage as the other read-only
+registers. A pulse seen at tick ``t`` is therefore in the counter from tick
+``t + 2`` and in every read whose address is accepted at tick ``t + 1`` or
+later.
