@@ -67,5 +67,11 @@ equiv_cmd = EQUIV=$(EQUIV) SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_BUDGET=$(EQUIV_BUD
 gl_cmd = $(SIM) sim --top $(2) -nospecify --threads 2 rtl/bcy_pkg.sv \
          $(GL_MODELS) rtl/sim/fakeram7_256x256.sv $(1) $(3)
 
+# Run the top-level testbench $(2) with seed $(3) on netlist $(1), checking
+# at the ports only; $(4) holds the testbench files and plusargs
+gl_tb_cmd = $(SIM) sim --top $(2) --seed $(3) -nospecify --threads 2 \
+            +define+TB_PORTS_ONLY rtl/bcy_pkg.sv $(GL_MODELS) \
+            rtl/sim/fakeram7_256x256.sv $(1) $(4)
+
 # Start every register of bcy_top from a random value
 sim_random_init = --two-state=random:$(1) --two-state-module bcy_top
