@@ -57,10 +57,10 @@ int         bcy_model_reg_count(void);
 int         bcy_model_reg_op(int index, int *kind, int *addr, int *data,
                              int *mask, int64_t *value);
 
-/* Detector and trigger pulses, rising and falling edge mid-cycle of a tick */
+/* Detector and trigger pulses, edge times in ps from the start of tick 0 */
 int         bcy_model_pulse_count(void);
-int         bcy_model_pulse(int index, int *channel, int64_t *rise_tick,
-                            int64_t *fall_tick);
+int         bcy_model_pulse(int index, int *channel, int64_t *rise_ps,
+                            int64_t *fall_ps);
 
 /* ============================================================================
  * Expected outputs
@@ -71,6 +71,7 @@ int         bcy_model_pulse(int index, int *channel, int64_t *rise_tick,
 int         bcy_model_code(int frame, int elec);
 int         bcy_model_evaluated(int frame, int elec);
 double      bcy_model_value(int frame, int elec);
+double      bcy_model_line(int frame, int elec);
 int         bcy_model_frame_active(int frame);
 int         bcy_model_clamped(int frame, int elec);
 
@@ -100,6 +101,16 @@ int         bcy_model_clamp_count(void);
 int         bcy_model_clamp_sticky(int word);
 int         bcy_model_late_count(void);
 int         bcy_model_aborted(void);
+
+/* ZONE_COUNT of a channel for a read accepted in tick, from the pulses
+ * counted for certain, and the pulses of an interval in progress at an
+ * early decision, which count only when seen before the result is posted
+ * (post_lo to post_hi) */
+int         bcy_model_zone_count(int channel, int64_t tick);
+int         bcy_model_zone_cond_count(void);
+int         bcy_model_zone_cond(int index, int *channel, int *window,
+                                int64_t *seen, int64_t *post_lo,
+                                int64_t *post_hi);
 
 /* Fault queue at the end of a run that popped nothing before it */
 int         bcy_model_fault_kept(void);

@@ -48,8 +48,8 @@ import "DPI-C" function int bcy_model_pulse_count();
 import "DPI-C" function int bcy_model_pulse(
   input  int     index,
   output int     channel,
-  output longint rise_tick,
-  output longint fall_tick
+  output longint rise_ps,
+  output longint fall_ps
 );
 
 // ============================================================================
@@ -65,6 +65,10 @@ import "DPI-C" function int bcy_model_evaluated(
   input int elec
 );
 import "DPI-C" function real bcy_model_value(
+  input int frame,
+  input int elec
+);
+import "DPI-C" function real bcy_model_line(
   input int frame,
   input int elec
 );
@@ -112,6 +116,19 @@ import "DPI-C" function int bcy_model_late_count();
 import "DPI-C" function int bcy_model_aborted();
 import "DPI-C" function int bcy_model_fault_kept();
 import "DPI-C" function int bcy_model_fault_dropped();
+import "DPI-C" function int bcy_model_zone_count(
+  input int     channel,
+  input longint tick
+);
+import "DPI-C" function int bcy_model_zone_cond_count();
+import "DPI-C" function int bcy_model_zone_cond(
+  input  int     index,
+  output int     channel,
+  output int     window,
+  output longint seen,
+  output longint post_lo,
+  output longint post_hi
+);
 
 // ============================================================================
 // Unit functions

@@ -225,6 +225,9 @@ module tb;
   logic        [   N_ELEC-1:0][     CODE_W-1:0]             applied;
   logic        [   N_ELEC-1:0][      FIR_W-1:0]             fir0;
   logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][ FIR_W-1:0] stream_fir0;
+  logic        [   N_ELEC-1:0][      FIR_W-1:0]             fir1;
+  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][ FIR_W-1:0] stream_fir1;
+  logic                                                     line_check;
 
   int unsigned                                              dac_mode;
   int unsigned                                              dac_stall_pct;
@@ -235,7 +238,9 @@ module tb;
   int unsigned                                              windows_within  [N_STREAMS];
   int unsigned                                              windows_beyond  [N_STREAMS];
   int unsigned                                              stall_max       [N_STREAMS];
-  real                                                      line_step_max   [N_STREAMS];
+  longint unsigned                                          line_compared   [N_STREAMS];
+  longint unsigned                                          line_over       [N_STREAMS];
+  real                                                      line_worst      [N_STREAMS];
 
   for (genvar t = 0; t < N_STREAMS; t++) begin : g_dac
     tb_dac_stream #(
@@ -255,7 +260,9 @@ module tb;
         .i_overrun_frame (overrun_frame),
         .i_overrun_enable(overrun_streams[t]),
         .i_fir0          (stream_fir0[t]),
-        .i_ready_tick    (dac_ready_tick)
+        .i_fir1          (stream_fir1[t]),
+        .i_ready_tick    (dac_ready_tick),
+        .i_line_check    (line_check)
     );
 
     always @(u_sb.withheld_event) begin
@@ -266,7 +273,9 @@ module tb;
       windows_within[t] = u_dac.windows_within;
       windows_beyond[t] = u_dac.windows_beyond;
       stall_max[t]      = u_dac.stall_max;
-      line_step_max[t]  = u_dac.line_step_max;
+      line_compared[t]  = u_dac.line_compared;
+      line_over[t]      = u_dac.line_over;
+      line_worst[t]     = u_dac.line_worst;
     end
   end
 
@@ -274,6 +283,7 @@ module tb;
   for (genvar e = 0; e < N_ELEC; e++) begin : g_applied
     assign applied[e]                            = dac_code[e%N_STREAMS][e/N_STREAMS];
     assign stream_fir0[e%N_STREAMS][e/N_STREAMS] = fir0[e];
+    assign stream_fir1[e%N_STREAMS][e/N_STREAMS] = fir1[e];
   end
 
   // ==========================================================================
@@ -309,6 +319,7 @@ module tb;
   win_cmd_t                  probe_win_cmd;
   zone_cfg_t   [  N_DET-1:0] probe_zone_cfg;
 
+`ifndef TB_PORTS_ONLY
   assign probe_dec_valid      = u_dut.dec_valid;
   assign probe_dec            = u_dut.dec;
   assign probe_go             = u_dut.lane_go;
@@ -327,6 +338,28 @@ module tb;
   assign probe_win_cmd_ready  = u_dut.win_cmd_ready;
   assign probe_win_cmd        = u_dut.win_cmd;
   assign probe_zone_cfg       = u_dut.zone_cfg;
+`else
+  // A netlist has none of these nets, so the checks and cover points that
+  // read them are left out and the probes rest at zero
+  assign probe_dec_valid      = '0;
+  assign probe_dec            = '0;
+  assign probe_go             = '0;
+  assign probe_pos            = '0;
+  assign probe_vel            = '0;
+  assign probe_loc            = '0;
+  assign probe_lane_ctx       = '0;
+  assign probe_lane_state     = '0;
+  assign probe_abort          = '0;
+  assign probe_bank           = '0;
+  assign probe_tbl_wr         = '0;
+  assign probe_lane_cmd_valid = '0;
+  assign probe_lane_cmd_ready = '0;
+  assign probe_lane_cmd       = '0;
+  assign probe_win_cmd_valid  = '0;
+  assign probe_win_cmd_ready  = '0;
+  assign probe_win_cmd        = '0;
+  assign probe_zone_cfg       = '0;
+`endif
 
   // ==========================================================================
   // Scoreboard and coverage
@@ -346,7 +379,8 @@ module tb;
       .i_abort    (probe_abort),
       .i_bank     (probe_bank),
       .i_tbl_wr   (probe_tbl_wr),
-      .o_fir0     (fir0)
+      .o_fir0     (fir0),
+      .o_fir1     (fir1)
   );
 
   tb_cover u_cover (
@@ -412,6 +446,82 @@ module tb;
       reset_edges++;
     end
   end
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  // Addresses and reset values are taken from the software header over
+  // DPI-C. These names hide the RTL package's constants in this module and
+  // in the tests it includes, so a header that disagrees with the RTL fails
+  // the run.
+  logic [REG_ADDR_W-1:0] REG_ID;
+  logic [REG_ADDR_W-1:0] REG_CTRL;
+  logic [REG_ADDR_W-1:0] REG_STATUS;
+  logic [REG_ADDR_W-1:0] REG_IRQ_STATUS;
+  logic [REG_ADDR_W-1:0] REG_IRQ_ENABLE;
+  logic [REG_ADDR_W-1:0] REG_SEQ_START;
+  logic [REG_ADDR_W-1:0] REG_SEQ_PC;
+  logic [REG_ADDR_W-1:0] REG_TICK_LO;
+  logic [REG_ADDR_W-1:0] REG_TICK_HI;
+  logic [REG_ADDR_W-1:0] REG_TICK_LOAD_LO;
+  logic [REG_ADDR_W-1:0] REG_TICK_LOAD_HI;
+  logic [REG_ADDR_W-1:0] REG_DMA_ADDR_LO;
+  logic [REG_ADDR_W-1:0] REG_DMA_ADDR_HI;
+  logic [REG_ADDR_W-1:0] REG_DMA_LENGTH;
+  logic [REG_ADDR_W-1:0] REG_DMA_DEST;
+  logic [REG_ADDR_W-1:0] REG_DMA_PUSH;
+  logic [REG_ADDR_W-1:0] REG_DMA_STATUS;
+  logic [REG_ADDR_W-1:0] REG_FAULT_POP;
+  logic [REG_ADDR_W-1:0] REG_FAULT_INFO;
+  logic [REG_ADDR_W-1:0] REG_RESULT_POP;
+  logic [REG_ADDR_W-1:0] REG_RESULT_INFO;
+  logic [REG_ADDR_W-1:0] REG_ABORT_ENABLE;
+  logic [REG_ADDR_W-1:0] REG_CLAMP_COUNT;
+  logic [REG_ADDR_W-1:0] REG_LATE_COUNT;
+  logic [REG_ADDR_W-1:0] REG_RESULT_WMARK;
+  logic [REG_ADDR_W-1:0] REG_ACQ_TIMEOUT;
+  logic [REG_ADDR_W-1:0] REG_LANE_STATE;
+  logic [REG_ADDR_W-1:0] REG_CLAMP_STICKY;
+  logic [REG_ADDR_W-1:0] REG_ZONE_BASE;
+  logic [REG_ADDR_W-1:0] REG_TTL_BASE;
+  logic [          31:0] ID_VALUE;
+  logic [          31:0] STATUS_RESET;
+
+  function automatic void load_register_map();
+    REG_ID           = REG_ADDR_W'(header("BCY_REG_ID"));
+    REG_CTRL         = REG_ADDR_W'(header("BCY_REG_CTRL"));
+    REG_STATUS       = REG_ADDR_W'(header("BCY_REG_STATUS"));
+    REG_IRQ_STATUS   = REG_ADDR_W'(header("BCY_REG_IRQ_STATUS"));
+    REG_IRQ_ENABLE   = REG_ADDR_W'(header("BCY_REG_IRQ_ENABLE"));
+    REG_SEQ_START    = REG_ADDR_W'(header("BCY_REG_SEQ_START"));
+    REG_SEQ_PC       = REG_ADDR_W'(header("BCY_REG_SEQ_PC"));
+    REG_TICK_LO      = REG_ADDR_W'(header("BCY_REG_TICK_LO"));
+    REG_TICK_HI      = REG_ADDR_W'(header("BCY_REG_TICK_HI"));
+    REG_TICK_LOAD_LO = REG_ADDR_W'(header("BCY_REG_TICK_LOAD_LO"));
+    REG_TICK_LOAD_HI = REG_ADDR_W'(header("BCY_REG_TICK_LOAD_HI"));
+    REG_DMA_ADDR_LO  = REG_ADDR_W'(header("BCY_REG_DMA_ADDR_LO"));
+    REG_DMA_ADDR_HI  = REG_ADDR_W'(header("BCY_REG_DMA_ADDR_HI"));
+    REG_DMA_LENGTH   = REG_ADDR_W'(header("BCY_REG_DMA_LENGTH"));
+    REG_DMA_DEST     = REG_ADDR_W'(header("BCY_REG_DMA_DEST"));
+    REG_DMA_PUSH     = REG_ADDR_W'(header("BCY_REG_DMA_PUSH"));
+    REG_DMA_STATUS   = REG_ADDR_W'(header("BCY_REG_DMA_STATUS"));
+    REG_FAULT_POP    = REG_ADDR_W'(header("BCY_REG_FAULT_POP"));
+    REG_FAULT_INFO   = REG_ADDR_W'(header("BCY_REG_FAULT_INFO"));
+    REG_RESULT_POP   = REG_ADDR_W'(header("BCY_REG_RESULT_POP"));
+    REG_RESULT_INFO  = REG_ADDR_W'(header("BCY_REG_RESULT_INFO"));
+    REG_ABORT_ENABLE = REG_ADDR_W'(header("BCY_REG_ABORT_ENABLE"));
+    REG_CLAMP_COUNT  = REG_ADDR_W'(header("BCY_REG_CLAMP_COUNT"));
+    REG_LATE_COUNT   = REG_ADDR_W'(header("BCY_REG_LATE_COUNT"));
+    REG_RESULT_WMARK = REG_ADDR_W'(header("BCY_REG_RESULT_WMARK"));
+    REG_ACQ_TIMEOUT  = REG_ADDR_W'(header("BCY_REG_ACQUIRE_TIMEOUT"));
+    REG_LANE_STATE   = REG_ADDR_W'(header("BCY_REG_LANE_STATE_BASE"));
+    REG_CLAMP_STICKY = REG_ADDR_W'(header("BCY_REG_CLAMP_STICKY_BASE"));
+    REG_ZONE_BASE    = REG_ADDR_W'(header("BCY_REG_ZONE_BASE"));
+    REG_TTL_BASE     = REG_ADDR_W'(header("BCY_REG_TTL_BASE"));
+    ID_VALUE         = 32'(header("BCY_ID_VALUE"));
+    STATUS_RESET     = 32'(header("BCY_STATUS_RESET"));
+  endfunction
 
   // ==========================================================================
   // Register access
@@ -528,6 +638,13 @@ module tb;
 
   result_rec_t            popped_results   [$];
   fault_rec_t             popped_faults    [$];
+  int                     clamp_refaults;
+  longint                 zone_reads;
+  longint                 zone_ranged;
+  longint                 zone_at_seen;
+  longint                 zone_after_seen;
+  longint                 zone_by_decision;
+  int                     zone_settled     [int];
 
   // Optional keys of the case; plusargs given on the command line win
   function automatic void read_case_keys();
@@ -550,6 +667,7 @@ module tb;
       dac_ready_tick = value;
     end
     run_by = bcy_model_param("run_by");
+    line_check = bcy_model_param("line_check") > 0;
   endfunction
 
   // Planned endpoints from the generator's plan, independent of the model
@@ -606,26 +724,58 @@ module tb;
   function automatic void load_pulses();
     int count;
     count = bcy_model_pulse_count();
+    if (count > 0) begin
+      check(bcy_model_param("clock_ps") == longint'(CLK_PERIOD_PS) &&
+              bcy_model_param("edge_margin_ps") == EDGE_MARGIN_PS, $sformatf(
+            "case pulses placed for a %0d ps clock and %0d ps edge margin",
+            bcy_model_param("clock_ps"),
+            bcy_model_param("edge_margin_ps")
+            ));
+    end
     for (int i = 0; i < count; i++) begin
       int     channel;
-      longint rise_tick;
-      longint fall_tick;
-      void'(bcy_model_pulse(i, channel, rise_tick, fall_tick));
-      u_det.add(channel, rise_tick, fall_tick, start_ps);
+      longint rise_ps;
+      longint fall_ps;
+      void'(bcy_model_pulse(i, channel, rise_ps, fall_ps));
+      u_det.add(channel, rise_ps, fall_ps, start_ps);
     end
     u_det.prepare();
   endfunction
 
+  // Filtered DAC outputs against the planned electrode voltage
+  function automatic void report_line();
+    longint unsigned compared;
+    longint unsigned over;
+    real             worst;
+    compared = 0;
+    over     = 0;
+    worst    = 0.0;
+    for (int t = 0; t < N_STREAMS; t++) begin
+      compared += line_compared[t];
+      over += line_over[t];
+      if (line_worst[t] > worst) begin
+        worst = line_worst[t];
+      end
+    end
+    $display("line filter: %0d samples compared, %0d beyond %0.2f LSB, worst %0.4f LSB", compared,
+             over, LINE_TOLERANCE_LSB, worst);
+    check(compared > 0, "line check asked for and no sample compared");
+    check(over == 0, $sformatf(
+          "%0d filtered samples more than %0.2f LSB from the plan", over, LINE_TOLERANCE_LSB));
+  endfunction
+
   // Track DMA descriptors, so the host memory can check every read address
   function automatic void snoop_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
+    int words;
     case (addr)
       REG_DMA_ADDR_LO: dma_addr_lo = data;
       REG_DMA_ADDR_HI: dma_addr_hi = data;
       REG_DMA_LENGTH: dma_length = data;
       REG_DMA_PUSH: begin
-        if (!data[0]) begin
-          u_host.add_range({dma_addr_hi, dma_addr_lo}, int'(dma_length[13:0]));
-          dma_words_pushed += longint'(dma_length[13:0]);
+        if (field(data, "BCY_DMA_PUSH_SWAP") == 0) begin
+          words = int'(field(dma_length, "BCY_DMA_LENGTH_WORDS"));
+          u_host.add_range({dma_addr_hi, dma_addr_lo}, words);
+          dma_words_pushed += longint'(words);
         end
       end
       default: ;
@@ -651,7 +801,8 @@ module tb;
           reg_write(REG_ADDR_W'(addr), data);
           // The model's start frames hold only if the set-up starts the
           // sequencer in time
-          if (!timed && REG_ADDR_W'(addr) == REG_CTRL && data[0] && run_by >= 0 &&
+          if (!timed && REG_ADDR_W'(addr) == REG_CTRL && field(data, "BCY_CTRL_RUN") != 0 &&
+              run_by >= 0 &&
               reset_count == epoch) begin
             check(longint'(tick) <= run_by, $sformatf(
                   "set-up wrote CTRL.RUN at tick %0d, after run_by %0d", tick, run_by));
@@ -704,26 +855,26 @@ module tb;
     for (int i = 0; i < 4096; i++) begin
       result_rec_t record;
       reg_read(REG_RESULT_POP, data);
-      if (!data[31]) begin
+      if (field(data, "BCY_RESULT_POP_VALID") == 0) begin
         break;
       end
-      record.channel = data[28:24];
-      record.window  = data[7:0];
-      record.result  = result_e'(data[18:16]);
+      record.channel = DET_W'(field(data, "BCY_RESULT_POP_CHANNEL"));
+      record.window  = WIN_NUM_W'(field(data, "BCY_RESULT_POP_WINDOW"));
+      record.result  = result_e'(field(data, "BCY_RESULT_POP_RESULT"));
       popped_results.push_back(record);
-      u_cover.sample_result(int'(data[18:16]));
+      u_cover.sample_result(int'(record.result));
     end
     for (int i = 0; i < 4096; i++) begin
       fault_rec_t record;
       reg_read(REG_FAULT_POP, data);
-      if (!data[31]) begin
+      if (field(data, "BCY_FAULT_POP_VALID") == 0) begin
         break;
       end
-      record.code  = fault_e'(data[28:24]);
-      record.index = data[23:16];
-      record.frame = data[15:0];
+      record.code  = fault_e'(field(data, "BCY_FAULT_POP_CODE"));
+      record.index = 8'(field(data, "BCY_FAULT_POP_INDEX"));
+      record.frame = FRAME_TAG_W'(field(data, "BCY_FAULT_POP_FRAME"));
       popped_faults.push_back(record);
-      u_cover.sample_fault(int'(data[28:24]));
+      u_cover.sample_fault(int'(record.code));
     end
   endtask
 
@@ -744,22 +895,25 @@ module tb;
     u_sb.check_lanes();
     u_sb.check_latency();
     u_sb.report_frames();
+    if (line_check) begin
+      report_line();
+    end
 
     reg_read(REG_STATUS, data);
     if (u_sb.withheld_seen) begin
-      check(data[2], "STATUS.ABORT clear after an underrun");
+      check(field(data, "BCY_STATUS_ABORT") != 0, "STATUS.ABORT clear after an underrun");
     end else begin
-      check(int'(data[2]) == bcy_model_aborted(), $sformatf(
-            "STATUS.ABORT %0d, model %0d", data[2], bcy_model_aborted()));
+      check(int'(field(data, "BCY_STATUS_ABORT")) == bcy_model_aborted(), $sformatf(
+            "STATUS.ABORT %0d, model %0d", field(data, "BCY_STATUS_ABORT"), bcy_model_aborted()));
       reg_expect(REG_CLAMP_COUNT, 32'hffff, 32'(bcy_model_clamp_count()), "CLAMP_COUNT");
       for (int i = 0; i < N_ELEC / 32; i++) begin
-        reg_expect(REG_CLAMP_STICKY + REG_ADDR_W'(4 * i), 32'hffff_ffff, 32'(bcy_model_clamp_sticky(
-                   i)), $sformatf("CLAMP_STICKY %0d", i));
+        reg_expect(REG_CLAMP_STICKY + REG_ADDR_W'(header("BCY_REG_CLAMP_STICKY_STRIDE") * i),
+                   32'hffff_ffff, 32'(bcy_model_clamp_sticky(i)), $sformatf("CLAMP_STICKY %0d", i));
       end
       reg_expect(REG_LATE_COUNT, 32'hffff_ffff, 32'(bcy_model_late_count()), "LATE_COUNT");
       for (int l = 0; l < N_LANES; l++) begin
-        reg_expect(REG_LANE_STATE + REG_ADDR_W'(4 * l), 32'hf, 32'(bcy_model_end_state(l)),
-                   $sformatf("LANE_STATE %0d", l));
+        reg_expect(REG_LANE_STATE + REG_ADDR_W'(header("BCY_REG_LANE_STATE_STRIDE") * l), 32'hf,
+                   32'(bcy_model_end_state(l)), $sformatf("LANE_STATE %0d", l));
       end
     end
 
@@ -770,13 +924,16 @@ module tb;
       dropped = 0;
     end else begin
       queued  = bcy_model_fault_kept();
-      dropped = bcy_model_fault_dropped();
+      dropped = bcy_model_fault_dropped() + clamp_refaults;
     end
-    check(int'(fault_info[23:16]) == queued && int'(fault_info[15:0]) == dropped, $sformatf(
+    check(int'(field(fault_info, "BCY_FAULT_INFO_COUNT")) == queued &&
+            int'(field(fault_info, "BCY_FAULT_INFO_DROPPED")) == dropped, $sformatf(
           "FAULT_INFO %s, expected %0d queued and %0d dropped", hex32(fault_info), queued, dropped
           ));
     reg_read(REG_FAULT_INFO, data);
-    check(data[23:16] == 8'h0 && data[15:0] == fault_info[15:0], $sformatf(
+    check(field(data, "BCY_FAULT_INFO_COUNT") == 0 &&
+            field(data, "BCY_FAULT_INFO_DROPPED") == field(fault_info, "BCY_FAULT_INFO_DROPPED"),
+          $sformatf(
           "FAULT_INFO %s after the queue was popped dry", hex32(data)));
 
     dma_faults = 1'b0;
@@ -798,6 +955,276 @@ module tb;
     end
     $display("dma: %0d bursts, %0d beats, at most %0d outstanding", u_host.bursts, u_host.beats,
              u_host.max_outstanding);
+
+    check_zone_counts(reset_count, "end of case");
+    $write("zone counts: %0d reads, %0d in the tick a pulse is seen, %0d in the tick after, ",
+           zone_reads, zone_at_seen, zone_after_seen);
+    $display("%0d after a pulse that counts by its decision's cycle, %0d within a range",
+             zone_by_decision, zone_ranged);
+`ifndef TB_PORTS_ONLY
+    report_zone_decisions();
+`endif
+  endtask
+
+  // ==========================================================================
+  // Photon counts
+  // ==========================================================================
+
+  // Spacing of the reads of every channel while a case with detector pulses
+  // runs
+  localparam longint ZONE_READ_STRIDE = 32 * 16;
+  localparam longint ZONE_STRIDE_TIME = 256;
+  localparam longint ZONE_AIM_SPACING = 8;
+  localparam int unsigned ZONE_READ_GAP = 2;
+
+  typedef struct {
+    longint tick;
+    int     channel;
+    bit     counted;
+  } zone_aim_t;
+
+  function automatic logic [REG_ADDR_W-1:0] zone_count_addr(input int ch);
+    return REG_ZONE_BASE + REG_ADDR_W'(header("BCY_REG_ZONE_STRIDE") * ch)
+        + REG_ADDR_W'(header("BCY_ZONE_COUNT_OFFSET"));
+  endfunction
+
+  function automatic void clear_zone_counts();
+    zone_reads       = 0;
+    zone_ranged      = 0;
+    zone_at_seen     = 0;
+    zone_after_seen  = 0;
+    zone_by_decision = 0;
+    zone_settled.delete();
+  endfunction
+
+  // Tick of the cycle in which the last read address was accepted
+  function automatic longint read_accept_tick();
+    return longint'(u_axil.ar_cycle) - (longint'(cycles) - longint'(tick));
+  endfunction
+
+  // Tick of a window's decision on the probe, -1 while none is seen
+  function automatic longint decision_tick(input int ch, input int window, input longint lo,
+                                           input longint hi);
+    foreach (u_sb.decisions[i]) begin
+      if (u_sb.decisions[i].channel == ch && u_sb.decisions[i].window == (window & 'hff) &&
+          u_sb.decisions[i].tick >= lo && u_sb.decisions[i].tick <= hi) begin
+        return u_sb.decisions[i].tick;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Count of channel ch in a read accepted in tick at, as base up to
+  // base + spread. A pulse of the interval in progress at an early decision
+  // counts when it is seen before the decision's cycle, which only the probe
+  // shows. A ports-only run leaves such a pulse open (listed in open) until
+  // a read settles it, and every later read must agree.
+  function automatic void zone_expect(input int ch, input longint at, output logic [31:0] base,
+                                      output int unsigned spread, output bit decided,
+                                      output int open[$]);
+    base    = 32'(bcy_model_zone_count(ch, at));
+    spread  = 0;
+    decided = 1'b0;
+    open.delete();
+    for (int i = 0; i < bcy_model_zone_cond_count(); i++) begin
+      int     channel;
+      int     window;
+      longint seen;
+      longint post_lo;
+      longint post_hi;
+      longint posted;
+      void'(bcy_model_zone_cond(i, channel, window, seen, post_lo, post_hi));
+      if (channel != ch || seen >= at) begin
+        continue;
+      end
+      decided = 1'b1;
+`ifdef TB_PORTS_ONLY
+      if (zone_settled.exists(i)) begin
+        base += zone_settled[i];
+      end else begin
+        spread++;
+        open.push_back(i);
+      end
+`else
+      posted = decision_tick(ch, window, post_lo, post_hi);
+      if (posted < 0 || seen < posted) begin
+        base++;
+      end
+`endif
+    end
+  endfunction
+
+  // Pulses seen in the interval in progress at an early decision, and how
+  // many of them came before the decision's cycle and count
+  function automatic void report_zone_decisions();
+    int early;
+    int total;
+    total = bcy_model_zone_cond_count();
+    early = 0;
+    for (int i = 0; i < total; i++) begin
+      int     channel;
+      int     window;
+      longint seen;
+      longint post_lo;
+      longint post_hi;
+      longint posted;
+      void'(bcy_model_zone_cond(i, channel, window, seen, post_lo, post_hi));
+      posted = decision_tick(channel, window, post_lo, post_hi);
+      early += int'(posted >= 0 && seen < posted);
+      note($sformatf(
+           "channel %0d window %0d: pulse seen at %0d, decision at %0d",
+           channel,
+           window,
+           seen,
+           posted
+           ));
+    end
+    if (total > 0) begin
+      $display(
+          "zone counts: %0d pulses seen after an early decision's interval, %0d before its cycle",
+          total, early);
+    end
+  endfunction
+
+  // Read ZONE_COUNT of one channel and compare it with the model at the tick
+  // in which the address was accepted. After an underrun the abort at the
+  // third sample point after the withheld strobe stops every count.
+  task automatic check_zone_count(input int ch, input int unsigned epoch, input string what,
+                                  input bit immediate = 1'b0);
+    logic        [31:0] data;
+    logic        [31:0] base;
+    logic        [ 1:0] resp;
+    bit                 done;
+    int unsigned        spread;
+    bit                 decided;
+    int                 open    [$];
+    longint             at;
+    longint             stop;
+    u_axil.read(zone_count_addr(ch), data, resp, done, immediate);
+    if (!done || reset_count != epoch) begin
+      return;
+    end
+    at = read_accept_tick();
+    check(resp == RESP_OKAY, $sformatf("%s: ZONE_COUNT %0d answered %0d", what, ch, resp));
+    if (u_sb.withheld_seen) begin
+      stop = 16 * (u_sb.withheld_frame + 3) + 2;
+      if (at > stop) begin
+        at = stop;
+      end
+    end
+    zone_expect(ch, at, base, spread, decided, open);
+    if (data == base || data == base + spread) begin
+      foreach (open[i]) begin
+        zone_settled[open[i]] = int'(data != base);
+      end
+    end
+    zone_reads++;
+    zone_ranged += longint'(spread > 0);
+    zone_by_decision += longint'(decided);
+    zone_at_seen += longint'(bcy_model_zone_count(ch, at + 1) != bcy_model_zone_count(ch, at));
+    zone_after_seen += longint'(bcy_model_zone_count(ch, at) != bcy_model_zone_count(ch, at - 1));
+    check(data - base <= spread, $sformatf(
+          "%s: ZONE_COUNT %0d reads %0d accepted at tick %0d, model %0d to %0d",
+          what,
+          ch,
+          data,
+          at,
+          base,
+          base + spread
+          ));
+  endtask
+
+  task automatic check_zone_counts(input int unsigned epoch, input string what);
+    for (int ch = 0; ch < N_DET && reset_count == epoch; ch++) begin
+      check_zone_count(ch, epoch, what);
+    end
+  endtask
+
+  // While the case runs, read every channel at a stride of 32 frames, and
+  // read a pulse's channel in the tick it is seen or the tick after. Pulses
+  // that the model counts go first: a stride waits while one is due within
+  // the time the stride takes, and other pulses that close are not read.
+  // Two idle cycles after each read let the script's next read in first.
+  task automatic watch_zone_counts(input int unsigned epoch);
+    zone_aim_t pulses     [$];
+    zone_aim_t aims       [$];
+    longint    stride_at;
+    longint    now;
+    longint    aim_at;
+    longint    counted_at;
+    int        next_aim;
+
+    for (int i = 0; i < bcy_model_pulse_count(); i++) begin
+      int        channel;
+      longint    rise_ps;
+      longint    fall_ps;
+      longint    seen;
+      zone_aim_t aim;
+      void'(bcy_model_pulse(i, channel, rise_ps, fall_ps));
+      if (channel < N_DET) begin
+        seen = rise_ps / longint'(CLK_PERIOD_PS) + 3;
+        aim.tick = seen + longint'(rnd(2));
+        aim.channel = channel;
+        aim.counted = bcy_model_zone_count(channel, seen + 1) !=
+            bcy_model_zone_count(channel, seen);
+        pulses.push_back(aim);
+      end
+    end
+    if (pulses.size() == 0) begin
+      return;
+    end
+    pulses.sort() with (item.tick);
+    foreach (pulses[i]) begin
+      bit near;
+      near = 1'b0;
+      foreach (pulses[j]) begin
+        if (pulses[j].counted && j != i && pulses[j].tick > pulses[i].tick - ZONE_AIM_SPACING &&
+            pulses[j].tick < pulses[i].tick + ZONE_AIM_SPACING) begin
+          near = 1'b1;
+        end
+      end
+      if (pulses[i].counted || !near) begin
+        aims.push_back(pulses[i]);
+      end
+    end
+
+    stride_at = (run_by > 0 ? run_by : 0) + ZONE_READ_STRIDE;
+    next_aim  = 0;
+    while (reset_count == epoch) begin
+      now = longint'(tick) + 1;
+      while (next_aim < aims.size() && aims[next_aim].tick <= now) begin
+        next_aim++;
+      end
+      aim_at     = next_aim < aims.size() ? aims[next_aim].tick : longint'(run_ticks);
+      counted_at = longint'(run_ticks) + ZONE_STRIDE_TIME;
+      for (int i = next_aim; i < aims.size(); i++) begin
+        if (aims[i].counted) begin
+          counted_at = aims[i].tick;
+          break;
+        end
+      end
+
+      if (stride_at <= aim_at &&
+          counted_at >= (stride_at > now ? stride_at : now) + ZONE_STRIDE_TIME) begin
+        if (stride_at >= longint'(run_ticks)) begin
+          break;
+        end
+        wait_cycle_of(stride_at, epoch);
+        for (int ch = 0; ch < N_DET && reset_count == epoch; ch++) begin
+          check_zone_count(ch, epoch, "stride");
+          repeat (ZONE_READ_GAP) @(posedge clk);
+        end
+        stride_at += ZONE_READ_STRIDE;
+      end else begin
+        if (aim_at >= longint'(run_ticks)) begin
+          break;
+        end
+        wait_cycle_of(aim_at, epoch);
+        check_zone_count(aims[next_aim].channel, epoch, "at a pulse", 1'b1);
+        next_aim++;
+      end
+      repeat (ZONE_READ_GAP) @(posedge clk);
+    end
   endtask
 
   // One run of the case from tick zero; returns early on a reset
@@ -812,6 +1239,12 @@ module tb;
     read_plan();
     load_pulses();
     u_det.start();
+    clamp_refaults = 0;
+    clear_zone_counts();
+    fork
+      watch_clamp_clear(epoch);
+      watch_zone_counts(epoch);
+    join_none
 
     run_script(epoch);
     wait_cycle_of(run_ticks, epoch);
@@ -834,14 +1267,12 @@ module tb;
 
   task automatic finish_test();
     int unsigned worst_stall;
-    real         worst_step;
 
     if (test_done) begin
       return;
     end
     test_done   = 1'b1;
     worst_stall = 0;
-    worst_step  = 0.0;
     for (int t = 0; t < N_STREAMS; t++) begin
       if (windows_within[t] > 0) begin
         u_cover.hit(u_cover.HIT_STALL_WITHIN_SLACK);
@@ -852,16 +1283,13 @@ module tb;
       if (stall_max[t] > worst_stall) begin
         worst_stall = stall_max[t];
       end
-      if (line_step_max[t] > worst_step) begin
-        worst_step = line_step_max[t];
-      end
     end
-    $display("dac: longest backpressure %0d cycles, largest line filter step %0.2f codes",
-             worst_stall, worst_step);
+    $display("dac: longest backpressure %0d cycles", worst_stall);
     u_cover.report();
     if (n_pass == 0 && n_fail == 0) begin
       fail("no check ran");
     end
+    $display("run: %0d cycles", cycles);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail > 0) begin
       $fatal(1, "test failed");
@@ -878,6 +1306,7 @@ module tb;
     int unsigned flag;
 
     counters_init();
+    load_register_map();
     test_done       = 1'b0;
     case_running    = 1'b0;
     dac_mode        = 0;
@@ -889,6 +1318,7 @@ module tb;
     dma_addr_hi     = '0;
     dma_length      = '0;
     dac_ready_tick  = -1;
+    line_check      = 1'b0;
     run_by          = -1;
     cycle_budget    = 2_000_000;
 
@@ -914,6 +1344,13 @@ module tb;
     void'($value$plusargs("lat_ttl=%d", u_sb.latency_ttl));
     void'($value$plusargs("lat_lane=%d", u_sb.latency_lane));
 
+`ifdef TB_PORTS_ONLY
+    $display("ports only: decisions, lane starts, positions and cover points are not checked");
+    if (dac_mode == 2) begin
+      fail("the underrun test reads the abort and bank probes, which a ports-only run lacks");
+      finish_test();
+    end
+`endif
     if ($value$plusargs("case=%s", case_dir)) begin
       if (bcy_model_open(case_dir) != 0) begin
         fail($sformatf("model cannot open case %s: %s", case_dir, bcy_model_error()));
@@ -923,6 +1360,11 @@ module tb;
       run_ticks        = longint'(bcy_model_run_ticks());
       u_host.use_model = 1'b1;
       read_case_keys();
+`ifdef TB_PORTS_ONLY
+      if (line_check) begin
+        fail("the line filter check takes its taps from the table write probe");
+      end
+`endif
       cycle_budget = (reset_mid != 0 ? 3 : 1) * run_ticks + 4 * POLL_LIMIT;
     end else if (test_name == "case") begin
       fail("no +case=DIR and no +test=NAME given");

@@ -91,6 +91,10 @@ module tb_cover
     return i_tick[3:0] == PHASE_W'(PH_FANOUT);
   endfunction
 
+  // Every cover point below reads probes inside the top level, which a
+  // netlist run checked at the ports only does not have
+`ifndef TB_PORTS_ONLY
+
   // ==========================================================================
   // Locate corners
   // ==========================================================================
@@ -371,6 +375,8 @@ module tb_cover
     end
   end
 
+`endif
+
   // ==========================================================================
   // Results and faults, sampled as they are popped
   // ==========================================================================
@@ -402,6 +408,8 @@ module tb_cover
       hit(HIT_DMA_ERROR);
     end
   endfunction
+
+`ifndef TB_PORTS_ONLY
 
   // ==========================================================================
   // Lanes in motion
@@ -450,6 +458,8 @@ module tb_cover
 
   c_two_decisions :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $countones(i_dec_valid) > 1);
+
+`endif
 
 `endif
 

@@ -26,7 +26,9 @@ module tb_dac_stream
     input longint                                   i_overrun_frame,
     input logic                                     i_overrun_enable,
     input logic        [N_STREAM_CH-1:0][FIR_W-1:0] i_fir0,
-    input longint                                   i_ready_tick
+    input logic        [N_STREAM_CH-1:0][FIR_W-1:0] i_fir1,
+    input longint                                   i_ready_tick,
+    input logic                                     i_line_check
 );
 
   // ==========================================================================
@@ -35,10 +37,16 @@ module tb_dac_stream
 
   localparam int unsigned FRAME_START = int'(STROBE_PHASE) + 1;
 
-  // Line filter, one pole per channel: y += alpha * (code - y). The
-  // pre-emphasis taps invert it, so alpha is taken as 1 / f0.
+  // Line filter of the board, one pole per channel with unit gain at DC:
+  // y = p * y + (1 - p) * code. The pre-emphasis taps f0 + f1 * z^-1 are
+  // calibrated to cancel it, so p is taken as -f1 / f0.
   real                                           line_out       [N_STREAM_CH];
-  real                                           line_step_max;
+  longint                                        line_quiet     [N_STREAM_CH];
+
+  // Filtered waveform against the generator's planned voltage
+  longint unsigned                               line_compared;
+  longint unsigned                               line_over;
+  real                                           line_worst;
 
   // ==========================================================================
   // State
@@ -60,9 +68,12 @@ module tb_dac_stream
 
   initial begin
     foreach (line_out[c]) begin
-      line_out[c] = 0.0;
+      line_out[c]   = 0.0;
+      line_quiet[c] = 0;
     end
-    line_step_max  = 0.0;
+    line_compared  = 0;
+    line_over      = 0;
+    line_worst     = 0.0;
     input_reg      = '0;
     o_code         = '0;
     o_ready        = 1'b0;
@@ -90,19 +101,49 @@ module tb_dac_stream
   cg_stall cov_stall = new();
 
   function automatic void line_filter(input int c);
-    real alpha;
-    real step;
-    alpha = 1.0;
-    if ($signed(i_fir0[c]) > 32768) begin
-      alpha = 32768.0 / real'($signed(i_fir0[c]));
+    real pole;
+    pole = 0.0;
+    if ($signed(i_fir0[c]) > 0) begin
+      pole = -real'($signed(i_fir1[c])) / real'($signed(i_fir0[c]));
     end
-    step = alpha * (real'($signed(input_reg[c])) - line_out[c]);
-    line_out[c] += step;
-    if (step < 0.0) begin
-      step = -step;
+    line_out[c] = pole * line_out[c] + (1.0 - pole) * real'($signed(input_reg[c]));
+  endfunction
+
+  // Compare the filtered voltage of frame F with the plan. A clamped code
+  // is not shaped by the pre-emphasis, so its electrode is left out until
+  // the filter has settled again.
+  function automatic void line_compare(input int c, input longint frame);
+    int  elec;
+    real planned;
+    real error;
+    elec = c * N_STREAMS + STREAM;
+    if (bcy_model_clamped(int'(frame), elec) != 0) begin
+      line_quiet[c] = frame + LINE_SETTLE_FRAMES;
     end
-    if (strobes > 1 && step > line_step_max) begin
-      line_step_max = step;
+    planned = bcy_model_line(int'(frame), elec);
+    if (planned != planned || frame < line_quiet[c]) begin
+      return;
+    end
+    error = line_out[c] - planned;
+    if (error < 0.0) begin
+      error = -error;
+    end
+    line_compared++;
+    if (error > line_worst) begin
+      line_worst = error;
+    end
+    if (error > LINE_TOLERANCE_LSB) begin
+      line_over++;
+      if (line_over <= 4) begin
+        fail($sformatf(
+             "frame %0d electrode %0d: line filter output %f is %f LSB from the planned %f",
+             frame,
+             elec,
+             line_out[c],
+             error,
+             planned
+             ));
+      end
     end
   endfunction
 
@@ -162,7 +203,8 @@ module tb_dac_stream
       budget    = SLACK_CYCLES;
       stall_now = 0;
       foreach (line_out[c]) begin
-        line_out[c] = 0.0;
+        line_out[c]   = 0.0;
+        line_quiet[c] = 0;
       end
       input_reg = '0;
       o_code <= '0;
@@ -206,6 +248,9 @@ module tb_dac_stream
         next_pair = 0;
         for (int c = 0; c < N_STREAM_CH; c++) begin
           line_filter(c);
+          if (i_line_check && i_tick >= STROBE_TICK) begin
+            line_compare(c, (longint'(i_tick) - STROBE_TICK) / 16);
+          end
         end
         o_code <= input_reg;
 

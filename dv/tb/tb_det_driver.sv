@@ -26,6 +26,7 @@ module tb_det_driver
 
   pulse_t                       pulses[N_CHANNELS] [$];
   int unsigned                  epoch;
+  longint unsigned              origin;
   int unsigned                  sent  [N_CHANNELS];
 
   logic        [N_CHANNELS-1:0] level;
@@ -36,32 +37,29 @@ module tb_det_driver
   initial begin
     level = '0;
     epoch = 0;
+    origin = 0;
     foreach (sent[c]) begin
       sent[c] = 0;
     end
   end
 
-  // Edges fall inside their cycle, away from both clock edges
-  function automatic longint unsigned place(input longint unsigned origin_ps, input longint index);
-    return origin_ps + index * CLK_PERIOD_PS + EDGE_MARGIN_PS +
-        longint'(rnd(CLK_PERIOD_PS - 32'(2 * EDGE_MARGIN_PS)));
-  endfunction
-
-  // Add one pulse of the case; origin_ps is the start of tick 0
-  function automatic void add(input int channel, input longint rise_tick, input longint fall_tick,
+  // Add one pulse of the case, with edge times counted from origin_ps, the
+  // start of tick 0
+  function automatic void add(input int channel, input longint rise_ps, input longint fall_ps,
                               input longint unsigned origin_ps);
     pulse_t pulse;
-    if (channel < 0 || channel >= N_CHANNELS || rise_tick < 0 || fall_tick <= rise_tick) begin
+    if (channel < 0 || channel >= N_CHANNELS || rise_ps < 0 || fall_ps <= rise_ps) begin
       fail($sformatf(
-           "case pulse on channel %0d from tick %0d to %0d is malformed",
+           "case pulse on channel %0d from %0d ps to %0d ps is malformed",
            channel,
-           rise_tick,
-           fall_tick
+           rise_ps,
+           fall_ps
            ));
       return;
     end
-    pulse.rise_ps = place(origin_ps, rise_tick);
-    pulse.fall_ps = place(origin_ps, fall_tick);
+    origin        = origin_ps;
+    pulse.rise_ps = origin_ps + longint'(rise_ps);
+    pulse.fall_ps = origin_ps + longint'(fall_ps);
     pulses[channel].push_back(pulse);
   endfunction
 
@@ -70,11 +68,21 @@ module tb_det_driver
     for (int c = 0; c < N_CHANNELS; c++) begin
       pulses[c].sort() with (item.rise_ps);
       for (int i = 0; i < pulses[c].size(); i++) begin
+        longint unsigned phase;
+        phase = (pulses[c][i].rise_ps - origin) % CLK_PERIOD_PS;
         if (pulses[c][i].fall_ps - pulses[c][i].rise_ps < MIN_PULSE_PS) begin
           fail($sformatf("case pulse on channel %0d narrower than 4 ns", c));
         end
         if (i > 0 && pulses[c][i].rise_ps < pulses[c][i-1].fall_ps + MIN_PULSE_PS) begin
           fail($sformatf("case pulses on channel %0d closer than 4 ns", c));
+        end
+        if (phase < EDGE_MARGIN_PS || phase > CLK_PERIOD_PS - EDGE_MARGIN_PS) begin
+          fail($sformatf(
+               "case pulse on channel %0d rises %0d ps into its cycle, within %0d ps of a clock edge",
+               c,
+               phase,
+               EDGE_MARGIN_PS
+               ));
         end
       end
     end

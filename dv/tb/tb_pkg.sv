@@ -16,9 +16,13 @@ package tb_pkg;
   localparam int unsigned CLK_LOW_PS = 870;
   localparam int unsigned CLK_HIGH_PS = CLK_PERIOD_PS - CLK_LOW_PS;
 
-  // Detector edges are kept this far from either clock edge
+  // Detector rising edges are kept this far from either clock edge
   localparam longint EDGE_MARGIN_PS = 300;
   localparam longint MIN_PULSE_PS = 4000;
+
+  // Line filter check (interface specification, section 4.6)
+  localparam real LINE_TOLERANCE_LSB = 0.55;
+  localparam longint LINE_SETTLE_FRAMES = 24;
 
   // ==========================================================================
   // Frame timing seen at the pins
@@ -28,9 +32,6 @@ package tb_pkg;
   localparam longint STROBE_PHASE = STROBE_TICK % 16;
   localparam int unsigned SLACK_CYCLES = 5;
   localparam longint POLL_LIMIT = 100000;
-
-  localparam logic [31:0] ID_VALUE = 32'h4243_5931;
-  localparam logic [31:0] STATUS_RESET = 32'h0000_0002;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -116,6 +117,28 @@ package tb_pkg;
   // True with probability percent / 100
   function automatic bit chance(input int unsigned percent);
     return rnd(100) < percent;
+  endfunction
+
+  // ==========================================================================
+  // Software register header
+  // ==========================================================================
+
+  import "DPI-C" function int bcy_regs_value(
+    input string name,
+    output longint value
+  );
+
+  function automatic longint header(input string name);
+    longint value;
+    if (bcy_regs_value(name, value) == 0) begin
+      fail($sformatf("software header serves no %s", name));
+    end
+    return value;
+  endfunction
+
+  // Field NAME of a register value, by NAME_MASK and NAME_SHIFT
+  function automatic logic [31:0] field(input logic [31:0] data, input string name);
+    return (data & 32'(header({name, "_MASK"}))) >> header({name, "_SHIFT"});
   endfunction
 
   // ==========================================================================

@@ -26,8 +26,9 @@ module tb_scoreboard
     input logic                  i_bank,
     input tbl_wr_t               i_tbl_wr,
 
-    // First tap of every electrode in the playing bank, for the line filter
-    output logic [N_ELEC-1:0][FIR_W-1:0] o_fir0
+    // Taps of every electrode in the playing bank, for the line filter
+    output logic [N_ELEC-1:0][FIR_W-1:0] o_fir0,
+    output logic [N_ELEC-1:0][FIR_W-1:0] o_fir1
 );
 
   // ==========================================================================
@@ -115,6 +116,7 @@ module tb_scoreboard
   logic      [       1:0][N_ELEC-1:0][CODE_W-1:0] cal_safe;
   logic      [       1:0][N_ELEC-1:0][STEP_W-1:0] cal_step;
   logic      [       1:0][N_ELEC-1:0][ FIR_W-1:0] cal_fir0;
+  logic      [       1:0][N_ELEC-1:0][ FIR_W-1:0] cal_fir1;
 
   endpoint_t                                      endpoints            [      $];
   int                                             endpoints_checked;
@@ -132,6 +134,7 @@ module tb_scoreboard
     cal_safe = '0;
     cal_step = '0;
     cal_fir0 = '0;
+    cal_fir1 = '0;
     clear();
   end
 
@@ -201,6 +204,7 @@ module tb_scoreboard
 
   // Safe codes and step limits for the ramp check, taken from the table
   // writes as they land
+`ifndef TB_PORTS_ONLY
   always @(posedge i_clk) begin
     if (i_rst_n && i_tbl_wr.valid && i_tbl_wr.table_id == TBL_CAL) begin
       int   word;
@@ -213,14 +217,18 @@ module tb_scoreboard
         cal_safe[i_tbl_wr.bank][2*word] = even.safe;
         cal_step[i_tbl_wr.bank][2*word] = even.step;
         cal_fir0[i_tbl_wr.bank][2*word] = even.fir0;
+        cal_fir1[i_tbl_wr.bank][2*word] = even.fir1;
         cal_safe[i_tbl_wr.bank][2*word+1] = odd.safe;
         cal_step[i_tbl_wr.bank][2*word+1] = odd.step;
         cal_fir0[i_tbl_wr.bank][2*word+1] = odd.fir0;
+        cal_fir1[i_tbl_wr.bank][2*word+1] = odd.fir1;
       end
     end
   end
+`endif
 
   assign o_fir0 = cal_fir0[i_bank];
+  assign o_fir1 = cal_fir1[i_bank];
 
   // ==========================================================================
   // Strobes
@@ -400,6 +408,7 @@ module tb_scoreboard
   endfunction
 
   // The position of frame F is on the probe from its fan-out cycle
+`ifndef TB_PORTS_ONLY
   always @(posedge i_clk) begin
     if (i_rst_n && armed && i_tick[3:0] == PHASE_W'(PH_FANOUT)) begin
       longint frame;
@@ -418,6 +427,7 @@ module tb_scoreboard
       end
     end
   end
+`endif
 
   // ==========================================================================
   // Decisions, lane starts and TTL edges
@@ -427,6 +437,7 @@ module tb_scoreboard
     if (i_rst_n && armed) begin
       longint now;
       now = longint'(i_tick);
+`ifndef TB_PORTS_ONLY
       for (int ch = 0; ch < N_DET; ch++) begin
         if (i_dec_valid[ch]) begin
           decision_t decision;
@@ -445,6 +456,7 @@ module tb_scoreboard
           go_frames[l].push_back(now / 16);
         end
       end
+`endif
       for (int ch = 0; ch < N_TTL; ch++) begin
         if (i_ttl[ch] != ttl_prev[ch]) begin
           edge_t ttl_edge;
@@ -520,6 +532,7 @@ module tb_scoreboard
           window,
           result
           ));
+`ifndef TB_PORTS_ONLY
       if (i >= decisions.size()) begin
         fail($sformatf("result %0d has no decision seen at the readout", i));
         continue;
@@ -543,12 +556,15 @@ module tb_scoreboard
           tick_lo,
           tick_hi
           ));
+`endif
     end
     if (!withheld_seen) begin
       check(popped.size() == count, $sformatf(
             "%0d results popped, model has %0d", popped.size(), count));
+`ifndef TB_PORTS_ONLY
       check(decisions.size() == count, $sformatf(
             "%0d decisions seen, model has %0d", decisions.size(), count));
+`endif
     end
     $display("results: %0d compared, %0d popped, %0d decisions seen", compared, popped.size(),
              decisions.size());
@@ -749,6 +765,9 @@ module tb_scoreboard
   endfunction
 
   function automatic void check_lanes();
+`ifdef TB_PORTS_ONLY
+    $display("endpoints: lane starts and positions are not visible at the ports");
+`else
     if (!withheld_seen) begin
       check(endpoints_checked == endpoints.size(), $sformatf(
             "%0d of %0d planned endpoints reached", endpoints_checked, endpoints.size()));
@@ -777,11 +796,17 @@ module tb_scoreboard
               "lane %0d ends at 0x%016h, model 0x%016h", l, i_pos[l], bcy_model_end_pos(l)));
       end
     end
+`endif
   endfunction
 
   // Decision to the next edge on the named TTL channel, and to the strobe
   // of the next start of the named lane
   function automatic void check_latency();
+`ifdef TB_PORTS_ONLY
+    if (latency_ttl >= 0 || latency_lane >= 0) begin
+      fail("latency checks need the decision probes, which a ports-only run lacks");
+    end
+`else
     foreach (decisions[i]) begin
       longint limit;
       limit = (i + 1 < decisions.size()) ? decisions[i+1].tick : 64'h7fff_ffff_ffff_ffff;
@@ -842,6 +867,7 @@ module tb_scoreboard
       $display("latency: decision to branch strobe, %0d measured, worst %0d cycles (limit 64)",
                latency_branch_count, latency_branch_max);
     end
+`endif
   endfunction
 
   function automatic void report_frames();

@@ -169,6 +169,8 @@ function automatic void build_rw_list();
   rw_regs.delete();
   add_rw(REG_IRQ_ENABLE, 32'h7f);
   add_rw(REG_SEQ_START, 32'h3fff);
+  add_rw(REG_TICK_LOAD_LO, 32'hffff_ffff);
+  add_rw(REG_TICK_LOAD_HI, 32'hffff_ffff);
   add_rw(REG_DMA_ADDR_LO, 32'hffff_ffe0);
   add_rw(REG_DMA_ADDR_HI, 32'hffff_ffff);
   add_rw(REG_DMA_LENGTH, 32'h3fff);
@@ -206,8 +208,27 @@ task automatic check_reset_values();
     reg_expect(REG_CLAMP_STICKY + REG_ADDR_W'(4 * i), 32'hffff_ffff, 32'h0, $sformatf(
                "CLAMP_STICKY %0d", i));
   end
+  for (int ch = 0; ch < N_DET; ch++) begin
+    reg_expect(zone_count_addr(ch), 32'hffff_ffff, 32'h0, $sformatf("ZONE_COUNT %0d", ch));
+  end
   foreach (rw_regs[i]) begin
     reg_expect(rw_regs[i].addr, rw_regs[i].mask, rw_regs[i].reset_value, "reset value");
+  end
+endtask
+
+// ZONE_COUNT keeps its count through writes. The specification gives no
+// response for a write to a read-only register, so only its completion is
+// checked.
+task automatic check_zone_count_read_only();
+  logic [1:0] resp;
+  bit         done;
+  for (int ch = 0; ch < N_DET; ch++) begin
+    u_axil.write(zone_count_addr(ch), rnd32() | 32'h1, resp, done);
+    check(done, $sformatf("write to ZONE_COUNT %0d not answered", ch));
+  end
+  for (int ch = 0; ch < N_DET; ch++) begin
+    reg_expect(zone_count_addr(ch), 32'hffff_ffff, 32'h0, $sformatf(
+               "ZONE_COUNT %0d after a write", ch));
   end
 endtask
 
@@ -314,6 +335,153 @@ task automatic check_dma_queue();
   reg_write(REG_IRQ_ENABLE, 32'h0);
 endtask
 
+// Block tick minus the testbench's tick; only a load changes it
+longint unsigned tick_offset = 0;
+
+// TICK_LO is sampled inside its transfer, and the TICK_HI read after it
+// returns the high word latched by that read
+task automatic read_tick(output longint unsigned value, output longint unsigned first,
+                         output longint unsigned last);
+  logic [31:0] low;
+  logic [31:0] high;
+  first = longint'(tick) + 1;
+  reg_read(REG_TICK_LO, low);
+  last = longint'(tick);
+  reg_read(REG_TICK_HI, high);
+  value = {high, low};
+endtask
+
+task automatic expect_tick(input string what);
+  longint unsigned value;
+  longint unsigned first;
+  longint unsigned last;
+  read_tick(value, first, last);
+  check(value - tick_offset >= first && value - tick_offset <= last, $sformatf(
+        "%s: tick reads 0x%016h, expected 0x%016h to 0x%016h",
+        what,
+        value,
+        first + tick_offset,
+        last + tick_offset
+        ));
+endtask
+
+task automatic tick_load_regs(input longint unsigned value);
+  reg_write(REG_TICK_LOAD_LO, value[31:0]);
+  reg_write(REG_TICK_LOAD_HI, value[63:32]);
+  reg_expect(REG_TICK_LOAD_LO, 32'hffff_ffff, value[31:0], "TICK_LOAD_LO read back");
+  reg_expect(REG_TICK_LOAD_HI, 32'hffff_ffff, value[63:32], "TICK_LOAD_HI read back");
+endtask
+
+// Write CTRL early in a block of 32 ticks, so the load lands inside that
+// block and bits 4:0 of the block tick stay those of the testbench's tick
+task automatic ctrl_tick_load(input logic [31:0] ctrl, input longint unsigned value,
+                              input bit loads);
+  longint unsigned       first;
+  longint unsigned       last;
+  logic            [1:0] resp;
+  bit                    done;
+  while (tick[4:0] != 5'd2) begin
+    @(posedge clk);
+  end
+  first = longint'(tick) + 1;
+  u_axil.write(REG_CTRL, ctrl, resp, done, 1'b1);
+  last = longint'(tick);
+  check(done && resp == RESP_OKAY, $sformatf("CTRL write %s answered %0d", hex32(ctrl), resp));
+  check((first >> 5) == ((last + 1) >> 5), $sformatf(
+        "CTRL write from tick %0d to %0d crosses a 32-tick block", first, last));
+  if (loads) begin
+    tick_offset = (value & ~longint'(31)) - (first & ~longint'(31));
+  end
+endtask
+
+task automatic wait_halted(input string what);
+  longint unsigned limit;
+  logic [31:0] data;
+  limit = cycles + POLL_LIMIT;
+  do begin
+    reg_read(REG_STATUS, data);
+  end while (data[1:0] != 2'b10 && cycles < limit);
+  check(data[1:0] == 2'b10, $sformatf("%s: STATUS %s, not halted", what, hex32(data)));
+endtask
+
+// CTRL.TICK_LOAD loads tick 63:5 only while the sequencer is halted, keeps
+// bits 4:0 counting, and a write with RUN as well loads without running
+task automatic check_tick_load();
+  longint unsigned              value;
+  longint unsigned              first;
+  longint unsigned              last;
+  longint unsigned              base;
+  longint unsigned              limit;
+  logic            [      31:0] data;
+  logic            [WORD_W-1:0] word;
+
+  expect_tick("tick before any load");
+
+  value = {rnd32(), rnd32()};
+  tick_load_regs(value);
+  expect_tick("tick after TICK_LOAD_LO and _HI writes alone");
+  ctrl_tick_load(32'h40, value, 1'b1);
+  expect_tick("tick after a load while halted");
+  repeat (40 + rnd(40)) @(posedge clk);
+  expect_tick("tick counting on after a load");
+
+  // 32 ticks below 2^32, with bits 4:0 that must not load
+  value = 64'h0000_0000_ffff_ffe0 | 64'(rnd(32));
+  tick_load_regs(value);
+  ctrl_tick_load(32'h40, value, 1'b1);
+  read_tick(value, first, last);
+  check(value[63:32] == 32'h0 && value - tick_offset >= first && value - tick_offset <= last,
+        $sformatf("tick 0x%016h read just after loading 0x00000000ffffffe0", value));
+  repeat (40) @(posedge clk);
+  reg_expect(REG_TICK_HI, 32'hffff_ffff, 32'h0, "TICK_HI latched before the carry");
+  read_tick(value, first, last);
+  check(value[63:32] == 32'h1, $sformatf(
+        "TICK_HI %s 40 ticks after loading 0x00000000ffffffe0, expected 1", hex32(value[63:32])));
+  expect_tick("tick after the carry into TICK_HI");
+
+  // RUN in the same write is ignored
+  value = {rnd32(), rnd32()};
+  tick_load_regs(value);
+  ctrl_tick_load(32'h41, value, 1'b1);
+  expect_tick("tick after a load with RUN");
+  reg_expect(REG_STATUS, 32'h3, 32'h2, "STATUS after CTRL.TICK_LOAD with RUN");
+
+  // A program that waits for a trigger that never comes
+  base = 64'h0000_0005_0000_0000 + 64'(rnd(1024)) * 4096;
+  word = '0;
+  word[INSTR_W-1-:8] = OP_WAIT_TRIG;
+  word[WORD_W-1-:8] = OP_HALT;
+  u_host.add_range(base, 1);
+  u_host.put_word(base, word);
+  reg_write(REG_SEQ_START, 32'h0);
+  dma_load(base, 1, TBL_IMEM, 1'b0);
+  dma_idle(data);
+  check(data[23:16] == 8'd0, $sformatf("DMA_STATUS %s after the program load", hex32(data)));
+  reg_write(REG_CTRL, 32'h1);
+  limit = cycles + POLL_LIMIT;
+  do begin
+    reg_read(REG_STATUS, data);
+  end while (data[1:0] != 2'b01 && cycles < limit);
+  check(data[1:0] == 2'b01, $sformatf("STATUS %s after CTRL.RUN, not running", hex32(data)));
+
+  // Ignored while running, though both registers take their values
+  value = {rnd32(), rnd32()};
+  tick_load_regs(value);
+  ctrl_tick_load(32'h40, value, 1'b0);
+  expect_tick("tick after CTRL.TICK_LOAD while running");
+  repeat (40 + rnd(40)) @(posedge clk);
+  expect_tick("tick counting on after a load while running");
+  reg_expect(REG_SEQ_PC, 32'h3fff, 32'h0, "SEQ_PC on the WAIT_TRIG");
+
+  // Halted again, the stored value loads
+  reg_write(REG_CTRL, 32'h2);
+  wait_halted("CTRL.HALT during a WAIT_TRIG");
+  reg_expect(REG_SEQ_PC, 32'h3fff, 32'h0, "SEQ_PC on the abandoned WAIT_TRIG");
+  expect_tick("tick after the halt");
+  ctrl_tick_load(32'h40, value, 1'b1);
+  expect_tick("tick after a load once halted again");
+endtask
+
 task automatic test_regs();
   logic [          31:0] data;
   logic [          31:0] values  [$];
@@ -338,8 +506,6 @@ task automatic test_regs();
 
   // Unmapped addresses answer SLVERR and change nothing
   unmapped = '{
-      16'h0024,
-      16'h0028,
       16'h002c,
       16'h0048,
       16'h004c,
@@ -353,7 +519,7 @@ task automatic test_regs();
       16'h0100,
       16'h0800,
       16'h0ffc,
-      16'h1030,
+      16'h1034,
       16'h107c,
       16'h17fc,
       16'h1800,
@@ -364,7 +530,7 @@ task automatic test_regs();
       16'h8000,
       16'hfffc
   };
-  unmapped.push_back(REG_ZONE_BASE + REG_ADDR_W'(64 * rnd(32) + 48 + 4 * rnd(4)));
+  unmapped.push_back(REG_ZONE_BASE + REG_ADDR_W'(64 * rnd(32) + 52 + 4 * rnd(3)));
   foreach (unmapped[i]) begin
     reg_read(unmapped[i], data, RESP_SLVERR);
     check(data == 32'h0, $sformatf("unmapped 0x%04h reads %s", unmapped[i], hex32(data)));
@@ -374,6 +540,7 @@ task automatic test_regs();
     reg_expect(rw_regs[i].addr, rw_regs[i].mask, values[i], "after unmapped writes");
   end
 
+  check_zone_count_read_only();
   check_same_cycle();
 
   // Tick counter
@@ -387,6 +554,7 @@ task automatic test_regs();
   end
 
   check_dma_queue();
+  check_tick_load();
 endtask
 
 // ============================================================================
@@ -499,4 +667,55 @@ task automatic test_dma_error();
   reg_read(REG_DMA_STATUS, data);
   check(data[23:16] == 8'd2, $sformatf("DMA_STATUS %s: failed or refused loads not 2", hex32(data)
         ));
+endtask
+
+// ============================================================================
+// Clamp faults waiting at a CTRL.CLAMP_CLEAR
+// ============================================================================
+
+// The block posts the clamp faults of many electrodes in no specified
+// order, so the model keeps every bit whose fault may still wait at the
+// clear. Read the bits back before the electrodes clamp again: a cleared
+// one lost its fault before the clear, and its next clamp posts a fault
+// more than the model counts.
+task automatic watch_clamp_clear(input int unsigned epoch);
+  longint        watch;
+  longint        watch_end;
+  longint        left_max;
+  int            left;
+  logic   [31:0] data;
+
+  watch = bcy_model_param("clamp_watch");
+  if (watch < 0) begin
+    return;
+  end
+  watch_end = bcy_model_param("clamp_watch_end");
+  left_max  = bcy_model_param("clamp_left_max");
+  check(watch_end > watch && left_max >= 0 && left_max < N_ELEC, $sformatf(
+        "clamp_watch %0d needs clamp_watch_end and clamp_left_max", watch));
+  wait_cycle_of(longint'(watch), epoch);
+  if (reset_count != epoch) begin
+    return;
+  end
+
+  left = 0;
+  for (int i = 0; i < N_ELEC / 32; i++) begin
+    reg_read(REG_CLAMP_STICKY + REG_ADDR_W'(header("BCY_REG_CLAMP_STICKY_STRIDE") * i), data);
+    left += 32 - $countones(data);
+  end
+  if (reset_count != epoch) begin
+    return;
+  end
+  check(longint'(tick) < watch_end, $sformatf(
+        "CLAMP_STICKY read back by tick %0d, after the next clamps at %0d", tick, watch_end));
+  check(longint'(left) <= left_max, $sformatf(
+        "CTRL.CLAMP_CLEAR cleared %0d of %0d sticky bits, at most %0d clamp faults can have left",
+        left,
+        N_ELEC,
+        left_max
+        ));
+  clamp_refaults = left;
+  $display(
+      "clamp clear: %0d of %0d sticky bits cleared, %0d kept for waiting faults, read by tick %0d",
+      left, N_ELEC, N_ELEC - left, tick);
 endtask
