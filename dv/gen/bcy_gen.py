@@ -5,6 +5,7 @@
 
 import argparse
 import os
+import re
 import sys
 from fractions import Fraction
 
@@ -29,59 +30,87 @@ ISSUE_LATENCY = 12
 TTL_LEAD = 5
 HOST_BASE = 0x0000_0001_2340_0000
 
-KIND = {"linear": 0, "approach": 1, "pass": 2, "exit": 3, "split": 4,
-        "merge": 5}
-
-OP = {"NOP": 0x00, "DELAY": 0x01, "WAIT_TIME": 0x02, "WAIT_TRIG": 0x03,
-      "WAIT_RESULT": 0x04, "BRANCH": 0x05, "JUMP": 0x06, "LOOP_SET": 0x07,
-      "LOOP": 0x08, "LANE_START": 0x10, "LANE_ARM": 0x11,
-      "LANE_RELEASE": 0x12, "SPLIT": 0x13, "MERGE": 0x14, "WINDOW": 0x18,
-      "TTL": 0x19, "IRQ": 0x1A, "ABORT": 0x1B, "HALT": 0x1F}
-
-RES_BRIGHT = 2
-RES_DARK = 3
-RES_UNDECIDED = 4
-RES_TIMEOUT = 5
-RES_ABORTED = 6
 BCY_TRIGGER = 32
 
-FLT_DMA_ERROR = 1
-FLT_SWAP_CANCELLED = 3
-FLT_LATE_CMD = 5
-FLT_RESULT_LOST = 6
-FLT_ILLEGAL_LANE = 7
-FLT_DEADLOCK = 10
-FLT_WINDOW_CLAMP = 13
-FLT_STEP_CLAMP = 14
-FLT_READOUT_TIMEOUT = 16
-FLT_LATE_TTL = 17
+# ============================================================================
+# Encodings from the software register header
+# ============================================================================
 
-LANE_IDLE = 0
-LANE_HOLD = 1
+HEADER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..",
+                      "include", "bcy_iss_regs.h")
 
-TBL_IMEM, TBL_COEF, TBL_SEG, TBL_DESC, TBL_CAL = range(5)
 
-REG_CTRL = 0x0004
-REG_STATUS = 0x0008
-REG_CLAMP_COUNT = 0x0064
-REG_CLAMP_STICKY = 0x00C0
-REG_SEQ_START = 0x0014
-REG_DMA_ADDR_LO = 0x0030
-REG_DMA_ADDR_HI = 0x0034
-REG_DMA_LENGTH = 0x0038
-REG_DMA_DEST = 0x003C
-REG_DMA_PUSH = 0x0040
-REG_DMA_STATUS = 0x0044
-REG_ABORT_ENABLE = 0x0060
-REG_LANE_STATE = 0x0080
-REG_ZONE_BASE = 0x1000
-REG_TTL_BASE = 0x2000
+def read_header(path):
+    """Integer macros of the header, by name without the BCY_ prefix."""
+    define = re.compile(r"#define\s+BCY_(\w+)\s+(0[xX][0-9a-fA-F]+|\d+)"
+                        r"[uUlL]*\s*(/\*.*\*/)?\s*$")
+    values = {}
+    with open(path) as f:
+        for line in f:
+            m = define.match(line)
+            if m:
+                values[m.group(1)] = int(m.group(2), 0)
+    return values
 
-CTRL_RUN = 0x01
-CTRL_ABORT = 0x04
-CTRL_ABORT_CLEAR = 0x08
-CTRL_COMMIT = 0x10
-CTRL_CLAMP_CLEAR = 0x20
+
+H = read_header(HEADER)
+
+KIND = {"linear": H["KIND_LINEAR"], "approach": H["KIND_APPROACH"],
+        "pass": H["KIND_PASS"], "exit": H["KIND_EXIT"],
+        "split": H["KIND_SPLIT"], "merge": H["KIND_MERGE"]}
+
+OP = {name: H["OPCODE_" + name] for name in (
+    "NOP", "DELAY", "WAIT_TIME", "WAIT_TRIG", "WAIT_RESULT", "BRANCH", "JUMP",
+    "LOOP_SET", "LOOP", "LANE_START", "LANE_ARM", "LANE_RELEASE", "SPLIT",
+    "MERGE", "WINDOW", "TTL", "IRQ", "ABORT", "HALT")}
+
+RES_BRIGHT = H["RESULT_BRIGHT"]
+RES_DARK = H["RESULT_DARK"]
+RES_UNDECIDED = H["RESULT_UNDECIDED"]
+RES_TIMEOUT = H["RESULT_TIMEOUT"]
+RES_ABORTED = H["RESULT_ABORTED"]
+
+FLT_DMA_ERROR = H["FAULT_DMA_ERROR"]
+FLT_SWAP_CANCELLED = H["FAULT_SWAP_CANCELLED"]
+FLT_LATE_CMD = H["FAULT_LATE_CMD"]
+FLT_RESULT_LOST = H["FAULT_RESULT_LOST"]
+FLT_ILLEGAL_LANE = H["FAULT_ILLEGAL_LANE"]
+FLT_DEADLOCK = H["FAULT_DEADLOCK"]
+FLT_WINDOW_CLAMP = H["FAULT_WINDOW_CLAMP"]
+FLT_STEP_CLAMP = H["FAULT_STEP_CLAMP"]
+FLT_READOUT_TIMEOUT = H["FAULT_READOUT_TIMEOUT"]
+FLT_LATE_TTL = H["FAULT_LATE_TTL"]
+
+LANE_IDLE = H["LANE_IDLE"]
+LANE_HOLD = H["LANE_HOLD"]
+
+TBL_IMEM = H["TABLE_IMEM"]
+TBL_COEF = H["TABLE_COEF"]
+TBL_SEG = H["TABLE_SEG"]
+TBL_DESC = H["TABLE_DESC"]
+TBL_CAL = H["TABLE_CAL"]
+
+REG_CTRL = H["REG_CTRL"]
+REG_STATUS = H["REG_STATUS"]
+REG_CLAMP_COUNT = H["REG_CLAMP_COUNT"]
+REG_CLAMP_STICKY = H["REG_CLAMP_STICKY_BASE"]
+REG_SEQ_START = H["REG_SEQ_START"]
+REG_DMA_ADDR_LO = H["REG_DMA_ADDR_LO"]
+REG_DMA_ADDR_HI = H["REG_DMA_ADDR_HI"]
+REG_DMA_LENGTH = H["REG_DMA_LENGTH"]
+REG_DMA_DEST = H["REG_DMA_DEST"]
+REG_DMA_PUSH = H["REG_DMA_PUSH"]
+REG_DMA_STATUS = H["REG_DMA_STATUS"]
+REG_ABORT_ENABLE = H["REG_ABORT_ENABLE"]
+REG_LANE_STATE = H["REG_LANE_STATE_BASE"]
+REG_ZONE_BASE = H["REG_ZONE_BASE"]
+REG_TTL_BASE = H["REG_TTL_BASE"]
+
+CTRL_RUN = H["CTRL_RUN_MASK"]
+CTRL_ABORT = H["CTRL_ABORT_MASK"]
+CTRL_ABORT_CLEAR = H["CTRL_ABORT_CLEAR_MASK"]
+CTRL_COMMIT = H["CTRL_COMMIT_MASK"]
+CTRL_CLAMP_CLEAR = H["CTRL_CLAMP_CLEAR_MASK"]
 
 # Issue commands this many ticks ahead of their timestamp, so staging and
 # the grant are done before the start
@@ -92,9 +121,30 @@ ELEC_PITCH_UM = 100.0
 # of its command; plans never depend on the exact frame
 STAGE_FRAMES = (1, 6)
 
+# Detector pulses, in ps. The testbench clock is 575 MHz rounded to the
+# picosecond. The specification does not say which clock edge samples a
+# rising edge close to it, so rising edges keep EDGE_MARGIN_PS from every
+# clock edge, while falling edges may fall anywhere.
+CLOCK_PS = 1739
+EDGE_MARGIN_PS = 300
+MIN_HIGH_PS = 4000
+MIN_LOW_PS = 4000
+INTERVAL_PS = 16 * CLOCK_PS
+
+# Line filter check: frames left out after an uncompensated start
+LINE_SETTLE_FRAMES = 24
+
 
 def mask(v, width):
     return v & ((1 << width) - 1)
+
+
+def put(name, value, shift=0):
+    """Value placed in field NAME of a table word or instruction."""
+    width = H[name + "_WIDTH"]
+    if not -(1 << (width - 1)) <= value < (1 << width):
+        raise ValueError("%s of %d does not fit %d bits" % (name, value, width))
+    return mask(value, width) << (H[name + "_SHIFT"] + shift)
 
 
 def to_um(x):
@@ -355,19 +405,19 @@ def make_cal(rng, step=4095, pole_max=0.45, window=None):
 
 
 def cal_word(c):
-    v = mask(c["f0"], 18)
-    v |= mask(c["f1"], 18) << 18
-    v |= mask(c["gain"], 16) << 36
-    v |= mask(c["offset"], 16) << 52
-    v |= mask(c["min"], 16) << 68
-    v |= mask(c["max"], 16) << 84
-    v |= mask(c["safe"], 16) << 100
-    v |= mask(c["step"], 12) << 116
+    v = put("CAL_F0", c["f0"])
+    v |= put("CAL_F1", c["f1"])
+    v |= put("CAL_GAIN", c["gain"])
+    v |= put("CAL_OFFSET", c["offset"])
+    v |= put("CAL_MIN", c["min"])
+    v |= put("CAL_MAX", c["max"])
+    v |= put("CAL_SAFE", c["safe"])
+    v |= put("CAL_STEP", c["step"])
     return v
 
 
 def cal_words(cal):
-    return [cal_word(cal[2 * w]) | (cal_word(cal[2 * w + 1]) << 128)
+    return [cal_word(cal[2 * w]) | (cal_word(cal[2 * w + 1]) << H["CAL_BITS"])
             for w in range(N_ELEC // 2)]
 
 
@@ -379,9 +429,9 @@ def coef_words(rows):
         word = 0
         for half in range(2):
             a, b, c, d = rows.get(2 * w + half, (0, 0, 0, 0))
-            row = (mask(a, 24) | (mask(b, 24) << 24) |
-                   (mask(c, 24) << 48) | (mask(d, 24) << 72))
-            word |= row << (96 * half)
+            row = (put("COEF_A", a) | put("COEF_B", b) |
+                   put("COEF_C", c) | put("COEF_D", d))
+            word |= row << (H["COEF_ROW_BITS"] * half)
         data.append(word)
     return data
 
@@ -435,8 +485,10 @@ class Program:
             self.code[index][6] = self.labels[label]
         out = []
         for op, a, b, c, d, e, target, imm in self.code:
-            out.append((op << 120) | (a << 112) | (b << 104) | (c << 96) |
-                       (d << 88) | (e << 80) | (target << 64) | imm)
+            out.append(put("INSTR_OPCODE", op) | put("INSTR_A", a) |
+                       put("INSTR_B", b) | put("INSTR_C", c) |
+                       put("INSTR_D", d) | put("INSTR_E", e) |
+                       put("INSTR_TARGET", target) | put("INSTR_IMM", imm))
         return out
 
 
@@ -461,6 +513,7 @@ class Case:
         self.ttl_delay = {}
         self.ttl_safe = {}
         self.pulses = []
+        self.edges = {}
         self.lane_free = [0] * N_LANES
         self.actions = []
         self.notes = []
@@ -516,27 +569,28 @@ class Case:
     def desc_bits(self, d):
         shp = d["shape"]
         t = d["traj"]
-        v = d["kind"]
-        v |= shp.win_lo << 8
-        v |= shp.win_hi << 16
-        v |= d["junctions"] << 24
-        v |= shp.segments << 32
-        v |= shp.shift << 48
-        v |= shp.recip << 64
-        v |= mask(shp.origin, 64) << 128
-        v |= mask(shp.pitch, 64) << 192
-        v |= mask(shp.length, 64) << 256
-        v |= mask(t.start, 64) << 320
-        v |= mask(t.endpoint, 64) << 384
-        v |= d["seg_first"] << 448
-        v |= d["seg_count"] << 464
+        v = put("DESC_KIND", d["kind"])
+        v |= put("DESC_WIN_LO", shp.win_lo)
+        v |= put("DESC_WIN_HI", shp.win_hi)
+        v |= put("DESC_JUNCTIONS", d["junctions"])
+        v |= put("DESC_SEGMENTS", shp.segments)
+        v |= put("DESC_SHIFT", shp.shift)
+        v |= put("DESC_RECIP", shp.recip)
+        v |= put("DESC_ORIGIN", shp.origin)
+        v |= put("DESC_PITCH", shp.pitch)
+        v |= put("DESC_LENGTH", shp.length)
+        v |= put("DESC_START", t.start)
+        v |= put("DESC_ENDPOINT", t.endpoint)
+        v |= put("DESC_SEG_FIRST", d["seg_first"])
+        v |= put("DESC_SEG_COUNT", d["seg_count"])
         for p in range(N_PIPES):
-            v |= shp.row_base[p] << (512 + 16 * p)
+            v |= put("DESC_ROW_BASE", shp.row_base[p],
+                     H["DESC_ROW_BASE_STRIDE"] * p)
         if d["part"]:
             part_lo, part_hi, part_end = d["part"]
-            v |= mask(part_end, 64) << 768
-            v |= part_lo << 832
-            v |= part_hi << 840
+            v |= put("DESC_PART_END", part_end)
+            v |= put("DESC_PART_LO", part_lo)
+            v |= put("DESC_PART_HI", part_hi)
         return v
 
     # ------------------------------------------------------------------
@@ -637,56 +691,109 @@ class Case:
     # Photons
     # ------------------------------------------------------------------
 
-    def photons(self, channel, frames, gate_delay, rate):
-        """Poisson photons per counting interval, clear of its edges."""
-        for f, lam in zip(frames, rate):
-            s = 16 * f + 41 + gate_delay
-            n = min(int(self.rng.poisson(lam)), 2)
-            if n == 1:
-                ticks = [int(self.rng.integers(s + 2, s + 13))]
-            elif n == 2:
-                c1 = int(self.rng.integers(s + 2, s + 7))
-                ticks = [c1, int(self.rng.integers(c1 + 6, s + 13))]
-            else:
-                ticks = []
-            for c in ticks:
-                self.pulses.append((channel, c - 3, c))
+    def clear_of_clock(self, rise):
+        """Moves a rising edge forward out of the margin around a clock
+        edge, by no more than the margin requires."""
+        phase = rise % CLOCK_PS
+        if phase < EDGE_MARGIN_PS:
+            return rise + EDGE_MARGIN_PS - phase
+        if phase > CLOCK_PS - EDGE_MARGIN_PS:
+            return rise + CLOCK_PS - phase + EDGE_MARGIN_PS
+        return rise
 
-    def sprt(self, ch, number, first, length):
-        """Decision of one window from the planned positions."""
-        z = self.zones[ch]
-        track = self.lane_positions()[z["lane"]]
-        g = z["gate_delay"]
-        llr = 0
-        opened = False
-        for f in range(first, first + length):
-            before = [ff for ff in track if ff <= f]
-            if not before:
-                x, v = 0, 0
-            elif f in track:
-                x, v = track[f][:2]
-            else:
-                x, v = track[max(before)][0], 0
-            start = 16 * f + 41 + g
-            end = start + 16
-            if z["x_lo"] <= x <= z["x_hi"] and abs(v) < z["v_max"]:
-                opened = True
-                n = sum(1 for c, rise, _ in self.pulses
-                        if c == ch and start <= rise + 3 < end)
-                llr = max(min(llr + min(n, 255) * z["w1"] - z["w0"],
-                              (1 << 23) - 1), -(1 << 23))
-                if llr >= z["thr_bright"]:
-                    result = RES_BRIGHT
-                elif llr <= z["thr_dark"]:
-                    result = RES_DARK
-                else:
-                    continue
-                self.expect.append("result %d %d %d %d" %
-                                   (ch, number, result, end))
-                return result, end
-        result = 4 if opened else 5
-        self.expect.append("result %d %d %d %d" % (ch, number, result, end))
-        return result, end
+    def place(self, channel, rise, width):
+        """Adds a pulse unless it breaks the width and gap rules against
+        the channel's other pulses, as a detector's dead time would."""
+        pulses = self.edges.setdefault(channel, [])
+        fall = rise + width
+        for r, f in pulses:
+            if rise < f + MIN_LOW_PS and r < fall + MIN_LOW_PS:
+                return False
+        pulses.append((rise, fall))
+        return True
+
+    def pulse_width(self):
+        if self.rng.random() < 0.3:
+            return MIN_HIGH_PS
+        return int(self.rng.integers(MIN_HIGH_PS, 15000))
+
+    def burst(self, channel, start, count, end=None):
+        """Pulses at the minimum width and gap, from start on, with every
+        rising edge before end."""
+        rise = self.clear_of_clock(int(start))
+        placed = 0
+        for _ in range(count):
+            if end is not None and rise >= end:
+                break
+            if self.place(channel, rise, MIN_HIGH_PS):
+                placed += 1
+            rise = self.clear_of_clock(rise + MIN_HIGH_PS + MIN_LOW_PS)
+        return placed
+
+    def photons(self, channel, spans, bursts=0):
+        """Poisson photon arrivals at a random phase to the clock. spans
+        lists (from_ps, to_ps, rate), rate in photons per counting
+        interval. Bursts at the minimum spacing start anywhere in the
+        spans and go in first, and an arrival that the detector would
+        still be busy with is lost."""
+        if "free %d" % channel not in self.expect:
+            self.expect.append("free %d" % channel)
+        lo = min(a for a, _, _ in spans)
+        hi = max(b for _, b, _ in spans)
+        for _ in range(bursts):
+            self.burst(channel, self.rng.uniform(lo, hi),
+                       int(self.rng.integers(2, 7)), hi)
+        arrivals = []
+        for a, b, rate in spans:
+            n = int(self.rng.poisson(rate * (b - a) / INTERVAL_PS))
+            arrivals.extend(self.rng.uniform(a, b, n))
+        for t in sorted(arrivals):
+            rise = self.clear_of_clock(int(t))
+            if rise < hi:
+                self.place(channel, rise, self.pulse_width())
+
+    def photon_seen(self, channel, tick):
+        """One pulse of the minimum width at a random phase, seen at tick:
+        its rising edge lies in tick - 3, whose ending clock edge first
+        samples it."""
+        lo = (tick - 3) * CLOCK_PS + EDGE_MARGIN_PS
+        hi = (tick - 2) * CLOCK_PS - EDGE_MARGIN_PS
+        rise = int(self.rng.integers(lo, hi + 1))
+        if not self.place(channel, rise, MIN_HIGH_PS):
+            raise ValueError("pulse seen at %d on channel %d is too close "
+                             "to another" % (tick, channel))
+
+    def frame_ps(self, frame, gate_delay=0):
+        """Earliest rising edge seen in the counting interval of a frame,
+        in ps."""
+        return self.seen_ps(16 * frame + 41 + gate_delay)
+
+    def seen_ps(self, tick):
+        """Earliest rising edge seen at tick or later, in ps."""
+        return (tick - 3) * CLOCK_PS
+
+    def pulse_lines(self):
+        """Every pulse as (channel, rise_ps, fall_ps). Tick pulses get a
+        random phase inside their ticks."""
+        out = []
+        for ch, rise, fall in self.pulses:
+            r = rise * CLOCK_PS + int(self.rng.integers(
+                EDGE_MARGIN_PS, CLOCK_PS - EDGE_MARGIN_PS + 1))
+            f = fall * CLOCK_PS + int(self.rng.integers(0, CLOCK_PS))
+            out.append((ch, r, max(f, r + MIN_HIGH_PS)))
+        for ch, pulses in self.edges.items():
+            out.extend((ch, r, f) for r, f in pulses)
+        out.sort(key=lambda p: (p[0], p[1]))
+        for (c0, r0, f0), (c1, r1, f1) in zip(out, out[1:]):
+            if c0 == c1 and r1 < f0 + MIN_LOW_PS:
+                raise ValueError("pulses on channel %d at %d and %d ps "
+                                 "closer than the gap" % (c0, r0, r1))
+        for ch, r, f in out:
+            if f - r < MIN_HIGH_PS or self.clear_of_clock(r) != r:
+                raise ValueError("pulse on channel %d at %d ps breaks the "
+                                 "pulse rules" % (ch, r))
+        out.sort(key=lambda p: (p[1], p[0]))
+        return out
 
     # ------------------------------------------------------------------
     # Output
@@ -770,9 +877,13 @@ class Case:
         self.pulses.append((channel, tick - 3, tick))
 
     def waveforms(self, frames):
-        """SciPy codes before rounding at every planned position."""
+        """SciPy codes before rounding at every planned position, and the
+        voltage behind the line filter (self.line)."""
         wave = np.full((frames, N_ELEC), np.nan)
+        line = np.full((frames, N_ELEC), np.nan)
         hist = np.full(N_ELEC, np.nan)
+        held = np.zeros(N_ELEC)
+        settled = np.full(N_ELEC, -1)
         plays = []
         for st in self.starts:
             d = self.start_desc(st)
@@ -786,6 +897,7 @@ class Case:
         for f in range(frames):
             if f == self.abort_frame:
                 hist[:] = np.nan
+                settled[:] = -1
             for first, last, shp, traj, f0, f1, gain, offset in plays:
                 if not first <= f <= last:
                     continue
@@ -796,11 +908,29 @@ class Case:
                 x = min(max(x, shp.origin), shp.origin + shp.length)
                 elecs = np.array(shp.elecs)
                 h = shp.spline(to_um(x))
-                hp = np.where(np.isnan(hist[elecs]), h, hist[elecs])
+                fresh = np.isnan(hist[elecs])
+                hp = np.where(fresh, h, hist[elecs])
                 y = f0[elecs] * h + f1[elecs] * hp
                 wave[f, elecs] = gain[elecs] * y + offset[elecs]
                 hist[elecs] = h
+                held[elecs] = gain[elecs] * h + offset[elecs]
+                settled[elecs[fresh]] = f + LINE_SETTLE_FRAMES
+            ready = (settled >= 0) & (f >= settled)
+            if self.abort_frame is not None and f >= self.abort_frame:
+                ready[:] = False
+            line[f, ready] = held[ready]
+        self.line = line
         return wave
+
+    def line_plan(self):
+        """Planned voltage behind the line filter, for the line check. Its
+        tolerance holds for taps that sum to exactly one."""
+        for st in self.starts:
+            for c in st.get("cal") or self.cal:
+                if c["f0"] + c["f1"] != 32768:
+                    raise ValueError("taps %d and %d do not sum to one" %
+                                     (c["f0"], c["f1"]))
+        return self.line
 
     def table_loads(self, words, loads, bank, cal, descs, with_imem):
         """Host words and loads of one table set into one bank."""
@@ -813,18 +943,19 @@ class Case:
             imem = self.prog.words()
             if len(imem) % 2:
                 imem.append(0)
-            load(TBL_IMEM, 0, [imem[i] | (imem[i + 1] << 128)
+            load(TBL_IMEM, 0, [imem[i] | (imem[i + 1] << H["INSTR_BITS"])
                                for i in range(0, len(imem), 2)], 0)
 
         for p in range(N_PIPES):
             rows = self.pipe_rows(p)
             if rows:
-                load(TBL_COEF, p * 512, coef_words(rows), bank)
+                load(TBL_COEF, p * H["COEF_PIPE_WORDS"], coef_words(rows),
+                     bank)
 
         seg_words = []
         for d1, d2, d3, n in self.segs:
-            seg_words.append(mask(d1, 64) | (mask(d2, 64) << 64) |
-                             (mask(d3, 64) << 128) | (n << 192))
+            seg_words.append(put("SEG_D1", d1) | put("SEG_D2", d2) |
+                             put("SEG_D3", d3) | put("SEG_FRAMES", n))
         if seg_words:
             load(TBL_SEG, 0, seg_words, bank)
 
@@ -848,8 +979,8 @@ class Case:
         out = []
         for d in descs or self.descs:
             bits = self.desc_bits(d)
-            for w in range(4):
-                out.append(mask(bits >> (256 * w), 256))
+            for w in range(H["DESC_WORDS_PER_DESC"]):
+                out.append(mask(bits >> (H["WORD_BITS"] * w), H["WORD_BITS"]))
         return out
 
     def host_and_script(self):
@@ -863,8 +994,10 @@ class Case:
                     "W %04x %08x" % (REG_DMA_ADDR_HI, addr >> 32),
                     "W %04x %08x" % (REG_DMA_LENGTH, length),
                     "W %04x %08x" % (REG_DMA_DEST,
-                                     table | (bank << 4) | (first << 16)),
-                    "W %04x %08x" % (REG_DMA_PUSH, 0)]
+                                     (table << H["DMA_DEST_TABLE_SHIFT"]) |
+                                     (bank << H["DMA_DEST_BANK_SHIFT"]) |
+                                     (first << H["DMA_DEST_FIRST_SHIFT"])),
+                    "W %04x %08x" % (REG_DMA_PUSH, H["DMA_PUSH_LOAD"])]
 
         for i, bset in enumerate(self.bank_sets):
             first = len(loads)
@@ -878,7 +1011,7 @@ class Case:
                 script += ["P %04x 00000017 00000000" % REG_DMA_STATUS,
                            "T %d" % self.run_at]
             script += ["P %04x 00000004 00000000" % REG_DMA_STATUS,
-                       "W %04x %08x" % (REG_DMA_PUSH, 1),
+                       "W %04x %08x" % (REG_DMA_PUSH, H["DMA_PUSH_SWAP"]),
                        "P %04x 00000017 00000000" % REG_DMA_STATUS,
                        "R %04x 00ff0020 00000000" % REG_DMA_STATUS,
                        "P %04x 00000030 %08x" % (REG_STATUS,
@@ -951,9 +1084,10 @@ class Case:
 
         with open(os.path.join(out, "case.txt"), "w") as fp:
             fp.write("name %s\nseed %d\nhost_base 0x%x\nrun_ticks %d\n"
-                     "frames %d\nrun_by %d\n" %
+                     "frames %d\nrun_by %d\nclock_ps %d\n"
+                     "edge_margin_ps %d\n" %
                      (self.name, self.seed, HOST_BASE, 16 * frames + 64,
-                      frames, run_by))
+                      frames, run_by, CLOCK_PS, EDGE_MARGIN_PS))
             for key, value in sorted(self.keys.items()):
                 fp.write("%s %s\n" % (key, value))
         with open(os.path.join(out, "host.hex"), "w") as fp:
@@ -962,7 +1096,7 @@ class Case:
         with open(os.path.join(out, "regs.txt"), "w") as fp:
             fp.write("\n".join(script) + "\n")
         with open(os.path.join(out, "pulses.txt"), "w") as fp:
-            for ch, rise, fall in sorted(self.pulses, key=lambda p: p[1]):
+            for ch, rise, fall in self.pulse_lines():
                 fp.write("%d %d %d\n" % (ch, rise, fall))
         with open(os.path.join(out, "plan.txt"), "w") as fp:
             for st in self.starts:
@@ -996,6 +1130,9 @@ class Case:
                 fp.write("expect aborted %d\n" % self.aborted)
         self.wave = self.waveforms(frames)
         self.wave.astype("<f8").tofile(os.path.join(out, "wave.bin"))
+        if self.keys.get("line_check"):
+            self.line_plan().astype("<f8").tofile(
+                os.path.join(out, "line.bin"))
         self.write_tables(os.path.join(out, "tables"), loads)
 
     def write_tables(self, out, loads):
@@ -1073,24 +1210,30 @@ def build_smoke(case):
     case.prog.emit("TTL", a=6, b=1)
     case.prog.emit("HALT")
 
+    # Bright photons while the ion is in the zone, background elsewhere,
+    # over the whole window and a few frames either side. Which interval
+    # counts each one is left to the model.
     track = case.lane_positions()[0]
-    frames = list(range(win_frame, win_frame + win_len))
-    rate = []
-    for f in frames:
+    spans = []
+    for f in range(win_frame - 4, win_frame + win_len + 4):
         x = track.get(f, (traj.pos[-1], 0, 0))[0]
-        rate.append(1.3 if x_lo <= x <= x_hi else 0.03)
-    case.photons(ch, frames, g, rate)
+        spans.append((case.frame_ps(f, g), case.frame_ps(f + 1, g),
+                      1.3 if x_lo <= x <= x_hi else 0.03))
+    case.photons(ch, spans, bursts=2)
     case.notes.append("window ch %d frames %d..%d" %
                       (ch, win_frame, win_frame + win_len - 1))
 
-    # expected decision and the TTL edges around it
-    result, tick = case.sprt(ch, 1, win_frame, win_len)
+    # The TTL edge before the branch; the branch's edge depends on the
+    # model's decision
     ttl_ts = 16 * (win_frame + 2) + 3
     case.expect.append("ttl 5 1 %d %d" % (ttl_ts + 7, ttl_ts + 7))
-    if result == RES_BRIGHT:
-        case.expect.append("ttl 6 1 %d %d" % (tick + 13, tick + 20))
-    else:
-        case.expect.append("ttl 7 1 %d %d" % (tick + 13, tick + 20))
+
+    # The decision comes 0 to 4 ticks after its interval ends, and the
+    # branch's edge 13 (broadcast and issue latency) to 16 ticks after it
+    others = sum(1 << r for r in (RES_DARK, RES_UNDECIDED, RES_TIMEOUT,
+                                  RES_ABORTED))
+    case.expect.append("ttl_if %d 1 %d 6 1 13 20" % (ch, 1 << RES_BRIGHT))
+    case.expect.append("ttl_if %d 1 %d 7 1 13 20" % (ch, others))
     return end + 40
 
 
@@ -1117,6 +1260,7 @@ def build_lanes8(case):
 
 
 def build_throughput(case):
+    case.keys["line_check"] = 1
     shapes = disjoint_shapes(case, 56, 40.0)
     last = 0
     for lane, shp in enumerate(shapes):
@@ -1132,6 +1276,7 @@ def build_throughput(case):
 
 
 def build_accuracy(case):
+    case.keys["line_check"] = 1
     rng = case.rng
     f0 = case.f0
     last = 0
@@ -1397,34 +1542,36 @@ def build_junction_cross(case):
     return done + 20
 
 
-def build_convoy(case):
-    g = case.f0 + 10
-
-    # lane 0 rests on 0-3 at 1.5, lane 1 on 4-7 at 5.5
-    rest0 = span_shape(case, "rest0", 0, 3, 0, 3)
-    rest1 = span_shape(case, "rest1", 4, 7, 4, 7)
-    move0 = span_shape(case, "move0", 0, 11, 0, 11)
-    move1 = span_shape(case, "move1", 4, 15, 4, 15)
-    hold1 = span_shape(case, "hold1", 12, 15, 12, 15)
-    r0 = prim(case, rest0, "linear", hold(elec_x(1.5)))
-    r1 = prim(case, rest1, "linear", hold(elec_x(5.5)))
-    m0 = prim(case, move0, "linear", glide(elec_x(1.5), elec_x(9.5), 40))
-    m1 = prim(case, move1, "linear", glide(elec_x(5.5), elec_x(13.5), 40))
-    h1 = prim(case, hold1, "linear", hold(elec_x(13.5)))
+def convoy_lanes(case, g, width, reach, at0, at1):
+    """Lanes 0 and 1 rest side by side on width electrodes each, at at0 and
+    at1. Returns the moves that take each lane reach electrodes up, and
+    lane 1's hold at the end of its move."""
+    top = width + reach - 1
+    rest0 = span_shape(case, "rest0", 0, width - 1, 0, width - 1)
+    rest1 = span_shape(case, "rest1", width, 2 * width - 1, width,
+                       2 * width - 1)
+    move0 = span_shape(case, "move0", 0, top, 0, top)
+    move1 = span_shape(case, "move1", width, top + width, width, top + width)
+    hold1 = span_shape(case, "hold1", top + 1, top + width, top + 1,
+                       top + width)
+    r0 = prim(case, rest0, "linear", hold(elec_x(at0)))
+    r1 = prim(case, rest1, "linear", hold(elec_x(at1)))
+    m0 = prim(case, move0, "linear",
+              glide(elec_x(at0), elec_x(at0 + reach), 40))
+    m1 = prim(case, move1, "linear",
+              glide(elec_x(at1), elec_x(at1 + reach), 40))
+    h1 = prim(case, hold1, "linear", hold(elec_x(at1 + reach)))
     case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
     case.lane_cmd(1, "LANE_START", 16 * g, desc=r1, start=g)
+    return m0, m1, h1
 
-    # Lane 0 asks for 0-11 first and waits on lane 1's 4-7. Lane 1 asks
-    # for 4-15 two frames later, which lane 0's claim on the free 8-11 must
-    # not block, because lane 0 waits for lane 1.
-    case.lane_cmd(0, "LANE_START", 16 * (g + 12), issue=16 * (g + 8),
-                  desc=m0, start=None)
-    free = case.lane_cmd(1, "LANE_START", 16 * (g + 24),
-                         issue=16 * (g + 10), desc=m1, start=g + 24)
+
+def convoy_end(case, m0, h1, free):
+    """Lane 1 moves on to its hold, which releases what lane 0 waits for."""
     moved = case.lane_cmd(1, "LANE_START", 16 * (free + 13), desc=h1,
                           start=free + 13)
 
-    # lane 1's hold releases 4-11, and lane 0 is granted a frame later
+    # lane 1's hold releases lane 0's electrodes, granted a frame later
     start0 = free + 14
     case.starts.append(dict(lane=0, desc=m0, frame=start0,
                             steps=steps_of(case, m0), op="LANE_START",
@@ -1435,22 +1582,27 @@ def build_convoy(case):
     return max(moved, start0 + steps_of(case, m0) + 2) + 20
 
 
+def build_convoy(case):
+    g = case.f0 + 10
+
+    # lane 0 rests on 0-3 at 1.5, lane 1 on 4-7 at 5.5
+    m0, m1, h1 = convoy_lanes(case, g, 4, 8, 1.5, 5.5)
+
+    # Lane 0 asks for 0-11 first and waits on lane 1's 4-7. Lane 1 asks
+    # for 4-15 two frames later, which lane 0's claim on the free 8-11 must
+    # not block, because lane 0 waits for lane 1.
+    case.lane_cmd(0, "LANE_START", 16 * (g + 12), issue=16 * (g + 8),
+                  desc=m0, start=None)
+    free = case.lane_cmd(1, "LANE_START", 16 * (g + 24),
+                         issue=16 * (g + 10), desc=m1, start=g + 24)
+    return convoy_end(case, m0, h1, free)
+
+
 def build_convoy_same(case):
     g = case.f0 + 10
 
     # lane 0 holds 0-23 and lane 1 holds 24-47, both at rest
-    rest0 = span_shape(case, "rest0", 0, 23, 0, 23)
-    rest1 = span_shape(case, "rest1", 24, 47, 24, 47)
-    move0 = span_shape(case, "move0", 0, 35, 0, 35)
-    move1 = span_shape(case, "move1", 24, 59, 24, 59)
-    hold1 = span_shape(case, "hold1", 36, 59, 36, 59)
-    r0 = prim(case, rest0, "linear", hold(elec_x(12)))
-    r1 = prim(case, rest1, "linear", hold(elec_x(36)))
-    m0 = prim(case, move0, "linear", glide(elec_x(12), elec_x(24), 40))
-    m1 = prim(case, move1, "linear", glide(elec_x(36), elec_x(48), 40))
-    h1 = prim(case, hold1, "linear", hold(elec_x(48)))
-    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
-    case.lane_cmd(1, "LANE_START", 16 * g, desc=r1, start=g)
+    m0, m1, h1 = convoy_lanes(case, g, 24, 12, 12, 36)
 
     # Both ask in consecutive cycles, long after their rests settled.
     # Lane 1 holds what it asks for of lane 0's window and is granted,
@@ -1460,16 +1612,7 @@ def build_convoy_same(case):
                   start=None)
     free = case.lane_cmd(1, "LANE_START", ask + 160, issue=ask, desc=m1,
                          start=(ask + 160 + 15) // 16)
-    moved = case.lane_cmd(1, "LANE_START", 16 * (free + 13), desc=h1,
-                          start=free + 13)
-    start0 = free + 14
-    case.starts.append(dict(lane=0, desc=m0, frame=start0,
-                            steps=steps_of(case, m0), op="LANE_START",
-                            partner=0, cal=None))
-    case.emit_issued()
-    case.prog.emit("HALT")
-    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD})
-    return max(moved, start0 + steps_of(case, m0) + 2) + 20
+    return convoy_end(case, m0, h1, free)
 
 
 def build_collision(case):
@@ -2320,12 +2463,162 @@ def build_lane_refuse(case):
     return done + 20
 
 
+# ============================================================================
+# Photon cases
+# ============================================================================
+
+def photon_window(case, ch, frame, length):
+    case.action(16 * frame, 16 * frame - 100, "WINDOW", a=ch, imm=length)
+
+
+def build_photons(case):
+    g = case.f0 + 10
+    shp = span_shape(case, "rest0", 40, 51, 40, 51)
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=prim(case, shp, "linear",
+                                                     hold(elec_x(45))),
+                  start=g)
+    first = g + 20
+    rng = case.rng
+
+    # SPRT windows on an ion that is bright or dark in each, with photons
+    # over the whole slot and a frame either side
+    bright, dark = 1.2, 0.08
+    for ch, gate_delay in ((0, 0), (1, 5), (2, 13)):
+        case.zones[ch] = parked_zone(case, 0, 45, w0=30, bright=300,
+                                     dark=-300, gate_delay=gate_delay)
+        for k in range(3):
+            frame = first + 44 * k
+            photon_window(case, ch, frame, 40)
+            rate = bright if rng.random() < 0.5 else dark
+            case.photons(ch, [(case.frame_ps(frame - 1, gate_delay),
+                               case.frame_ps(frame + 41, gate_delay),
+                               rate)], bursts=1)
+            case.notes.append("photons ch %d window %d frames %d..%d rate "
+                              "%.2f" % (ch, k + 1, frame, frame + 39, rate))
+
+    # Windows that end at their first or second counted photon, back to
+    # back, so each decision places a photon in its interval, and one
+    # photon counted twice ends a window early
+    for ch, gate_delay, count, rate in ((3, 0, 1, 0.12), (4, 7, 2, 0.25)):
+        case.zones[ch] = zone(0, elec_x(44), elec_x(46), 1 << 40, w1=1,
+                              w0=0, bright=count, dark=-1,
+                              gate_delay=gate_delay)
+        for k in range(6):
+            photon_window(case, ch, first + 12 * k, 12)
+        case.photons(ch, [(case.frame_ps(first - 2, gate_delay),
+                           case.frame_ps(first + 74, gate_delay), rate)],
+                     bursts=4)
+
+    # Windows that decide on a running count, so every count before the
+    # decision moves it
+    case.zones[5] = zone(0, elec_x(44), elec_x(46), 1 << 40, w1=1, w0=0,
+                         bright=12, dark=-1, gate_delay=2)
+    photon_window(case, 5, first, 60)
+    case.photons(5, [(case.frame_ps(first - 2, 2),
+                      case.frame_ps(first + 62, 2), 0.3)], bursts=3)
+
+    # Windows that drift to DARK, where every counted photon delays the
+    # decision by three frames, so a photon counted twice or missed moves it
+    case.zones[6] = zone(0, elec_x(44), elec_x(46), 1 << 40, w1=3, w0=1,
+                         bright=(1 << 23) - 1, dark=-6, gate_delay=11)
+    for k in range(3):
+        photon_window(case, 6, first + 40 * k, 40)
+    case.photons(6, [(case.frame_ps(first - 2, 11),
+                      case.frame_ps(first + 122, 11), 0.15)], bursts=1)
+
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: LANE_HOLD})
+    return first + 160
+
+
+def build_photon_gate(case):
+    g = case.f0 + 10
+    move = g + 10
+    shp = span_shape(case, "move0", 40, 63, 40, 63)
+    x0 = elec_x(43)
+    r0 = prim(case, shp, "linear", hold(x0))
+    m0 = prim(case, shp, "linear", glide(x0, elec_x(60), 60))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move)
+
+    # The zone's ends are the exact positions of two frames of the move, so
+    # the gate opens at f_in and closes after f_out, mid-window
+    pos = case.descs[m0]["traj"].pos
+    f_in = move + 20
+    f_out = move + 35
+    first = f_in - 6
+    length = f_out - first + 13
+    last = first + length
+
+    def gate_zone(ch, w1, w0, bright, gate_delay):
+        case.zones[ch] = zone(0, pos[f_in - move], pos[f_out - move],
+                              1 << 62, w1=w1, w0=w0, bright=bright,
+                              dark=-(1 << 20), gate_delay=gate_delay)
+        photon_window(case, ch, first, length)
+
+    def closed_before(ch, gate_delay, end_tick):
+        """Photons and bursts in the closed frames before the gate opens,
+        each seen before end_tick. The directed photons go in first, and
+        these give way to them as the detector's dead time would."""
+        case.photons(ch, [(case.frame_ps(first - 2, gate_delay),
+                           case.seen_ps(end_tick), 1.5)], bursts=3)
+
+    def closed_after(ch, gate_delay, start_tick):
+        """Photons and bursts from start_tick to past the window's end."""
+        case.photons(ch, [(case.seen_ps(start_tick),
+                           case.frame_ps(last + 3, gate_delay), 1.5)],
+                     bursts=4)
+
+    # Channel 10 counts one photon seen in the last tick of the last open
+    # interval; channel 11 counts one earlier in that interval and must not
+    # count one seen in the first tick after it. Both see a stream of
+    # photons and bursts from the closing edge on.
+    end = 16 * f_out + 57
+    gate_zone(10, 1, 0, 1, 0)
+    case.photon_seen(10, end - 1)
+    closed_before(10, 0, 16 * f_in + 41)
+    closed_after(10, 0, end)
+    gate_zone(11, 1, 0, 2, 0)
+    case.photon_seen(11, end - 7)
+    case.photon_seen(11, end)
+    closed_before(11, 0, 16 * f_in + 41)
+    closed_after(11, 0, end)
+
+    # Channel 12 must not count one seen in the last tick before the gate
+    # opens, and channel 13 counts one in the first tick after it
+    g12, g13 = 9, 3
+    gate_zone(12, 1, 0, 2, g12)
+    opens = 16 * f_in + 41 + g12
+    case.photon_seen(12, opens - 1)
+    case.photon_seen(12, opens + 7)
+    case.photon_seen(12, opens + 32)
+    closed_before(12, g12, opens - 1)
+    closed_after(12, g12, 16 * f_out + 57 + g12)
+    gate_zone(13, 1, 0, 1, g13)
+    opens = 16 * f_in + 41 + g13
+    case.photon_seen(13, opens)
+    closed_before(13, g13, opens)
+
+    # Channel 14 sees a bright ion over the whole window, with a threshold
+    # that the open frames alone are not meant to reach
+    gate_zone(14, 100, 20, 2200, 6)
+    case.photons(14, [(case.frame_ps(first - 2, 6),
+                       case.frame_ps(last + 3, 6), 1.3)], bursts=4)
+
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.notes.append("gate open frames %d..%d" % (f_in, f_out))
+    case.end_state.update({0: LANE_HOLD})
+    return last + 20
+
+
 DIRECTED = {"junction_tie", "junction_cross", "convoy", "convoy_same",
             "collision", "gate_close", "gate_delay",
             "swap_mid", "dma_error", "abort_pass",
             "arm", "window_overlap", "split_merge", "pass_refused",
             "early_backpressure", "ttl_latency", "ttl_exact", "zone_edge",
-            "clamp", "lane_refuse"}
+            "clamp", "lane_refuse", "photons", "photon_gate"}
 
 BUILDERS = {
     "junction_tie": build_junction_tie,
@@ -2353,6 +2646,8 @@ BUILDERS = {
     "accuracy": build_accuracy,
     "knots": build_knots,
     "throughput": build_throughput,
+    "photons": build_photons,
+    "photon_gate": build_photon_gate,
 }
 
 import bcy_cases_more  # noqa: E402
@@ -2382,7 +2677,7 @@ def main():
     print("bcy_gen: %s seed %d: %d frames, %d starts, %d descriptors, "
           "%d segments, %d pulses" %
           (args.case, args.seed, frames, len(case.starts), len(case.descs),
-           len(case.segs), len(case.pulses)))
+           len(case.segs), len(case.pulse_lines())))
     return 0
 
 

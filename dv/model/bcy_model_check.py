@@ -17,6 +17,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 U_ONE = 1 << 20
 N_ELEC = 192
+RES_BRIGHT = 2
+RES_ABORTED = 6
 
 
 class Checks:
@@ -256,12 +258,18 @@ def check_case(model, checks, case_dir):
     want_edges = []
     want_faults = []
     want_end = {}
+    free = set()
+    branch_edges = []
     for kind, v in expect:
         if kind == "result":
             ch, window, result, tick = v
             want_results.append([ch, window, result, tick, tick + 4])
+        elif kind == "free":
+            free.add(v[0])
         elif kind == "ttl":
             want_edges.append(v)
+        elif kind == "ttl_if":
+            branch_edges.append(v)
         elif kind == "fault":
             want_faults.append(v)
         elif kind == "end":
@@ -274,10 +282,56 @@ def check_case(model, checks, case_dir):
             got = model.bcy_model_aborted()
             checks.check(got == v[0], "%s: model aborted %d, planned %d" %
                          (name, got, v[0]))
-    checks.check(sorted(results) == sorted(want_results),
-                 "%s: results %s, planned %s" % (name, results, want_results))
-    checks.check(sorted(edges) == sorted(want_edges),
-                 "%s: TTL edges %s, planned %s" % (name, edges, want_edges))
+        else:
+            checks.check(False, "%s: plan line %s %s not understood" %
+                         (name, kind, v))
+
+    # Every planned result exactly. A decision on a channel with Poisson
+    # photons is not planned, so the model's own is taken there, once per
+    # window and with a real result code.
+    planned = set((r[0], r[1]) for r in want_results)
+    left = [r for r in results if r not in want_results]
+    missing = [r for r in want_results if r not in results]
+    unplanned = [r for r in left if r[0] not in free or
+                 (r[0], r[1]) in planned]
+    keys = [(r[0], r[1]) for r in results]
+    checks.check(not missing and not unplanned and
+                 len(keys) == len(set(keys)),
+                 "%s: results %s, planned %s, free channels %s" %
+                 (name, results, want_results, sorted(free)))
+    for r in left:
+        if r not in unplanned:
+            checks.check(RES_BRIGHT <= r[2] <= RES_ABORTED and r[1] >= 1 and
+                         r[4] == r[3] + 4,
+                         "%s: unplanned result %s" % (name, r))
+
+    # Planned edges exactly, and each edge that follows a decision inside
+    # its planned ticks after the model's decision
+    edges_left = list(edges)
+    missing = []
+    for e in want_edges:
+        if e in edges_left:
+            edges_left.remove(e)
+        else:
+            missing.append(e)
+    decided = dict(((r[0], r[1]), r) for r in results)
+    for ch, window, mask, ttl, level, lo, hi in branch_edges:
+        r = decided.get((ch, window))
+        if r is None:
+            missing.append(["after window", ch, window])
+            continue
+        if not (mask >> r[2]) & 1:
+            continue
+        found = [e for e in edges_left if e[:2] == [ttl, level] and
+                 r[3] + lo <= e[2] and e[3] <= r[3] + hi]
+        if found:
+            edges_left.remove(found[0])
+        else:
+            missing.append([ttl, level, r[3] + lo, r[3] + hi])
+    checks.check(not missing and not edges_left,
+                 "%s: TTL edges %s, planned %s %s, missing %s, unplanned %s"
+                 % (name, edges, want_edges, branch_edges, missing,
+                    edges_left))
 
     # faults in order, each model window inside the planned one
     same = len(faults) == len(want_faults)
@@ -307,20 +361,18 @@ def check_case(model, checks, case_dir):
                      (name, lane, frames_seen[lane], want))
 
 
+def generator_cases():
+    """Every case that the generator can write."""
+    sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
+    import bcy_gen
+    return sorted(bcy_gen.BUILDERS)
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "model"))
     ap.add_argument("--seed", type=int, default=1)
-    ap.add_argument("--cases", nargs="*",
-                    default=["smoke", "knots", "lanes8", "accuracy",
-                             "junction_tie", "junction_cross", "convoy",
-                             "convoy_same", "collision", "gate_close",
-                             "gate_delay", "swap_mid", "dma_error",
-                             "abort_pass", "arm", "window_overlap",
-                             "split_merge", "pass_refused",
-                             "early_backpressure", "ttl_latency",
-                             "ttl_exact", "zone_edge", "clamp",
-                             "lane_refuse"])
+    ap.add_argument("--cases", nargs="*", default=generator_cases())
     args = ap.parse_args()
     os.makedirs(args.build, exist_ok=True)
     model = build_model(args.build)
