@@ -38,6 +38,7 @@ def prepare(row, root, work):
     copy.mkdir(parents=True)
     shutil.copytree(root / "rtl", copy / "rtl")
     (copy / "dv").symlink_to(root / "dv")
+    (copy / "include").symlink_to(root / "include")
     (copy / "build").mkdir()
     (copy / "build" / "cases").symlink_to(root / "build" / "cases")
 
