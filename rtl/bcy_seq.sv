@@ -365,8 +365,8 @@ module bcy_seq
   assign loop_count = loop_count_r[exec_a_r[LOOP_SEL_W-1:0]];
   assign loop_taken = (loop_count != LOOP_W'(1));
 
-  // Until the named window's pending mark shows, its entry may still hold an
-  // older window of the same number, so neither a decision nor a loss counts.
+  // Until the named window's pending mark shows, its entry still holds an
+  // older window, so neither a decision nor a loss counts.
   // A back-reference is stale when it reaches past the windows issued since
   // the run started, or four or more back. The second names an entry that a
   // later window has reused, even while that window is still buffered.
@@ -523,16 +523,24 @@ module bcy_seq
     end
   end
 
+  // Window numbers run on from reset through every CTRL.RUN, so an entry
+  // left by an earlier run always holds an older number than a new window.
+  // Only the issued counts of the loss rule restart.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_window_r <= '0;
-      issued_r      <= '0;
-    end else if (start) begin
-      last_window_r <= '0;
-      issued_r      <= '0;
     end else if (exec_retire && exec_kind_r.window) begin
       last_window_r[window_sel] <= exec_window_r;
-      issued_r[window_sel]      <= issued_after(issued_r[window_sel]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r <= '0;
+    end else if (start) begin
+      issued_r <= '0;
+    end else if (exec_retire && exec_kind_r.window) begin
+      issued_r[window_sel] <= issued_after(issued_r[window_sel]);
     end
   end
 
@@ -828,6 +836,42 @@ module bcy_seq
   endproperty
   a_no_command_aborted :
   assert property (p_no_command_aborted);
+
+  // Window numbers step by one per window issued and never restart
+  property p_window_number_step;
+    @(posedge i_clk) disable iff (!i_rst_n) win_push |->
+      (exec_window_r == last_window_r[window_sel] + WIN_NUM_W'(1));
+  endproperty
+  a_window_number_step :
+  assert property (p_window_number_step);
+
+  property p_window_numbers_kept;
+    @(posedge i_clk) disable iff (!i_rst_n) !win_push |=> $stable(
+        last_window_r
+    );
+  endproperty
+  a_window_numbers_kept :
+  assert property (p_window_numbers_kept);
+
+  property p_issued_restart;
+    @(posedge i_clk) disable iff (!i_rst_n) start |=> (issued_r == '0);
+  endproperty
+  a_issued_restart :
+  assert property (p_issued_restart);
+
+  // A pending mark replaces a window 1 to 127 below it, the older half of the
+  // lanes' modulo compare, so no entry left by an earlier run looks newer
+  win_num_t pend_gap;
+
+  assign pend_gap = o_win_cmd.window -
+      i_results[o_win_cmd.channel][o_win_cmd.window[SLOT_SEL_W-1:0]].window;
+
+  property p_pend_replaces_older;
+    @(posedge i_clk) disable iff (!i_rst_n) win_accept |->
+      (pend_gap != '0) && !pend_gap[WIN_NUM_W-1];
+  endproperty
+  a_pend_replaces_older :
+  assert property (p_pend_replaces_older);
 `endif
 
 endmodule
