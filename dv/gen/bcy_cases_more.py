@@ -16,10 +16,16 @@ FLT_ENDPOINT = 12
 
 REG_IRQ_STATUS = 0x000C
 REG_SEQ_PC = 0x0018
+REG_TICK_LO = 0x001C
+REG_TICK_HI = 0x0020
+REG_TICK_LOAD_LO = 0x0024
+REG_TICK_LOAD_HI = 0x0028
 REG_LATE_COUNT = 0x0068
 REG_ACQUIRE_TIMEOUT = 0x0070
 
 IRQ_SEQ = 0x40
+CTRL_HALT = 0x02
+CTRL_TICK_LOAD = 0x40
 STATUS_RUNNING = 0x01
 STATUS_HALTED = 0x02
 LANE_ABORT = 8
@@ -490,13 +496,21 @@ def build_lane_queue(case):
     m1 = G.prim(case, shp, "linear", G.glide(x(45), x(58), 40))
     m2 = G.prim(case, shp, "linear", G.glide(x(58), x(45), 40))
     m3 = G.prim(case, shp, "linear", G.glide(x(45), x(52), 30))
+    m4 = G.prim(case, shp, "linear", G.glide(x(52), x(45), 30))
 
-    # Four starts issued back to back: one staged, two queued, and the
-    # sequencer stalls on the fourth until the first starts
+    # Six starts issued back to back: one staged, two in the lane's queue,
+    # two in the sequencer's command buffer, and the sequencer stalls on
+    # the sixth until the first starts. The sixth shares the fifth's
+    # timestamp, so no DELAY stands between them, and starts once the
+    # fifth has settled. The two short holds empty the buffer before
+    # lane 1's commands follow.
     issue = 16 * g - 200
     done = None
-    for desc, frame in ((r0, g), (m1, g + 10), (m2, g + 60), (m3, g + 110)):
-        done = case.lane_cmd(0, "LANE_START", 16 * frame, issue=issue,
+    for desc, stamp, frame in ((r0, g, g), (r0, g + 4, g + 4),
+                               (m1, g + 8, g + 8), (m2, g + 58, g + 58),
+                               (m3, g + 108, g + 108),
+                               (m4, g + 108, g + 140)):
+        done = case.lane_cmd(0, "LANE_START", 16 * stamp, issue=issue,
                              desc=desc, start=frame)
 
     # A start and an arm naming a split or merge descriptor, a split
@@ -525,13 +539,1269 @@ def build_lane_queue(case):
     case.emit_issued()
     case.prog.emit("HALT")
 
-    # the fourth start is the instruction the sequencer stalls on
+    # the sixth start is the instruction the sequencer stalls on
     starts = [i for i, ins in enumerate(case.prog.code)
               if ins[0] == G.OP["LANE_START"] and ins[1] == 0]
-    case.at_tick(issue + 60, read(REG_SEQ_PC, 0x3FFF, starts[3]))
+    assert case.prog.code[starts[5] - 1][0] == G.OP["LANE_START"]
+    case.at_tick(issue + 60, read(REG_SEQ_PC, 0x3FFF, starts[5]))
     case.end_state.update({0: G.LANE_HOLD, 1: G.LANE_HOLD,
                            2: G.LANE_IDLE})
     return done + 20
+
+
+# ============================================================================
+# LOOP on a zero counter
+# ============================================================================
+
+def marker(prog, ch, gap=40):
+    """TTL edge gap ticks after the cursor, returning its tick."""
+    prog.emit("DELAY", imm=gap)
+    prog.cursor += gap
+    prog.emit("TTL", a=ch, b=1)
+    return prog.cursor
+
+
+def skipped(prog, ch):
+    """TTL edge on a path the program never takes."""
+    prog.emit("DELAY", imm=40)
+    prog.emit("TTL", a=ch, b=1)
+
+
+def build_loop_zero(case):
+    g = case.f0 + 10
+    prog = case.prog
+    prog.wait_time(16 * g)
+    seen = []
+
+    # Counter 3 was cleared by CTRL.RUN, counter 2 is loaded with zero.
+    # Each LOOP wraps its counter and jumps, so channels 50 and 52 never
+    # rise.
+    prog.emit_jump("LOOP", "wrap3", a=3)
+    skipped(prog, 50)
+    prog.emit("HALT")
+    prog.label("wrap3")
+    seen.append((51, marker(prog, 51)))
+    prog.emit("LOOP_SET", a=2, imm=0)
+    prog.emit_jump("LOOP", "wrap2", a=2)
+    skipped(prog, 52)
+    prog.emit("HALT")
+    prog.label("wrap2")
+    seen.append((53, marker(prog, 53)))
+
+    # the wrapped counter is not zero, so the next LOOP jumps again
+    prog.emit_jump("LOOP", "again2", a=2)
+    skipped(prog, 54)
+    prog.emit("HALT")
+    prog.label("again2")
+    seen.append((55, marker(prog, 55)))
+
+    # a counter loaded with one reaches zero and falls through
+    prog.emit("LOOP_SET", a=1, imm=1)
+    prog.emit_jump("LOOP", "taken1", a=1)
+    seen.append((56, marker(prog, 56)))
+    prog.emit("HALT")
+    prog.label("taken1")
+    skipped(prog, 57)
+    prog.emit("HALT")
+    for ch, tick in seen:
+        case.expect.append("ttl %d 1 %d %d" % (ch, tick, tick))
+    done = seen[-1][1] // 16 + 10
+    case.at_tick(16 * done + 2, read(G.REG_STATUS, STATUS_RUNNING |
+                                     STATUS_HALTED, STATUS_HALTED))
+    return done + 10
+
+
+# ============================================================================
+# CTRL.HALT during a blocked instruction
+# ============================================================================
+
+def build_halt_blocked(case):
+    g = case.f0 + 10
+    prog = case.prog
+    _, r0 = rest_lane(case, 0, 40, 51, 45)
+
+    # A start and a TTL event stamped after the halt enter their queues,
+    # then the program waits for a trigger that comes only after the
+    # restart
+    start = g + 40
+    case.lane_cmd(0, "LANE_START", 16 * start, issue=16 * g, desc=r0,
+                  start=start)
+    case.emit_issued()
+    late = marker(prog, 20, 160)
+    case.expect.append("ttl 20 1 %d %d" % (late, late))
+    trig_wait = prog.emit("WAIT_TRIG")
+    prog.emit("TTL", a=21, b=1)
+    prog.emit("HALT")
+    halt = g + 10
+    case.at_tick(16 * halt + 2, read(REG_SEQ_PC, 0x3FFF, trig_wait),
+                 read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                      STATUS_RUNNING),
+                 write(G.REG_CTRL, CTRL_HALT))
+    case.at_tick(16 * (halt + 2) + 2,
+                 read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                      STATUS_HALTED),
+                 read(REG_SEQ_PC, 0x3FFF, trig_wait))
+
+    # a restart at a wait on a far time, halted again
+    again = g + 20
+    part2 = prog.emit("WAIT_TIME", imm=16 * (g + 400))
+    prog.emit("TTL", a=22, b=1)
+    prog.emit("HALT")
+    case.at_tick(16 * again + 2, write(G.REG_SEQ_START, part2),
+                 write(G.REG_CTRL, G.CTRL_RUN))
+    case.at_tick(16 * (again + 10) + 2, read(REG_SEQ_PC, 0x3FFF, part2),
+                 read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                      STATUS_RUNNING),
+                 write(G.REG_CTRL, CTRL_HALT))
+    case.at_tick(16 * (again + 12) + 2,
+                 read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                      STATUS_HALTED),
+                 read(REG_SEQ_PC, 0x3FFF, part2))
+
+    # The last restart runs on: a timed edge, then the trigger wait
+    # consumes a trigger that rises later
+    third = g + 60
+    part3 = len(prog.code)
+    prog.wait_time(16 * (third + 10))
+    tick = marker(prog, 23)
+    case.expect.append("ttl 23 1 %d %d" % (tick, tick))
+    rise = 16 * (third + 30) + 5
+    case.pulses.append((G.BCY_TRIGGER, rise, rise + 5))
+    prog.emit("WAIT_TRIG")
+    prog.emit("TTL", a=24, b=1)
+    prog.emit("HALT")
+    case.expect.append("ttl 24 1 %d %d" % (rise + 2 + G.ISSUE_LATENCY,
+                                           rise + 5 + G.ISSUE_LATENCY))
+    case.at_tick(16 * third + 2, write(G.REG_SEQ_START, part3),
+                 write(G.REG_CTRL, G.CTRL_RUN))
+    done = third + 50
+    case.at_tick(16 * done + 2, read(G.REG_STATUS, STATUS_RUNNING |
+                                     STATUS_HALTED, STATUS_HALTED))
+    case.end_state.update({0: G.LANE_HOLD})
+    return done + 10
+
+
+# ============================================================================
+# Arm on an overwritten window
+# ============================================================================
+
+def build_arm_lost(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    _, r0 = rest_lane(case, 0, 24, 35, 30)
+    right = G.span_shape(case, "right0", 24, 47, 24, 47)
+    left = G.span_shape(case, "left0", 12, 35, 12, 35)
+    b0 = G.prim(case, right, "linear", G.glide(x(30), x(40), 40))
+    c0 = G.prim(case, left, "linear", G.glide(x(30), x(18), 40))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+
+    # window 1 on channel 8 decides BRIGHT
+    ch = 8
+    first = g + 10
+    case.zones[ch] = G.parked_zone(case, 0, 30)
+    case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=20)
+    for f in (first + 1, first + 2, first + 3):
+        case.photon(ch, 16 * f + 48)
+    result, tick = case.window(ch, 1, first, 20)
+    assert result == G.RES_BRIGHT
+
+    # An arm that names the window four back finds an overwritten entry.
+    # The lane is disarmed and stays, and the sequencer runs on.
+    arm = tick // 16 + 10
+    issue = 16 * arm - 100
+    case.lane_cmd(0, "LANE_ARM", 16 * arm, issue=issue, desc=(b0, c0),
+                  arm=(ch, 4, G.RES_BRIGHT))
+    case.expect_fault(G.FLT_RESULT_LOST, ch, *arm_lost_frames(issue))
+    after = 16 * (arm + 2)
+    case.action(after, after - 60, "TTL", a=30, b=1)
+    case.expect.append("ttl 30 1 %d %d" % (after, after))
+    case.at_tick(16 * (arm + 8) + 2,
+                 read(lane_state(0), 0xF, G.LANE_HOLD),
+                 read(G.REG_STATUS, STATUS_RUNNING, STATUS_RUNNING))
+
+    # the lane then takes a plain start
+    go = arm + 30
+    done = case.lane_cmd(0, "LANE_START", 16 * go, desc=c0, start=go)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: G.LANE_HOLD})
+    return done + 20
+
+
+# ============================================================================
+# Arms lost at their comparison
+# ============================================================================
+
+# An arm issued after a WAIT_TIME at tick W leaves the sequencer and is
+# taken by a free lane by W + 4. It compares its entry once its
+# descriptors are read, within the staging time, and its fault is queued
+# within a few cycles of that.
+ARM_TAKE_TICKS = 4
+FAULT_POST_TICKS = 4
+
+
+def arm_lost_frames(issue, take=None):
+    """Frames in which an arm issued at tick issue may post RESULT_LOST.
+    A lane with nothing staged or queued takes it at once, and a busy lane
+    at tick take."""
+    first = issue // 16 if take is None else take // 16
+    if take is None:
+        take = issue + ARM_TAKE_TICKS
+    return first, (take + STAGE_K["LANE_ARM"] + FAULT_POST_TICKS) // 16
+
+
+def build_arm_lost_back(case):
+    g = case.f0 + 10
+    span = G.span_shape
+    x = G.elec_x
+    glide = G.glide
+    _, r0 = rest_lane(case, 0, 24, 35, 30)
+    _, r1 = rest_lane(case, 1, 36, 47, 42)
+    _, r2 = rest_lane(case, 2, 96, 107, 101)
+    _, r3 = rest_lane(case, 3, 120, 131, 125)
+    rest4, r4 = rest_lane(case, 4, 156, 167, 161)
+    rest5, r5 = rest_lane(case, 5, 168, 179, 173)
+    b0 = G.prim(case, span(case, "right0", 24, 47, 24, 47), "linear",
+                glide(x(30), x(40), 40))
+    c0 = G.prim(case, span(case, "left0", 12, 35, 12, 35), "linear",
+                glide(x(30), x(18), 40))
+    b2 = G.prim(case, span(case, "right2", 96, 113, 96, 113), "linear",
+                glide(x(101), x(108), 30))
+    c2 = G.prim(case, span(case, "left2", 90, 107, 90, 107), "linear",
+                glide(x(101), x(95), 30))
+    b3 = G.prim(case, span(case, "right3", 120, 137, 120, 137), "linear",
+                glide(x(125), x(132), 30))
+    c3 = G.prim(case, span(case, "left3", 114, 131, 114, 131), "linear",
+                glide(x(125), x(119), 30))
+    for lane, desc in ((0, r0), (1, r1), (2, r2), (3, r3), (4, r4), (5, r5)):
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
+    case.at_tick(16 * g + 2, write(REG_ACQUIRE_TIMEOUT, 8))
+
+    # Window 1 on channel 8 decides BRIGHT. An arm of lane 0 naming it
+    # 200 back resolves to window 57, whose entry holds window 1. Its
+    # union needs 36-47 under lane 1, so a request would time out. The
+    # lane posts RESULT_LOST instead, keeps 24-35 and starts its next
+    # command on time.
+    ch = 8
+    first = g + 10
+    case.zones[ch] = G.parked_zone(case, 0, 30)
+    case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=20)
+    for f in (first + 1, first + 2, first + 3):
+        case.photon(ch, 16 * f + 48)
+    result, tick = case.window(ch, 1, first, 20)
+    assert result == G.RES_BRIGHT
+    arm = tick // 16 + 10
+    issue = 16 * arm - 100
+    case.lane_cmd(0, "LANE_ARM", 16 * arm, issue=issue, desc=(b0, c0),
+                  arm=(ch, 200, G.RES_BRIGHT))
+    case.expect_fault(G.FLT_RESULT_LOST, ch, *arm_lost_frames(issue))
+    done = case.lane_cmd(0, "LANE_START", 16 * (arm + 3), issue=issue + 16,
+                         desc=c0, start=arm + 3)
+
+    # Windows never issued since CTRL.RUN: one back after the only window
+    # of channel 11, and the latest window of channel 12, which has none.
+    ch = 11
+    later = arm + 6
+    case.zones[ch] = G.parked_zone(case, 1, 42, w0=0)
+    case.action(16 * later, 16 * later - 100, "WINDOW", a=ch, imm=2)
+    result, _ = case.window(ch, 1, later, 2)
+    assert result == G.RES_UNDECIDED
+    for lane, shp, e, chan, back, at in (
+            (4, rest4, 161, 11, 1, 16 * (later + 6) + 2),
+            (5, rest5, 173, 12, 0, 16 * (later + 8) + 2)):
+        bright = G.prim(case, shp, "linear", glide(x(e), x(e + 3), 20))
+        dark = G.prim(case, shp, "linear", glide(x(e), x(e - 3), 20))
+        case.lane_cmd(lane, "LANE_ARM", at + 16, issue=at,
+                      desc=(bright, dark), arm=(chan, back, G.RES_DARK))
+        case.expect_fault(G.FLT_RESULT_LOST, chan, *arm_lost_frames(at))
+        done = max(done, case.lane_cmd(lane, "LANE_START", 16 * (later + 20),
+                                       issue=at + 16, desc=dark,
+                                       start=later + 20))
+
+    # Channel 9 gates on lane 1 and opens windows 1 to 4. Window 3 is open
+    # for 40 frames and window 4 waits behind it, so windows 5 and 6 wait
+    # in the sequencer's buffer. Arms naming window 1 four back behind
+    # window 5, and five back behind windows 5 and 6, find window 1 still
+    # in its entry and are lost all the same.
+    ch = 9
+    base = arm + 20
+    case.zones[ch] = G.parked_zone(case, 1, 42, w0=0)
+    plan = ((1, base, 4, 16 * base - 100), (2, base + 8, 4, 16 * base + 28),
+            (3, base + 20, 40, 16 * (base + 20) - 60),
+            (4, base + 21, 1, 16 * (base + 20) - 50),
+            (5, base + 80, 1, 16 * (base + 20) - 40),
+            (6, base + 82, 1, 16 * (base + 22) + 2))
+    for number, frame, length, at in plan:
+        case.action(16 * frame, at, "WINDOW", a=ch, imm=length)
+        if length == 4:
+            for f in (frame + 1, frame + 2, frame + 3):
+                case.photon(ch, 16 * f + 48)
+    opens = {1: base, 2: base + 8, 3: base + 20, 4: base + 60, 5: base + 80,
+             6: base + 82}
+    for number, frame, length, at in plan:
+        result, tick = case.window(ch, number, opens[number], length)
+        assert result == (G.RES_BRIGHT if length == 4 else G.RES_UNDECIDED)
+    for lane, desc, back, at in ((2, (b2, c2), 4, 16 * (base + 21) + 2),
+                                 (3, (b3, c3), 5, 16 * (base + 23) + 2)):
+        case.lane_cmd(lane, "LANE_ARM", at + 16, issue=at, desc=desc,
+                      arm=(ch, back, G.RES_BRIGHT))
+        case.expect_fault(G.FLT_RESULT_LOST, ch, *arm_lost_frames(at))
+    done = max(done,
+               case.lane_cmd(2, "LANE_START", 16 * (base + 30), desc=c2,
+                             issue=16 * (base + 25), start=base + 30),
+               case.lane_cmd(3, "LANE_START", 16 * (base + 30), desc=b3,
+                             issue=16 * (base + 25) + 8, start=base + 30))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(6)})
+    return max(done, base + 90) + 20
+
+
+def build_arm_lost_wait(case):
+    g = case.f0 + 10
+    span = G.span_shape
+    x = G.elec_x
+    glide = G.glide
+    rest0, r0 = rest_lane(case, 0, 24, 35, 30)
+    _, r1 = rest_lane(case, 1, 36, 47, 42)
+    _, r2 = rest_lane(case, 2, 12, 23, 17)
+    _, r3 = rest_lane(case, 3, 144, 155, 150)
+    out0 = G.prim(case, rest0, "linear", glide(x(30), x(33), 60))
+    back0 = G.prim(case, rest0, "linear", glide(x(33), x(30), 20))
+    again0 = G.prim(case, rest0, "linear", glide(x(30), x(27), 20))
+    b0 = G.prim(case, span(case, "right0", 24, 47, 24, 47), "linear",
+                glide(x(30), x(40), 40))
+    c0 = G.prim(case, span(case, "left0", 12, 35, 12, 35), "linear",
+                glide(x(30), x(18), 40))
+    for lane, desc in ((0, r0), (3, r3)):
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
+    case.at_tick(16 * g + 2, write(REG_ACQUIRE_TIMEOUT, 8))
+
+    # Lane 0 plays a long move with the next one staged behind it, so the
+    # arm issued after them waits in the lane's queue until that one
+    # starts. It names window 1 of channel 10 while the window is pending.
+    move = g + 10
+    turn = case.lane_cmd(0, "LANE_START", 16 * move, desc=out0, start=move)
+    after = case.lane_cmd(0, "LANE_START", 16 * turn, issue=16 * move + 18,
+                          desc=back0, start=turn)
+    arm = 16 * (move + 2) + 2
+    case.lane_cmd(0, "LANE_ARM", arm + 16, issue=arm, desc=(b0, c0),
+                  arm=(10, 0, G.RES_BRIGHT))
+    done = case.lane_cmd(0, "LANE_START", 16 * after, issue=arm + 8,
+                         desc=again0, start=after)
+
+    # Window 1 decides BRIGHT, and windows 2 to 5 decide UNDECIDED. Window
+    # 5 takes window 1's entry long before the lane takes the arm, so the
+    # check finds a newer window and the arm is dropped.
+    ch = 10
+    case.zones[ch] = G.parked_zone(case, 3, 150, w0=0)
+    for number, frame, length in ((1, move + 5, 4), (2, move + 15, 2),
+                                  (3, move + 20, 2), (4, move + 25, 2),
+                                  (5, move + 30, 2)):
+        case.action(16 * frame, 16 * frame - 100, "WINDOW", a=ch, imm=length)
+        if number == 1:
+            for f in (frame + 1, frame + 2, frame + 3):
+                case.photon(ch, 16 * f + 48)
+        result, _ = case.window(ch, number, frame, length)
+        assert result == (G.RES_BRIGHT if number == 1 else G.RES_UNDECIDED)
+    case.expect_fault(G.FLT_RESULT_LOST, ch,
+                      *arm_lost_frames(arm, take=16 * turn))
+
+    # Lanes 1 and 2 ask for the free electrodes of the arm's union right
+    # after the check. Had the arm requested them, its older request would
+    # be granted first and theirs would time out. They are granted and
+    # start on their stamps, and lane 0 keeps 24-35.
+    ask = 16 * turn + 8
+    for lane, desc in ((1, r1), (2, r2)):
+        done = max(done, case.lane_cmd(lane, "LANE_START", 16 * (turn + 4),
+                                       issue=ask, desc=desc, start=turn + 4))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(4)})
+    return done + 20
+
+
+# ============================================================================
+# Acquire timeout of a split and of a merge
+# ============================================================================
+
+def build_acquire_pair(case):
+    g = case.f0 + 10
+    span = G.span_shape
+    x = G.elec_x
+    limit = 8
+    first_frame, last_frame = G.STAGE_FRAMES
+    _, r0 = rest_lane(case, 0, 96, 107, 101)
+    _, r2 = rest_lane(case, 2, 108, 119, 113)
+    _, r3 = rest_lane(case, 3, 120, 131, 125)
+    _, r4 = rest_lane(case, 4, 132, 143, 137)
+    _, r5 = rest_lane(case, 5, 144, 155, 150)
+    split = span(case, "split0", 96, 119, 96, 119)
+    sp = G.prim(case, split, "split", G.glide(x(101), x(104), 40),
+                part=(108, 119, x(113)))
+    merge = span(case, "merge3", 120, 155, 120, 155)
+    mg = G.prim(case, merge, "merge", G.glide(x(125), x(131), 40))
+    near0 = span(case, "near0", 96, 107, 96, 107)
+    n0 = G.prim(case, near0, "linear", G.glide(x(101), x(99), 30))
+    near4 = span(case, "near4", 132, 143, 132, 143)
+    n4 = G.prim(case, near4, "linear", G.glide(x(137), x(140), 30))
+    _, r1 = rest_lane(case, 1, 168, 179, 173)
+    for lane, desc in ((0, r0), (2, r2), (3, r3), (4, r4), (5, r5)):
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
+    case.at_tick(16 * g + 2, write(REG_ACQUIRE_TIMEOUT, limit))
+
+    # Lane 0's split needs 108-119 under lane 2 and is dropped. Its
+    # partner is free again afterwards.
+    ask = 16 * (g + 20) + 2
+    case.lane_cmd(0, "SPLIT", ask + 160, issue=ask, desc=sp, partner=1)
+    case.expect_fault(FLT_ACQUIRE_TIMEOUT, 0,
+                      ask // 16 + first_frame + limit - 3,
+                      ask // 16 + last_frame + limit + 3)
+    case.lane_cmd(1, "LANE_START", 16 * (g + 50), desc=r1, start=g + 50)
+
+    # Lane 3's merge with donor lane 4 needs 144-155 under lane 5 and is
+    # dropped. The donor keeps its electrodes and stays in HOLD.
+    ask = 16 * (g + 60) + 2
+    case.lane_cmd(3, "MERGE", ask + 160, issue=ask, desc=mg, partner=4)
+    case.expect_fault(FLT_ACQUIRE_TIMEOUT, 3,
+                      ask // 16 + first_frame + limit - 3,
+                      ask // 16 + last_frame + limit + 3)
+    check = ask // 16 + last_frame + limit + 8
+    case.at_tick(16 * check + 2,
+                 read(lane_state(3), 0xF, G.LANE_HOLD),
+                 read(lane_state(4), 0xF, G.LANE_HOLD))
+
+    # both lanes that were refused move inside their own windows
+    go = check + 5
+    case.lane_cmd(0, "LANE_START", 16 * go, desc=n0, start=go)
+    done = case.lane_cmd(4, "LANE_START", 16 * go, desc=n4, start=go)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(6)})
+    return done + 20
+
+
+# ============================================================================
+# Timebase load and the TICK_HI latch across 2^32
+# ============================================================================
+
+def build_tick_wrap(case):
+    g = case.f0 + 10
+    prog = case.prog
+    x = G.elec_x
+    shp = G.span_shape(case, "line0", 40, 63, 40, 63)
+    r0 = G.prim(case, shp, "linear", G.hold(x(45)))
+    m0 = G.prim(case, shp, "linear", G.glide(x(45), x(52), 30))
+    prog.wait_time(16 * g)
+    prog.emit("HALT")
+
+    # The load is the first write of its group, so it lands in the 32-tick
+    # block of the group's tick. The block's tick then runs a multiple of
+    # 1,024 ahead of the testbench's, and reaches 2^32 at tick cross.
+    load = (16 * g + 2047) // 1024 * 1024
+    cross = load + 3072
+    offset = (1 << 32) - cross
+    value = load + offset
+
+    def tick_reads(at, hi_before, hi_after):
+        """TICK_HI, then TICK_LO read within 256 ticks of a group at a
+        tick 1,024-aligned plus 16 or less, then TICK_HI again."""
+        low = (at + offset) & 0xFFFFFF00 & 0xFFFFFFFF
+        return [read(REG_TICK_HI, 0xFFFFFFFF, hi_before),
+                read(REG_TICK_LO, 0xFFFFFF00, low),
+                read(REG_TICK_HI, 0xFFFFFFFF, hi_after)]
+
+    # bits 4:0 of TICK_LOAD_LO are stored but never loaded
+    case.at_tick(load - 256,
+                 write(REG_TICK_LOAD_LO, (value & 0xFFFFFFFF) | 0x15),
+                 write(REG_TICK_LOAD_HI, value >> 32),
+                 read(REG_TICK_LOAD_LO, 0xFFFFFFFF,
+                      (value & 0xFFFFFFFF) | 0x15))
+    case.at_tick(load, write(G.REG_CTRL, CTRL_TICK_LOAD),
+                 *tick_reads(load, 0, 0))
+
+    # The restart waits on a time above 2^32, then on one below it that
+    # has passed, and starts a lane stamped above 2^32
+    part2 = len(prog.code)
+    run = load // 16 + 8
+    case.at_tick(16 * run + 2, write(G.REG_SEQ_START, part2),
+                 write(G.REG_CTRL, G.CTRL_RUN))
+    wait = (1 << 32) + 200
+    prog.emit("WAIT_TIME", imm=wait)
+    prog.emit("TTL", a=40, b=1)
+    edge = wait + G.ISSUE_LATENCY - offset
+    case.expect.append("ttl 40 1 %d %d" % (edge, edge))
+    prog.emit("WAIT_TIME", imm=(1 << 32) - 16)
+    prog.emit("TTL", a=41, b=1)
+    past = wait + 2 + G.ISSUE_LATENCY - offset
+    case.expect.append("ttl 41 1 %d %d" % (past, past))
+    start = (wait - offset) // 16 + 20
+    prog.emit("DELAY", imm=16 * start - past)
+    prog.emit("LANE_START", a=0, b=r0)
+    free = case.lane_cmd(0, "LANE_START", 16 * start, issue=16 * start,
+                         desc=r0, start=start)
+    move = free + 2
+    prog.emit("DELAY", imm=16 * (move - start))
+    prog.emit("LANE_START", a=0, b=m0)
+    done = case.lane_cmd(0, "LANE_START", 16 * move, issue=16 * move,
+                         desc=m0, start=move)
+    prog.emit("HALT")
+
+    # both starts were emitted above, stamped in the loaded timebase
+    case.actions = []
+
+    # a load while the sequencer runs is ignored
+    case.at_tick(16 * run + 160, write(REG_TICK_LOAD_LO, 0),
+                 write(REG_TICK_LOAD_HI, 0),
+                 write(G.REG_CTRL, CTRL_TICK_LOAD))
+
+    # TICK_HI keeps its latched zero until TICK_LO is read past 2^32
+    after = cross + 256
+    case.at_tick(after, *tick_reads(after, 0, 1))
+    last = (16 * done + 1023) // 1024 * 1024
+    case.at_tick(last, read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                            STATUS_HALTED), *tick_reads(last, 1, 1))
+    case.end_state.update({0: G.LANE_HOLD})
+    return last // 16 + 20
+
+
+# ============================================================================
+# Staging time at its bound
+# ============================================================================
+
+# Staging time K of section 8.1, in ticks
+STAGE_K = {"LANE_START": 22, "SPLIT": 23, "LANE_ARM": 25}
+
+
+def build_stage_edge(case):
+    g = case.f0 + 10
+    prog = case.prog
+    span = G.span_shape
+    x = G.elec_x
+
+    # Lanes 2 and 3 rest where their zones gate, and their windows decide
+    # BRIGHT long before the arms
+    shp2 = span(case, "arm2", 24, 35, 24, 35)
+    shp3 = span(case, "arm3", 48, 59, 48, 59)
+    r2 = G.prim(case, shp2, "linear", G.hold(x(30)))
+    r3 = G.prim(case, shp3, "linear", G.hold(x(54)))
+    case.lane_cmd(2, "LANE_START", 16 * g, desc=r2, start=g)
+    case.lane_cmd(3, "LANE_START", 16 * g, desc=r3, start=g)
+    arms = []
+    for lane, shp, e, ch in ((2, shp2, 30, 8), (3, shp3, 54, 9)):
+        bright = G.prim(case, shp, "linear", G.glide(x(e), x(e + 3), 30))
+        dark = G.prim(case, shp, "linear", G.glide(x(e), x(e - 3), 30))
+        arms.append((lane, (bright, dark), ch))
+        case.zones[ch] = G.parked_zone(case, lane, e)
+        first = g + 5
+        case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=20)
+        for f in (first + 1, first + 2, first + 3):
+            case.photon(ch, 16 * f + 48)
+        result, _ = case.window(ch, 1, first, 20)
+        assert result == G.RES_BRIGHT
+    case.emit_issued()
+
+    r0 = G.prim(case, span(case, "rest0", 0, 11, 0, 11), "linear",
+                G.hold(x(5)))
+    r1 = G.prim(case, span(case, "rest1", 12, 23, 12, 23), "linear",
+                G.hold(x(17)))
+    sp4 = G.prim(case, span(case, "split4", 72, 95, 72, 95), "split",
+                 G.glide(x(83.5), x(77), 40), part=(84, 95, x(89)))
+    sp5 = G.prim(case, span(case, "split5", 120, 143, 120, 143), "split",
+                 G.glide(x(131.5), x(125), 40), part=(132, 143, x(137)))
+
+    # Each command directly follows a WAIT_TIME resolving at W, so it
+    # leaves the sequencer at L = W + 2, stamped W + 12. The first of each
+    # pair has L + K on a sample point and starts there, the second leaves
+    # one tick later and starts a frame later.
+    plays = [("LANE_START", 0, r0, None, 0), ("LANE_START", 1, r1, None, 1),
+             ("LANE_ARM", arms[0][0], arms[0][1], arms[0][2], 0),
+             ("LANE_ARM", arms[1][0], arms[1][1], arms[1][2], 1),
+             ("SPLIT", 4, sp4, 6, 0), ("SPLIT", 5, sp5, 7, 1)]
+    done = g
+    settles = {}
+    for i, (op, lane, desc, other, late) in enumerate(plays):
+        frame = g + 30 + 10 * i
+        wait = 16 * frame - STAGE_K[op] - 2 + late
+        prog.wait_time(wait)
+        if op == "LANE_START":
+            prog.emit(op, a=lane, b=desc)
+            end = case.lane_cmd(lane, op, wait + G.ISSUE_LATENCY, issue=wait,
+                                desc=desc, start=frame + late)
+        elif op == "LANE_ARM":
+            prog.emit(op, a=lane, b=desc[0], c=desc[1], d=other, e=0)
+            end = case.lane_cmd(lane, op, wait + G.ISSUE_LATENCY, issue=wait,
+                                desc=desc, arm=(other, 0, G.RES_BRIGHT),
+                                start=frame + late)
+        else:
+            prog.emit(op, a=lane, b=desc, c=other)
+            end = case.lane_cmd(lane, op, wait + G.ISSUE_LATENCY, issue=wait,
+                                desc=desc, partner=other,
+                                start=frame + late)
+            settles[other] = (end, case.descs[desc]["part"][2])
+        case.actions.pop()
+        done = max(done, end)
+    prog.emit("HALT")
+    for partner, (settle, part_end) in settles.items():
+        case.sets.append((partner, settle, part_end))
+        case.end_pos[partner] = part_end
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(8)})
+    return done + 20
+
+
+# ============================================================================
+# Bank swaps next to loads and staging
+# ============================================================================
+
+def push_swap():
+    return write(G.REG_DMA_PUSH, 1)
+
+
+def read_bank(bank):
+    return read(G.REG_STATUS, 0x20, bank << 5)
+
+
+def build_swap_after_load(case):
+    g = case.f0 + 10
+    span = G.span_shape
+    x = G.elec_x
+    cal_a = case.cal
+    cal_p = G.shifted_cal(cal_a, 40)
+    cal_b = G.shifted_cal(cal_a, -35)
+
+    # Both banks hold the same descriptors, and P is 0 when the program
+    # runs. Bank 1 is later reloaded with calibration B and a changed
+    # descriptor.
+    case.bank_sets = [dict(bank=1, cal=cal_p, descs=None),
+                      dict(bank=0, cal=cal_a, descs=None)]
+    shp0 = span(case, "lane0", 24, 47, 24, 47)
+    shp1 = span(case, "lane1", 96, 119, 96, 119)
+    shp2 = span(case, "lane2", 144, 167, 144, 167)
+    m0 = G.prim(case, shp0, "linear", G.glide(x(28), x(44), 120))
+    m1 = G.prim(case, shp1, "linear", G.glide(x(100), x(114), 40))
+    m1b = G.prim(case, shp1, "linear", G.glide(x(100), x(104), 40))
+    m2 = G.prim(case, shp2, "linear", G.glide(x(150), x(162), 40))
+    descs_b = list(case.descs)
+    descs_b[m1] = case.descs[m1b]
+
+    # lane 0 stages on bank 0 and plays across the swap
+    move = g + 10
+    settle = case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move,
+                           cal=cal_a)
+
+    # The swap is pushed directly behind the loads into bank 1, so it is
+    # applied as soon as their last word is written
+    push = move + 20
+    words = len(G.cal_words(cal_b)) + len(case.desc_words(descs_b))
+    case.at_tick(16 * push + 2,
+                 dict(table=G.TBL_CAL, bank=1, first=0,
+                      data=G.cal_words(cal_b)),
+                 dict(table=G.TBL_DESC, bank=1, first=0,
+                      data=case.desc_words(descs_b)),
+                 push_swap())
+
+    # Lanes 1 and 2 leave the sequencer at the first sample point after
+    # the latest tick the loads can take, and play version B
+    ready = (16 * push + 2 + 12 * 4 + 3 * words + 15) // 16 + 1
+    case.at_tick(16 * ready - 40, read_bank(1))
+    done = settle
+    for lane, desc in ((1, m1), (2, m2)):
+        end = case.lane_cmd(lane, "LANE_START", 16 * ready + 10,
+                            issue=16 * ready - 2, desc=desc, start=ready + 2,
+                            cal=cal_b)
+        case.starts[-1]["desc_dict"] = descs_b[desc]
+        done = max(done, end)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: G.LANE_HOLD, 1: G.LANE_HOLD, 2: G.LANE_HOLD})
+    return done + 20
+
+
+def build_swap_same_frame(case, lead=17):
+    g = case.f0 + 10
+    span = G.span_shape
+    x = G.elec_x
+    prog = case.prog
+    cal_a = case.cal
+    cal_p = G.shifted_cal(cal_a, 40)
+    cal_b = G.shifted_cal(cal_a, -35)
+    case.bank_sets = [dict(bank=1, cal=cal_p, descs=None),
+                      dict(bank=0, cal=cal_a, descs=None)]
+    shp0 = span(case, "lane0", 24, 47, 24, 47)
+    shp1 = span(case, "lane1", 96, 119, 96, 119)
+    shp2 = span(case, "lane2", 120, 143, 120, 143)
+    shp3 = span(case, "lane3", 144, 167, 144, 167)
+    m0 = G.prim(case, shp0, "linear", G.glide(x(28), x(44), 60))
+    r1 = G.prim(case, shp1, "linear", G.hold(x(100)))
+    m1 = G.prim(case, shp1, "linear", G.glide(x(100), x(114), 40))
+    m2 = G.prim(case, shp2, "linear", G.glide(x(125), x(138), 40))
+    m3 = G.prim(case, shp3, "linear", G.glide(x(150), x(162), 20))
+
+    # Lane 0 plays bank 0. The first swap makes bank 1 playing, and the
+    # second waits until lane 0's settle frame ends at sample point s.
+    move = g + 10
+    s = case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move,
+                      cal=cal_a)
+    swaps = move + 10
+    case.at_tick(16 * swaps + 2, push_swap(), push_swap())
+    case.at_tick(16 * (swaps + 5) + 2, read_bank(1))
+    case.at_tick(16 * (s - 3) + 2, read_bank(1))
+    case.at_tick(16 * (s + 3) + 2, read_bank(0))
+
+    # Lane 1 starts a hold at s and takes its next start at that same
+    # sample point, so the move latches bank 1 from before the swap
+    case.lane_cmd(1, "LANE_START", 16 * s, issue=16 * s - 200, desc=r1,
+                  start=s, cal=cal_p)
+    free = case.lane_cmd(1, "LANE_START", 16 * s, issue=16 * s - 200,
+                         desc=m1, start=s + 3, cal=cal_p)
+    case.emit_issued()
+
+    # lane 3 leaves the sequencer lead ticks after s and plays bank 0
+    wait = 16 * s + lead - 2
+    prog.wait_time(wait)
+    prog.emit("LANE_START", a=3, b=m3)
+    case.lane_cmd(3, "LANE_START", wait + G.ISSUE_LATENCY, issue=wait,
+                  desc=m3, start=(wait + 2 + STAGE_K["LANE_START"] + 15) // 16,
+                  cal=cal_a)
+    case.actions.pop()
+
+    # A load of calibration B into bank 1 waits until lane 1's move
+    # settles, and the swap behind it makes B playing for lane 2
+    case.at_tick(16 * (s + 5) + 2,
+                 dict(table=G.TBL_CAL, bank=1, first=0,
+                      data=G.cal_words(cal_b)),
+                 push_swap())
+    case.at_tick(16 * (free - 3) + 2, read_bank(0))
+    later = free + 35
+    case.at_tick(16 * (later - 5) + 2, read_bank(1))
+    done = case.lane_cmd(2, "LANE_START", 16 * later, desc=m2, start=later,
+                         cal=cal_b)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.notes.append("lane 1 references bank 1 until frame %d" % free)
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(4)})
+    return done + 20
+
+
+def build_swap_tick_after(case):
+    """As swap_same_frame, with lane 3 leaving the sequencer one tick
+    after the swap's sample point."""
+    return build_swap_same_frame(case, lead=1)
+
+
+# ============================================================================
+# Clamps again after CTRL.CLAMP_CLEAR, and CLAMP_COUNT saturation
+# ============================================================================
+
+def build_clamp_again(case):
+    g = case.f0 + 10
+    x = G.elec_x
+
+    # 24 electrodes with zero gain clamp to their window in every evaluated
+    # frame, while lane 0 rests on them for frames frames
+    elecs = range(24, 48)
+    for e in elecs:
+        case.cal[e].update(f0=32768, f1=0, gain=0,
+                           offset=300 if e % 2 else -300, min=-100, max=100,
+                           step=4095)
+    shp = G.span_shape(case, "lane0", 24, 47, 24, 47)
+    words = [0] * 6
+    for e in elecs:
+        words[e // 32] |= 1 << (e % 32)
+
+    def stay(frames):
+        return G.prim(case, shp, "linear",
+                      G.Trajectory(x(35), [[0, 0, 0, frames]], x(35)))
+
+    # Every rise of a sticky bit posts one fault. Each clear comes long
+    # after the faults of the last rise have left, so the next clamp of
+    # every electrode raises its bit again. The second play starts with
+    # every bit still set and posts nothing.
+    short = g
+    free = case.lane_cmd(0, "LANE_START", 16 * short, desc=stay(100),
+                         start=short)
+    count = len(elecs) * (free - short)
+    case.at_tick(16 * (free + 5) + 2,
+                 read(G.REG_CLAMP_COUNT, 0xFFFF, count),
+                 *[read(G.REG_CLAMP_STICKY + 4 * i, 0xFFFFFFFF, w)
+                   for i, w in enumerate(words)])
+    second = free + 10
+    free = case.lane_cmd(0, "LANE_START", 16 * second, desc=stay(2700),
+                         start=second)
+    count += len(elecs) * (free - second)
+    rises = [short]
+    for clear in (short + 20, second + 20, second + 400):
+        case.at_tick(16 * clear + 2, write(G.REG_CTRL, G.CTRL_CLAMP_CLEAR))
+        rises.append(clear + 1)
+    for frame in rises:
+        for e in elecs:
+            case.expect_fault(G.FLT_WINDOW_CLAMP, e, frame - 1, frame + 4)
+
+    # CLAMP_COUNT counts every clamped code and stops at 65,535
+    assert count > 0xFFFF
+    case.at_tick(16 * (free + 5) + 2,
+                 read(G.REG_CLAMP_COUNT, 0xFFFF, 0xFFFF),
+                 *[read(G.REG_CLAMP_STICKY + 4 * i, 0xFFFFFFFF, w)
+                   for i, w in enumerate(words)])
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: G.LANE_HOLD})
+    return free + 20
+
+
+# ============================================================================
+# CTRL.CLAMP_CLEAR while clamp faults still wait inside the block
+# ============================================================================
+
+def build_clamp_wait(case):
+    first = case.f0 + 10
+    clear = 16 * (first + 4) + 10
+    again = first + 9
+
+    # Every electrode has zero gain and clamps to its window in each frame
+    # that a lane evaluates it. Eight lanes rest on 24 electrodes each for
+    # two plays of three frames, from first and from again.
+    for e in range(G.N_ELEC):
+        case.cal[e].update(f0=32768, f1=0, gain=0,
+                           offset=300 if e % 2 else -300, min=-100, max=100,
+                           step=4095)
+    for lane in range(G.N_LANES):
+        lo = 24 * lane
+        _, rest = rest_lane(case, lane, lo, lo + 23, lo + 11)
+        case.lane_cmd(lane, "LANE_START", 16 * first, desc=rest, start=first)
+        done = case.lane_cmd(lane, "LANE_START", 16 * again, desc=rest,
+                             start=again)
+    plays = done - again
+
+    # The 192 faults of frame first leave one a cycle at most, so most
+    # still wait when the clear lands, after the last clamp of the first
+    # play. Their bits stay set. The testbench reads CLAMP_STICKY before
+    # the second play and counts the cleared bits, whose electrodes clamp
+    # again and post one fault each.
+    faults_end = first + 2 + (G.N_ELEC + 15) // 16
+    assert 16 * (first + plays - 1) + 41 < clear and again < faults_end
+    case.at_tick(clear, write(G.REG_CTRL, G.CTRL_CLAMP_CLEAR))
+    case.keys["clamp_watch"] = clear + 16
+    case.keys["clamp_watch_end"] = 16 * again
+    case.keys["clamp_left_max"] = (clear + 12) - (16 * first + 1)
+    for e in range(G.N_ELEC):
+        case.expect_fault(G.FLT_WINDOW_CLAMP, e, first, faults_end)
+
+    case.at_tick(16 * (done + 5) + 2,
+                 read(G.REG_CLAMP_COUNT, 0xFFFF, 2 * plays * G.N_ELEC),
+                 *[read(G.REG_CLAMP_STICKY + 4 * i, 0xFFFFFFFF, 0xFFFFFFFF)
+                   for i in range(G.N_ELEC // 32)])
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(G.N_LANES)})
+    return done + 20
+
+
+# ============================================================================
+# Command buffers of the window and TTL units
+# ============================================================================
+
+def held_windows(issue, windows):
+    """Open frame and leave ticks of windows issued back to back from tick
+    issue, each (channel, stamp, length) and ending undecided in its last
+    frame, with no gate delay. A channel holds two windows, each from the tick it leaves the
+    sequencer until its result is posted, and the buffer passes windows on
+    in issue order, each once its channel has a free place."""
+    posts = {}
+    last = {}
+    lo = hi = issue
+    plan = []
+    for ch, stamp, length in windows:
+        held = [p for p in posts.get(ch, []) if p[1] >= issue]
+        lo, hi = lo + 1, hi + 1
+        if len(held) == 2:
+            post_lo, post_hi = held.pop(0)
+            lo, hi = max(lo, post_lo), max(hi, post_hi + 1)
+
+        # the first sample point at or after the stamp, after the leave
+        # tick and after the channel's previous window
+        first = max(-(-stamp // 16), hi // 16 + 1, last.get(ch, -1) + 1)
+        assert first == max(-(-stamp // 16), lo // 16 + 1,
+                            last.get(ch, -1) + 1)
+        last[ch] = first + length - 1
+        end = 16 * last[ch] + 57
+        posts[ch] = held + [(end, end + 4)]
+        plan.append((first, lo, hi))
+    return plan
+
+
+def expect_held_windows(case, issue, windows):
+    """Plans the results of held_windows and the LATE_CMD of each window
+    that leaves after its stamp. Returns the open frames."""
+    numbers = {}
+    opens = []
+    for (ch, stamp, length), (first, lo, hi) in zip(
+            windows, held_windows(issue, windows)):
+        numbers[ch] = numbers.get(ch, 0) + 1
+        result, _ = case.window(ch, numbers[ch], first, length)
+        assert result == G.RES_UNDECIDED
+        if lo > stamp:
+            case.expect_fault(G.FLT_LATE_CMD, 1, lo // 16, hi // 16 + 1)
+        opens.append(first)
+    return opens
+
+
+def build_cmd_buffers(case):
+    g = case.f0 + 10
+    prog = case.prog
+    _, r0 = rest_lane(case, 0, 40, 51, 45)
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.emit_issued()
+    ch = 5
+    case.zones[ch] = G.parked_zone(case, 0, 45)
+
+    # Five one-frame windows, each ending UNDECIDED. The first two leave at
+    # once, the next two wait in the buffer and the sequencer stalls on the
+    # fifth. The last four share a stamp 8 ticks before frame second. Each
+    # buffered window leaves when the result of the window two ahead of it
+    # is posted, so the fourth and fifth leave late.
+    first = g + 30
+    second = g + 40
+    prog.wait_time(16 * (g + 10))
+    issue = prog.exec_tick
+    prog.emit("DELAY", imm=16 * first - prog.cursor)
+    windows = [prog.emit("WINDOW", a=ch, imm=1)]
+    prog.emit("DELAY", imm=16 * (second - first) - 8)
+    windows += [prog.emit("WINDOW", a=ch, imm=1) for _ in range(4)]
+    plan = [(ch, 16 * first, 1)] + [(ch, 16 * second - 8, 1)] * 4
+    opens = expect_held_windows(case, issue, plan)
+    assert opens == [first, second, second + 1, second + 4, second + 5]
+    case.at_tick(16 * (g + 15) + 2, read(REG_SEQ_PC, 0x3FFF, windows[4]))
+    case.at_tick(16 * (second + 10) + 2, read(REG_LATE_COUNT, 0xFFFF, 2))
+
+    # Four TTL events fill channel 9's queue and two more wait in the
+    # buffer, so the sequencer stalls on the seventh until the first four
+    # apply. Events due at one tick apply together, last level last.
+    ttl = 9
+    due = 16 * (g + 60)
+    prog.wait_time(16 * (g + 40))
+    prog.emit("DELAY", imm=due - prog.cursor)
+    for level in (0, 1, 0, 1):
+        prog.emit("TTL", a=ttl, b=level)
+    later = due + 160
+    prog.emit("DELAY", imm=later - due)
+    events = [prog.emit("TTL", a=ttl, b=level) for level in (0, 1, 0)]
+    case.expect.append("ttl %d 1 %d %d" % (ttl, due, due))
+    case.expect.append("ttl %d 0 %d %d" % (ttl, later, later))
+    case.at_tick(16 * (g + 45) + 2, read(REG_SEQ_PC, 0x3FFF, events[2]))
+
+    # A 20-frame window decides BRIGHT on its third photon. The next
+    # window, stamped for the frame after the first one's, opens in the
+    # first frame F whose tick 16F + 3 comes at or after that result.
+    early = 8
+    case.zones[early] = G.parked_zone(case, 0, 45, w0=0, bright=300,
+                                      dark=-1000)
+    h = g + 75
+    prog.wait_time(16 * (g + 72))
+    prog.emit("DELAY", imm=16 * h - prog.cursor)
+    prog.emit("WINDOW", a=early, imm=20)
+    prog.emit("DELAY", imm=16)
+    prog.emit("WINDOW", a=early, imm=5)
+    prog.emit("HALT")
+    for f in (h, h + 1, h + 2):
+        case.photon(early, 16 * f + 48)
+    result, end = case.window(early, 1, h, 20)
+    assert (result, end) == (G.RES_BRIGHT, 16 * (h + 2) + 57)
+    reopen = -(-(end + 4 - 3) // 16)
+    assert reopen == -(-(end - 3) // 16) == h + 6
+    result, _ = case.window(early, 2, reopen, 5)
+    assert result == G.RES_UNDECIDED
+    case.end_state.update({0: G.LANE_HOLD})
+    return reopen + 20
+
+
+# ============================================================================
+# CTRL.HALT with commands in the buffers
+# ============================================================================
+
+def build_halt_buffers(case):
+    g = case.f0 + 10
+    prog = case.prog
+    _, r0 = rest_lane(case, 0, 40, 51, 45)
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.emit_issued()
+
+    # Four events fill TTL channel 30's queue until they apply together
+    # at due. The next two are stamped 50 ticks after the first four and
+    # wait in the buffer, so they leave late, but the channel's delay
+    # still lands them on their tick.
+    ttl = 30
+    case.ttl_delay[ttl] = 100
+    stamp = 16 * (g + 30)
+    due = stamp + 100
+    prog.wait_time(16 * (g + 10))
+    issue = prog.exec_tick
+    prog.emit("DELAY", imm=stamp - prog.cursor)
+    for level in (1, 0, 0, 1):
+        prog.emit("TTL", a=ttl, b=level)
+    prog.emit("DELAY", imm=50)
+    for level in (1, 0):
+        prog.emit("TTL", a=ttl, b=level)
+    case.expect.append("ttl %d 1 %d %d" % (ttl, due, due))
+    case.expect.append("ttl %d 0 %d %d" % (ttl, due + 50, due + 50))
+
+    # Two three-frame windows fill channel 6. The third window and one
+    # for the idle channel 7 wait behind it in the buffer, and the
+    # sequencer stalls on a fourth window for channel 6. The halt lands
+    # while both buffers are full and abandons that window. The buffered
+    # windows leave when channel 6's first result is posted, late.
+    a = g + 14
+    for ch in (6, 7):
+        case.zones[ch] = G.parked_zone(case, 0, 45)
+    prog.emit("DELAY", imm=16 * a - (stamp + 50))
+    windows = [prog.emit("WINDOW", a=ch, imm=3) for ch in (6, 6, 6, 7, 6)]
+    plan = [(ch, 16 * a, 3) for ch in (6, 6, 6, 7)]
+    opens = expect_held_windows(case, issue, plan)
+    assert opens == [a, a + 3, a + 6, a + 6]
+    for _ in range(2):
+        case.expect_fault(G.FLT_LATE_CMD, 2, due // 16, due // 16 + 1)
+    prog.emit("HALT")
+    halt = a + 2
+    case.at_tick(16 * halt + 2, read(REG_SEQ_PC, 0x3FFF, windows[4]),
+                 read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                      STATUS_RUNNING),
+                 write(G.REG_CTRL, CTRL_HALT))
+    case.at_tick(16 * (halt + 2) + 2,
+                 read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                      STATUS_HALTED),
+                 read(REG_SEQ_PC, 0x3FFF, windows[4]),
+                 read(REG_LATE_COUNT, 0xFFFFFFFF, 0))
+    done = due // 16 + 10
+    assert a + 6 + 3 < done
+    case.at_tick(16 * done + 2, read(REG_LATE_COUNT, 0xFFFFFFFF, 4))
+    case.end_state.update({0: G.LANE_HOLD})
+    return done + 10
+
+
+# ============================================================================
+# Waits and branches on windows never issued
+# ============================================================================
+
+def expect_lost_halt(case, ch, pc, exec_tick, read_frame):
+    """RESULT_LOST of a wait or branch executed near exec_tick, and the
+    halted sequencer still showing it."""
+    case.expect_fault(G.FLT_RESULT_LOST, ch, exec_tick // 16,
+                      exec_tick // 16 + 2)
+    case.at_tick(16 * read_frame + 2,
+                 read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                      STATUS_HALTED),
+                 read(REG_SEQ_PC, 0x3FFF, pc))
+
+
+def restart(case, frame):
+    """CTRL.RUN at a frame from the next instruction, which waits five
+    frames so that the run starts on a known tick."""
+    prog = case.prog
+    part = len(prog.code)
+    case.at_tick(16 * frame + 2, write(G.REG_SEQ_START, part),
+                 write(G.REG_CTRL, G.CTRL_RUN))
+    prog.wait_time(16 * (frame + 5))
+    return prog.exec_tick
+
+
+def build_wait_lost(case):
+    g = case.f0 + 10
+    prog = case.prog
+    _, r0 = rest_lane(case, 0, 24, 35, 30)
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.emit_issued()
+    ch = 8
+    case.zones[ch] = G.parked_zone(case, 0, 30)
+    case.zones[9] = G.parked_zone(case, 0, 30)
+    case.zones[12] = G.parked_zone(case, 0, 30, w0=0)
+
+    # Run 1: window 1 on channel 8 decides BRIGHT. A branch on it
+    # resolves and jumps, and a branch one back names a window never
+    # issued in this run.
+    first = g + 10
+    prog.wait_time(16 * first - 20)
+    prog.emit("DELAY", imm=16 * first - prog.cursor)
+    prog.cursor = 16 * first
+    prog.emit("WINDOW", a=ch, imm=20)
+    for f in (first + 1, first + 2, first + 3):
+        case.photon(ch, 16 * f + 48)
+    result, tick = case.window(ch, 1, first, 20)
+    assert result == G.RES_BRIGHT
+    prog.emit_jump("BRANCH", "bright", a=ch, c=0, d=1 << G.RES_BRIGHT)
+    skipped(prog, 41)
+    prog.emit("HALT")
+    prog.label("bright")
+    prog.emit("DELAY", imm=40)
+    prog.emit("TTL", a=40, b=1)
+    case.expect.append("ttl 40 1 %d %d" % (tick + 53, tick + 60))
+    lost = len(prog.code)
+    prog.emit_jump("BRANCH", "bright", a=ch, c=1, d=0xFF)
+    skipped(prog, 42)
+    prog.emit("HALT")
+    expect_lost_halt(case, ch, lost, tick, tick // 16 + 5)
+
+    # Run 2: CTRL.RUN restarts the count, so channel 8 has no window
+    # although window 1's entry still shows BRIGHT
+    again = tick // 16 + 10
+    at = restart(case, again)
+    lost = len(prog.code)
+    prog.emit_jump("BRANCH", "taken", a=ch, c=0, d=0xFF)
+    skipped(prog, 43)
+    prog.emit("HALT")
+    prog.label("taken")
+    skipped(prog, 44)
+    prog.emit("HALT")
+    expect_lost_halt(case, ch, lost, at, again + 8)
+
+    # Run 3: a wait one back after the only window of channel 9 is lost
+    # at once, while that window still waits for its stamp. The window
+    # opens and decides after the halt.
+    third = again + 15
+    at = restart(case, third)
+    opens = third + 10
+    prog.emit("DELAY", imm=16 * opens - prog.cursor)
+    prog.cursor = 16 * opens
+    prog.emit("WINDOW", a=9, imm=20)
+    lost = prog.emit("WAIT_RESULT", a=9, c=1)
+    skipped(prog, 45)
+    prog.emit("HALT")
+    for f in (opens + 1, opens + 2, opens + 3):
+        case.photon(9, 16 * f + 48)
+    result, tick = case.window(9, 1, opens, 20)
+    assert result == G.RES_BRIGHT
+    expect_lost_halt(case, 9, lost, at, third + 8)
+
+    # Run 4: a wait on channel 13, which has never had a window, after a
+    # window on channel 12
+    fourth = tick // 16 + 10
+    at = restart(case, fourth)
+    opens = fourth + 7
+    prog.emit("DELAY", imm=16 * opens - prog.cursor)
+    prog.cursor = 16 * opens
+    prog.emit("WINDOW", a=12, imm=2)
+    lost = prog.emit("WAIT_RESULT", a=13, c=0)
+    skipped(prog, 46)
+    prog.emit("HALT")
+    result, tick = case.window(12, 1, opens, 2)
+    assert result == G.RES_UNDECIDED
+    expect_lost_halt(case, 13, lost, at, fourth + 6)
+    case.end_state.update({0: G.LANE_HOLD})
+    return tick // 16 + 20
+
+
+# ============================================================================
+# Window numbers across CTRL.RUN
+# ============================================================================
+
+def build_run_renumber(case):
+    g = case.f0 + 10
+    prog = case.prog
+    span = G.span_shape
+    x = G.elec_x
+    glide = G.glide
+    _, r0 = rest_lane(case, 0, 24, 35, 30)
+    _, r1 = rest_lane(case, 1, 72, 83, 78)
+    _, r2 = rest_lane(case, 2, 120, 131, 125)
+    b1 = G.prim(case, span(case, "right1", 72, 95, 72, 95), "linear",
+                glide(x(78), x(90), 40))
+    c1 = G.prim(case, span(case, "left1", 60, 83, 60, 83), "linear",
+                glide(x(78), x(66), 40))
+    b2 = G.prim(case, span(case, "right2", 120, 137, 120, 137), "linear",
+                glide(x(125), x(132), 30))
+    c2 = G.prim(case, span(case, "left2", 114, 131, 114, 131), "linear",
+                glide(x(125), x(119), 30))
+    for lane, desc in ((0, r0), (1, r1), (2, r2)):
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
+    held, blocked, late = 8, 10, 9
+    case.zones[held] = G.parked_zone(case, 0, 30, w0=1)
+    case.zones[blocked] = G.parked_zone(case, 0, 30, w0=0)
+    case.zones[late] = G.parked_zone(case, 2, 125)
+
+    # Run 1: window 1 of channel 8 stays open for 40 frames and decides
+    # DARK after the halt. Channel 9 issues windows 1 to 4, and window 1
+    # decides BRIGHT, so the entry of window 5 still holds it.
+    a = g + 10
+    case.action(16 * a, 16 * a - 100, "WINDOW", a=held, imm=60)
+    result, old_end = case.window(held, 1, a, 60)
+    assert result == G.RES_DARK and old_end == 16 * (a + 39) + 57
+    for number, frame, length in ((1, a + 2, 20), (2, a + 10, 1),
+                                  (3, a + 12, 1), (4, a + 14, 1)):
+        case.action(16 * frame, 16 * frame - 100, "WINDOW", a=late,
+                    imm=length)
+        if number == 1:
+            for f in (frame + 1, frame + 2, frame + 3):
+                case.photon(late, 16 * f + 48)
+        result, _ = case.window(late, number, frame, length)
+        assert result == (G.RES_BRIGHT if number == 1 else G.RES_UNDECIDED)
+    case.emit_issued()
+    prog.emit("HALT")
+
+    # Run 2: window 2 of channel 8 waits in the channel behind window 1
+    # and opens once window 1's DARK is posted. Its own BRIGHT must resolve
+    # the arm of lane 1, the wait and the branch.
+    r = a + 20
+    t0 = r + 6
+    restart(case, r)
+    issue = 16 * t0
+    reopen = -(-(old_end + 4 - 3) // 16)
+    assert reopen == -(-(old_end - 3) // 16) == a + 43
+    for f in (reopen + 1, reopen + 2, reopen + 3):
+        case.photon(held, 16 * f + 48)
+    result, new_end = case.window(held, 2, reopen, 20)
+    assert result == G.RES_BRIGHT
+
+    # Channel 10 holds its windows 1 and 2, so its window 3 waits at the
+    # head of the window buffer until window 1's result is posted, and
+    # window 5 of channel 9 waits behind it. Lane 2's arm on window 5
+    # finds window 1 of run 1 in the entry, which is older, and waits.
+    result, full_end = case.window(blocked, 1, t0 + 4, 30)
+    assert result == G.RES_UNDECIDED
+    result, _ = case.window(blocked, 2, t0 + 34, 2)
+    assert result == G.RES_UNDECIDED
+    assert full_end + 8 < 16 * (t0 + 40)
+    result, _ = case.window(blocked, 3, t0 + 40, 1)
+    assert result == G.RES_UNDECIDED
+    result, late_end = case.window(late, 5, t0 + 42, 20)
+    assert result == G.RES_DARK
+
+    case.action(16 * (t0 + 4), issue, "WINDOW", a=blocked, imm=30)
+    case.action(16 * (t0 + 4), issue, "WINDOW", a=blocked, imm=2)
+    case.action(16 * (t0 + 5), issue, "WINDOW", a=held, imm=20)
+    done = case.lane_cmd(1, "LANE_ARM", 16 * (t0 + 6), issue=issue,
+                         desc=(b1, c1), arm=(held, 0, G.RES_BRIGHT),
+                         start=new_end // 16 + 1)
+    case.action(16 * (t0 + 40), issue, "WINDOW", a=blocked, imm=1)
+    case.action(16 * (t0 + 42), issue, "WINDOW", a=late, imm=20)
+    done = max(done, case.lane_cmd(2, "LANE_ARM", 16 * (t0 + 42),
+                                   issue=issue, desc=(b2, c2),
+                                   arm=(late, 0, G.RES_DARK),
+                                   start=late_end // 16 + 1))
+    case.emit_issued()
+    wait = prog.emit("WAIT_RESULT", a=held, c=0)
+    prog.emit_jump("BRANCH", "renumber_bright", a=held, c=0,
+                   d=1 << G.RES_BRIGHT)
+    skipped(prog, 47)
+    prog.emit("HALT")
+    prog.label("renumber_bright")
+    stop = t0 + 60
+    assert late_end < 16 * stop
+    prog.wait_time(16 * stop)
+    prog.emit("TTL", a=46, b=1)
+    prog.emit("HALT")
+    edge = 16 * stop + G.ISSUE_LATENCY
+    case.expect.append("ttl 46 1 %d %d" % (edge, edge))
+
+    # the wait still blocks after window 1's DARK
+    check = old_end // 16 + 3
+    assert check < new_end // 16
+    case.at_tick(16 * check + 2, read(REG_SEQ_PC, 0x3FFF, wait),
+                 read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                      STATUS_RUNNING))
+    case.at_tick(16 * (stop + 5) + 2,
+                 read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                      STATUS_HALTED))
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(3)})
+    return max(done, stop + 5) + 20
 
 
 # ============================================================================
@@ -547,6 +1817,23 @@ CASES = {
     "outside_grid": build_outside_grid,
     "endpoint_miss": build_endpoint_miss,
     "lane_queue": build_lane_queue,
+    "loop_zero": build_loop_zero,
+    "halt_blocked": build_halt_blocked,
+    "arm_lost": build_arm_lost,
+    "arm_lost_back": build_arm_lost_back,
+    "arm_lost_wait": build_arm_lost_wait,
+    "acquire_pair": build_acquire_pair,
+    "tick_wrap": build_tick_wrap,
+    "stage_edge": build_stage_edge,
+    "swap_after_load": build_swap_after_load,
+    "swap_same_frame": build_swap_same_frame,
+    "swap_tick_after": build_swap_tick_after,
+    "clamp_again": build_clamp_again,
+    "clamp_wait": build_clamp_wait,
+    "cmd_buffers": build_cmd_buffers,
+    "halt_buffers": build_halt_buffers,
+    "wait_lost": build_wait_lost,
+    "run_renumber": build_run_renumber,
 }
 
 

@@ -35,7 +35,9 @@
 #define LLR_MIN        (-(1 << 23))
 
 /* Frame-level timing assumptions of the model, in ticks */
-#define STAGE_TICKS    40   /* command taken to request ready            */
+#define STAGE_START    22   /* command taken to ready to start: start,   */
+#define STAGE_SPLIT    23   /* merge, split and arm (staging time K)     */
+#define STAGE_ARM      25
 #define ARRIVE_TICKS   1    /* sequencer issue to lane or unit queue     */
 #define TTL_LEAD       5    /* TTL queue entry to the earliest due tick  */
 #define DEC_SLACK      4    /* decision after its interval ends          */
@@ -44,11 +46,16 @@
 #define TRIG_MIN       2    /* trigger rise to pending flag, earliest    */
 #define TRIG_MAX       5    /* trigger rise to pending flag, latest      */
 #define ARM_TICKS      2    /* decision to armed lane selection          */
+#define RESULT_ENTRIES 4    /* result entries per channel                */
+#define FAULT_TICKS    4    /* lane fault raised to queued               */
 #define BRANCH_TICKS   3    /* taken branch or jump                      */
 #define WAIT_SLACK     2    /* frames around a request's first wait      */
 #define DMA_TICKS      3    /* DMA word, bound for fault windows         */
 #define SCRIPT_TICKS   12   /* register operation, same bound            */
 #define FAULT_DEPTH    32
+#define CMD_BUF_DEPTH  2    /* sequencer command buffer of each unit     */
+#define CHAN_PLACES    2    /* windows held by a readout channel         */
+#define CHAN_SLOTS     4
 
 enum {
   KIND_LINEAR, KIND_APPROACH, KIND_PASS, KIND_EXIT, KIND_SPLIT, KIND_MERGE
@@ -89,10 +96,17 @@ enum {
   TBL_IMEM, TBL_COEF, TBL_SEG, TBL_DESC, TBL_CAL
 };
 
+/* Sequencer command units, numbered as in the LATE_CMD index */
+enum {
+  UNIT_LANE, UNIT_WINDOW, UNIT_TTL, N_UNITS
+};
+
 /* Register offsets */
 #define REG_CTRL          0x0004
 #define REG_IRQ_ENABLE    0x0010
 #define REG_SEQ_START     0x0014
+#define REG_TICK_LOAD_LO  0x0024
+#define REG_TICK_LOAD_HI  0x0028
 #define REG_DMA_ADDR_LO   0x0030
 #define REG_DMA_ADDR_HI   0x0034
 #define REG_DMA_LENGTH    0x0038
@@ -110,6 +124,7 @@ enum {
 #define CTRL_ABORT_CLEAR  0x08
 #define CTRL_COMMIT       0x10
 #define CTRL_CLAMP_CLEAR  0x20
+#define CTRL_TICK_LOAD    0x40
 
 /* ============================================================================
  * Helpers
@@ -260,8 +275,10 @@ typedef struct {
 
 typedef struct {
   int     channel;
-  int64_t rise;
+  int64_t rise;      /* tick whose ending clock edge first samples it high */
   int64_t fall;
+  int64_t rise_ps;   /* edge times from the start of tick 0 */
+  int64_t fall_ps;
 } pulse_t;
 
 typedef struct {
@@ -358,10 +375,27 @@ typedef struct {
   int     partner;
   int     arm_channel;
   int     arm_window;
+  int     arm_marked;
   int64_t ts_lo;
   int64_t ts_hi;
   int64_t arrive;
 } lane_cmd_t;
+
+/* Command in the sequencer's buffer of its unit */
+typedef struct {
+  int        target;        /* lane, detector channel or TTL channel */
+  lane_cmd_t lane_cmd;
+  int        number;
+  int        length;
+  int        level;
+  int64_t    ts_lo;
+  int64_t    ts_hi;
+  int64_t    issued_lo;
+  int64_t    issued_hi;
+  int        sent;          /* handed to its unit, still in the buffer */
+  int64_t    leave_lo;      /* until its leave tick */
+  int64_t    leave_hi;
+} cmd_buf_t;
 
 typedef struct {
   int       valid;
@@ -383,7 +417,7 @@ typedef struct {
 
 typedef struct {
   int       state;
-  lane_cmd_t queue[2];
+  lane_cmd_t queue[4];
   int       qcount;
   staged_t  staged;
   int       reserved_by;    /* split partner or merge donor, -1 free */
@@ -420,23 +454,48 @@ typedef struct {
   int       n_starts;
 } lane_t;
 
+/* Window of a readout channel, from the tick it leaves the sequencer until
+ * it neither holds a place nor stays open */
 typedef struct {
-  int     open;            /* window in progress */
   int     number;
   int     length;
+  int64_t ts_lo;
+  int64_t ts_hi;
+  int64_t leave_lo;
+  int64_t leave_hi;
+  int     checked;         /* late check done */
+  int     held;            /* holds one of the channel's places */
+  int     opened;
   int64_t f_open;
+  int64_t f_last;          /* last open frame, latest and earliest */
+  int64_t f_last_lo;
   int     gate_delay;
   int64_t llr;
   int     any_open;
   int     decided;
-  int64_t prev_end;        /* end tick of the channel's last interval */
-  /* waiting window */
-  int     wait_valid;
-  int     wait_number;
-  int     wait_length;
-  int64_t wait_ts_lo;
-  int64_t wait_ts_hi;
+  int64_t f_decided;
+  int64_t post_lo;         /* ticks in which the result is posted */
+  int64_t post_hi;
+} win_t;
+
+typedef struct {
+  win_t   win[CHAN_SLOTS];  /* issue order */
+  int     n;
+  int64_t prev_end;         /* end tick of the channel's last interval */
+  int64_t cond_end;         /* end of the interval cut by a decision */
 } chan_t;
+
+/* A pulse that ZONE_COUNT counts. A pulse of the interval in progress at an
+ * early decision counts only when it is seen before the result is posted,
+ * and the block fixes that tick within post_lo to post_hi, so such a pulse
+ * carries its window. */
+typedef struct {
+  int     channel;
+  int64_t seen;
+  int     window;          /* -1 when counted for certain */
+  int64_t post_lo;
+  int64_t post_hi;
+} counted_t;
 
 typedef struct {
   int     window;
@@ -492,6 +551,8 @@ typedef struct {
   uint64_t  cal_loaded[2][2];
   int       bank;
   int       cal_valid;
+  int       sample_bank;     /* bank before the swap of this sample point */
+  int64_t   sample_tick;
 
   /* registers */
   int64_t   dma_addr;
@@ -516,16 +577,23 @@ typedef struct {
 
   /* sequencer */
   int       seq_running;
+  uint64_t  tick_load;
+  int64_t   tick_offset;     /* block's tick minus the model's tick */
   int       pc;
   int64_t   exec_t;
   int64_t   exec_slack;      /* exec_t may be this many ticks later */
   int64_t   cursor_lo;
   int64_t   cursor_hi;
   uint32_t  loops[N_LOOPS];
-  int       win_num[N_DET];
+  int       win_num[N_DET];    /* latest issued since reset */
+  int       win_issued[N_DET]; /* since CTRL.RUN, up to RESULT_ENTRIES */
   int       trig_next;
   int64_t   trig_pending_lo;
   int       trig_pending;
+  cmd_buf_t cmd_buf[N_UNITS][CMD_BUF_DEPTH];
+  int       cmd_buf_n[N_UNITS];
+  int64_t   cmd_buf_leave[N_UNITS];
+  int64_t   cmd_buf_leave_hi[N_UNITS];
 
   /* lanes and ownership */
   lane_t    lane[N_LANES];
@@ -538,19 +606,25 @@ typedef struct {
   double    hist_d[N_ELEC];
   int       hist_valid[N_ELEC];
   int       sticky[N_ELEC];
+  int64_t   clamp_wait[N_ELEC]; /* last frame its clamp fault may wait */
   int       clamp_count;
+  int64_t   clear_frame;     /* frame of the last CTRL.CLAMP_CLEAR */
   int       late_cmds;
   int       late_ttls;
 
   /* readout */
   chan_t    chan[N_DET];
   rentry_t  rfile[N_DET][4];
+  counted_t *counted;
+  int       n_counted;
+  int       cap_counted;
 
   /* TTL */
   int       ttl_level[N_TTL];
   ttl_evt_t ttl_q[N_TTL][64];
   int       ttl_qn[N_TTL];
   int64_t   ttl_last_apply[N_TTL];
+  int64_t   ttl_free[N_TTL];   /* tick the queue last freed an entry */
   int64_t   evt_order;
 
   /* abort */
@@ -563,6 +637,7 @@ typedef struct {
   /* outputs */
   int16_t  *out_code;
   double   *out_value;
+  double   *line_plan;
   uint8_t  *out_flags;
   uint8_t  *out_active;
   result_rec_t *results;
@@ -817,26 +892,82 @@ bad:
   return -1;
 }
 
+/* Each line is "channel rise_ps fall_ps", edge times from the start of tick
+ * 0. A rising edge inside tick n is first sampled high by the clock edge that
+ * ends tick n. The case keeps rising edges edge_margin_ps away from every
+ * clock edge, because the specification leaves the sampling edge of a closer
+ * one open. A pulse that breaks this cannot be placed and fails the case. */
 static int read_pulses(void)
 {
   FILE *fp = open_case_file("pulses.txt");
   char line[256];
   int cap = 0;
+  int64_t period = bcy_model_param("clock_ps");
+  int64_t margin = bcy_model_param("edge_margin_ps");
   if (!fp) {
     return 0;
+  }
+  if (period <= 0 || margin < 0 || 2 * margin >= period) {
+    set_error("case.txt gives no usable clock_ps and edge_margin_ps");
+    fclose(fp);
+    return -1;
   }
   while (fgets(line, sizeof line, fp)) {
     int ch;
     long long r, f;
-    if (line[0] == '#' || sscanf(line, "%d %lld %lld", &ch, &r, &f) != 3) {
+    char extra;
+    pulse_t *p;
+    int64_t phase;
+    if (line[0] == '#' || line[0] == '\n') {
       continue;
+    }
+    if (sscanf(line, "%d %lld %lld %c", &ch, &r, &f, &extra) != 3 ||
+        ch < 0 || ch > BCY_MODEL_TRIGGER || r < 0 || f <= r) {
+      set_error("pulses.txt: cannot parse '%s'", line);
+      fclose(fp);
+      return -1;
+    }
+    phase = r % period;
+    if (phase < margin || phase > period - margin) {
+      set_error("pulses.txt: rising edge at %lld ps is within %lld ps of a "
+                "clock edge", r, (long long)margin);
+      fclose(fp);
+      return -1;
     }
     M->pulses = (pulse_t *)grow(M->pulses, &cap, M->n_pulses,
                                 sizeof(pulse_t));
-    M->pulses[M->n_pulses].channel = ch;
-    M->pulses[M->n_pulses].rise = r;
-    M->pulses[M->n_pulses].fall = f;
-    M->n_pulses++;
+    p = &M->pulses[M->n_pulses++];
+    p->channel = ch;
+    p->rise_ps = r;
+    p->fall_ps = f;
+    p->rise = r / period;
+    p->fall = f / period;
+  }
+  fclose(fp);
+  return 0;
+}
+
+/* Planned electrode voltage behind the line filter, one little-endian double
+ * per electrode and frame, written by the generator for cases that ask for
+ * the line check. NaN marks a sample that is not compared. */
+static int read_line_plan(void)
+{
+  FILE *fp;
+  size_t n = (size_t)M->frames * N_ELEC;
+  if (bcy_model_param("line_check") <= 0) {
+    return 0;
+  }
+  fp = open_case_file("line.bin");
+  if (!fp) {
+    set_error("line_check is set and %s/line.bin is missing", M->dir);
+    return -1;
+  }
+  M->line_plan = (double *)malloc(n * sizeof(double));
+  if (!M->line_plan || fread(M->line_plan, sizeof(double), n, fp) != n ||
+      fgetc(fp) != EOF) {
+    set_error("line.bin does not hold %lld frames", (long long)M->frames);
+    fclose(fp);
+    return -1;
   }
   fclose(fp);
   return 0;
@@ -1039,6 +1170,15 @@ static void dma_service(int64_t frame, int setup, int sample)
 static void seq_run(int64_t tick);
 static void abort_clear(void);
 
+/* Replaces tick bits 63:5 in cycle t, while bits 4:0 keep counting. The
+ * model keeps its own tick and converts wait times by the offset. */
+static void tick_load(int64_t t)
+{
+  uint64_t now = (uint64_t)t + (uint64_t)M->tick_offset;
+  uint64_t next = (M->tick_load & ~31ull) | (now & 31ull);
+  M->tick_offset = (int64_t)(next - (uint64_t)t);
+}
+
 static void zone_write(int ch, int off, uint32_t v)
 {
   zone_t *z = &M->zone_sh[ch];
@@ -1081,8 +1221,18 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
       if (v & CTRL_COMMIT) {
         M->commit_pending = 1;
       }
+      /* A bit whose clamp fault may still wait inside the block is kept,
+       * as if every such fault still waits. The testbench reads back the
+       * bits that a clear in that stretch did clear, because the order in
+       * which the block posts clamp faults is not specified. */
       if (v & CTRL_CLAMP_CLEAR) {
-        memset(M->sticky, 0, sizeof M->sticky);
+        int e;
+        for (e = 0; e < N_ELEC; e++) {
+          if (M->clamp_wait[e] < frame) {
+            M->sticky[e] = 0;
+          }
+        }
+        M->clear_frame = frame;
       }
       if ((v & CTRL_ABORT) && !M->aborted && !M->abort_req) {
         M->abort_req = 1;
@@ -1094,9 +1244,19 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
       if ((v & CTRL_HALT) && M->seq_running) {
         M->seq_running = 0;
       }
-      if ((v & CTRL_RUN) && !M->seq_running && !M->aborted) {
+      if (v & CTRL_TICK_LOAD) {
+        if (!M->seq_running) {
+          tick_load(tick + 1);
+        }
+      } else if ((v & CTRL_RUN) && !M->seq_running && !M->aborted) {
         seq_run(tick);
       }
+      break;
+    case REG_TICK_LOAD_LO:
+      M->tick_load = (M->tick_load & ~0xffffffffull) | v;
+      break;
+    case REG_TICK_LOAD_HI:
+      M->tick_load = (M->tick_load & 0xffffffffull) | ((uint64_t)v << 32);
       break;
     case REG_SEQ_START:
       M->seq_start = (int)(v & (IMEM_DEPTH - 1));
@@ -1171,8 +1331,12 @@ static void seq_run(int64_t tick)
   M->cursor_lo = tick + ISSUE_LATENCY;
   M->cursor_hi = tick + ISSUE_LATENCY;
   memset(M->loops, 0, sizeof M->loops);
+
+  /* Window numbers run on from reset. Only the count of windows issued in
+   * this run restarts, so a window held over a halt is never named by the
+   * new run. */
   for (ch = 0; ch < N_DET; ch++) {
-    M->win_num[ch] = 0;
+    M->win_issued[ch] = 0;
   }
 }
 
@@ -1187,23 +1351,150 @@ static uint64_t instr_imm(int pc)
 }
 
 static void lane_push(int l, const lane_cmd_t *c);
-static int chan_can_accept(int ch);
-static void chan_push(int ch, int number, int length, int64_t ts_lo,
-                      int64_t ts_hi);
+static int chan_room(int ch, int64_t now, int64_t *lo, int64_t *hi);
+static void chan_push(int ch, const cmd_buf_t *b);
 static void ttl_push(int ch, int level, int64_t ts, int64_t ts_hi,
                      int64_t queued);
 
-/* A command leaves the sequencer as it enters its unit's queue */
-static void late_check(int unit, int64_t ts_lo, int64_t ts_hi)
+/* A command is checked for lateness in the tick it leaves the sequencer */
+static void late_check(int unit, int64_t leave_lo, int64_t leave_hi,
+                       int64_t ts_lo, int64_t ts_hi)
 {
-  int64_t leave = M->exec_t + ARRIVE_TICKS;
-  if (leave > ts_hi) {
-    post_fault(FLT_LATE_CMD, unit, leave / 16,
-               (leave + M->exec_slack) / 16 + 1);
+  if (leave_lo > ts_hi) {
+    post_fault(FLT_LATE_CMD, unit, leave_lo / 16, leave_hi / 16 + 1);
     M->late_cmds++;
-  } else if (leave + M->exec_slack > ts_lo) {
+  } else if (leave_hi > ts_lo) {
     M->ambiguous++;
   }
+}
+
+/* ----------------------------------------------------------------------------
+ * Command buffers
+ * ----------------------------------------------------------------------------
+ */
+
+/* Ticks from which the target has room for one more command, or 0 while
+ * the model cannot tell yet. A lane with nothing staged takes its queue
+ * head at once, so that entry does not count against the queue's two. */
+static int unit_room(int unit, int target, int64_t now, int64_t *lo,
+                     int64_t *hi)
+{
+  lane_t *ln;
+  int taken;
+  *lo = now;
+  *hi = now;
+  switch (unit) {
+    case UNIT_LANE:
+      ln = &M->lane[target];
+      taken = !ln->staged.valid && ln->qcount > 0 && !M->aborted;
+      return ln->qcount - taken < 2;
+    case UNIT_WINDOW:
+      return chan_room(target, now, lo, hi);
+    default:
+      *lo = imax64(now, M->ttl_free[target] + 1);
+      *hi = *lo;
+      return M->ttl_qn[target] < 4;
+  }
+}
+
+/* Windows are checked for lateness by the channel, because the tick they
+ * leave at can still lie ahead of the model and an abort before it drops
+ * them unchecked. */
+static void unit_deliver(int unit, const cmd_buf_t *b)
+{
+  lane_cmd_t c;
+  switch (unit) {
+    case UNIT_LANE:
+      late_check(unit, b->leave_lo, b->leave_hi, b->ts_lo, b->ts_hi);
+      c = b->lane_cmd;
+      c.arrive = b->leave_lo;
+      lane_push(b->target, &c);
+      break;
+    case UNIT_WINDOW:
+      chan_push(b->target, b);
+      break;
+    default:
+      late_check(unit, b->leave_lo, b->leave_hi, b->ts_lo, b->ts_hi);
+      ttl_push(b->target, b->level, b->ts_lo, b->ts_hi, b->leave_lo);
+      break;
+  }
+}
+
+/* Hands the buffered commands of a unit to their targets in issue order,
+ * each once its target has room and the one ahead of it has left.
+ * Returns the number handed over. */
+static int cmd_buf_send(int unit, int64_t now)
+{
+  int i;
+  int sent = 0;
+  for (i = 0; i < M->cmd_buf_n[unit]; i++) {
+    cmd_buf_t *b = &M->cmd_buf[unit][i];
+    int64_t lo;
+    int64_t hi;
+    if (b->sent) {
+      continue;
+    }
+    if (!unit_room(unit, b->target, now, &lo, &hi)) {
+      break;
+    }
+    b->leave_lo = imax64(imax64(lo, b->issued_lo + ARRIVE_TICKS),
+                         M->cmd_buf_leave[unit]);
+    b->leave_hi = imax64(imax64(hi, b->issued_hi + ARRIVE_TICKS),
+                         M->cmd_buf_leave_hi[unit]);
+    if (b->leave_lo > b->issued_lo + ARRIVE_TICKS) {
+      b->leave_hi += ARRIVE_TICKS;
+    }
+    b->sent = 1;
+    M->cmd_buf_leave[unit] = b->leave_lo;
+    M->cmd_buf_leave_hi[unit] = b->leave_hi;
+    unit_deliver(unit, b);
+    sent++;
+  }
+  return sent;
+}
+
+static void cmd_buf_pop(int unit)
+{
+  memmove(&M->cmd_buf[unit][0], &M->cmd_buf[unit][1],
+          (size_t)(CMD_BUF_DEPTH - 1) * sizeof(cmd_buf_t));
+  M->cmd_buf_n[unit]--;
+}
+
+/* Moves the earliest and latest execution ticks forward */
+static void exec_wait_range(int64_t lo, int64_t hi)
+{
+  int64_t top = imax64(M->exec_t + M->exec_slack, hi);
+  M->exec_t = imax64(M->exec_t, lo);
+  M->exec_slack = top - M->exec_t;
+}
+
+/* Issues a command into its unit's buffer. A command stays in the buffer
+ * through its leave tick, and an instruction that finds two there issues
+ * in the tick after the head leaves. Returns 0 while that tick is not
+ * before limit or not yet known, and the sequencer then retries. */
+static int seq_issue(int unit, cmd_buf_t *b, int64_t limit)
+{
+  while (M->cmd_buf_n[unit] > 0 && M->cmd_buf[unit][0].sent) {
+    cmd_buf_t *head = &M->cmd_buf[unit][0];
+    if (M->cmd_buf_n[unit] >= CMD_BUF_DEPTH) {
+      if (head->leave_lo + 1 >= limit) {
+        return 0;
+      }
+      exec_wait_range(head->leave_lo + 1, head->leave_hi + 1);
+    } else if (head->leave_lo >= M->exec_t) {
+      break;
+    }
+    cmd_buf_pop(unit);
+  }
+  if (M->cmd_buf_n[unit] >= CMD_BUF_DEPTH) {
+    return 0;
+  }
+  b->issued_lo = M->exec_t;
+  b->issued_hi = M->exec_t + M->exec_slack;
+  b->sent = 0;
+  M->cmd_buf[unit][M->cmd_buf_n[unit]++] = *b;
+  cmd_buf_send(unit, M->exec_t + ARRIVE_TICKS);
+  return 1;
 }
 
 /* Resolves a named window: 1 decided, 0 pending, -1 overwritten */
@@ -1262,7 +1553,7 @@ static void seq_advance(int64_t limit)
         M->cursor_hi += (int64_t)imm;
         break;
       case OP_WAIT_TIME: {
-        int64_t t = (int64_t)imm;
+        int64_t t = (int64_t)(imm - (uint64_t)M->tick_offset);
         int64_t r = imax64(M->exec_t, t);
         if (r >= limit) {
           exec_wait_until(imin64(r, limit));
@@ -1306,7 +1597,15 @@ static void seq_advance(int64_t limit)
         int result = 0;
         int64_t lo = 0;
         int64_t hi = 0;
-        int st = named_result(ch, window, limit, &result, &lo, &hi);
+        int st;
+
+        /* A window never issued since CTRL.RUN is lost whatever its
+         * entry holds, which may be a decision left by an earlier run. */
+        if (fc >= RESULT_ENTRIES || fc >= M->win_issued[ch]) {
+          st = -1;
+        } else {
+          st = named_result(ch, window, limit, &result, &lo, &hi);
+        }
         if (st < 0) {
           post_fault(FLT_RESULT_LOST, ch, M->exec_t / 16,
                      (M->exec_t + M->exec_slack) / 16 + 1);
@@ -1353,13 +1652,11 @@ static void seq_advance(int64_t limit)
       case OP_LANE_RELEASE:
       case OP_SPLIT:
       case OP_MERGE: {
+        cmd_buf_t b;
         lane_cmd_t c;
         int l = fa & 7;
+        memset(&b, 0, sizeof b);
         memset(&c, 0, sizeof c);
-        if (M->lane[l].qcount >= 2) {
-          exec_wait_until(limit);
-          return;
-        }
         c.op = op == OP_LANE_START ? LCMD_START
              : op == OP_LANE_ARM ? LCMD_ARM
              : op == OP_LANE_RELEASE ? LCMD_RELEASE
@@ -1370,39 +1667,49 @@ static void seq_advance(int64_t limit)
         if (op == OP_LANE_ARM) {
           c.arm_channel = fd & 31;
           c.arm_window = (M->win_num[fd & 31] - fe) & 0xff;
+          c.arm_marked = fe >= RESULT_ENTRIES || fe >= M->win_issued[fd & 31];
         }
         c.ts_lo = M->cursor_lo;
         c.ts_hi = M->cursor_hi;
-        c.arrive = M->exec_t + ARRIVE_TICKS;
-        late_check(0, c.ts_lo, c.ts_hi);
-        lane_push(l, &c);
+        b.target = l;
+        b.lane_cmd = c;
+        b.ts_lo = M->cursor_lo;
+        b.ts_hi = M->cursor_hi;
+        if (!seq_issue(UNIT_LANE, &b, limit)) {
+          return;
+        }
         break;
       }
       case OP_WINDOW: {
+        cmd_buf_t b;
         int ch = fa & 31;
-        int len = (int)(imm & 0xffff);
-        int number;
-        if (!chan_can_accept(ch)) {
-          exec_wait_until(limit);
+        memset(&b, 0, sizeof b);
+        b.target = ch;
+        b.number = (M->win_num[ch] + 1) & 0xff;
+        b.length = (int)(imm & 0xffff);
+        b.ts_lo = M->cursor_lo;
+        b.ts_hi = M->cursor_hi;
+        if (!seq_issue(UNIT_WINDOW, &b, limit)) {
           return;
         }
-        number = (M->win_num[ch] + 1) & 0xff;
-        M->win_num[ch] = number;
-        M->rfile[ch][number & 3].window = number;
-        M->rfile[ch][number & 3].state = RES_PENDING;
-        late_check(1, M->cursor_lo, M->cursor_hi);
-        chan_push(ch, number, len, M->cursor_lo, M->cursor_hi);
+        M->win_num[ch] = b.number;
+        if (M->win_issued[ch] < RESULT_ENTRIES) {
+          M->win_issued[ch]++;
+        }
+        M->rfile[ch][b.number & 3].window = b.number;
+        M->rfile[ch][b.number & 3].state = RES_PENDING;
         break;
       }
       case OP_TTL: {
-        int ch = fa & 63;
-        if (M->ttl_qn[ch] >= 4) {
-          exec_wait_until(limit);
+        cmd_buf_t b;
+        memset(&b, 0, sizeof b);
+        b.target = fa & 63;
+        b.level = fb & 1;
+        b.ts_lo = M->cursor_lo;
+        b.ts_hi = M->cursor_hi;
+        if (!seq_issue(UNIT_TTL, &b, limit)) {
           return;
         }
-        late_check(2, M->cursor_lo, M->cursor_hi);
-        ttl_push(ch, fb & 1, M->cursor_lo, M->cursor_hi,
-                 M->exec_t + ARRIVE_TICKS);
         break;
       }
       case OP_ABORT:
@@ -1457,7 +1764,7 @@ static void ttl_push(int ch, int level, int64_t ts, int64_t ts_hi,
 
 /* Applies TTL events due before tick limit. Events due at one exact
  * tick apply together, so only the last level can make an edge. */
-static void ttl_advance(int64_t limit)
+static void ttl_apply(int64_t limit)
 {
   int ch;
   for (ch = 0; ch < N_TTL; ch++) {
@@ -1476,8 +1783,17 @@ static void ttl_advance(int64_t limit)
       memmove(&M->ttl_q[ch][0], &M->ttl_q[ch][n],
               (size_t)(M->ttl_qn[ch] - n) * sizeof(ttl_evt_t));
       M->ttl_qn[ch] -= n;
+      M->ttl_free[ch] = e.tick;
     }
   }
+}
+
+/* Every event applied frees a queue entry for the sequencer's buffer */
+static void ttl_advance(int64_t limit)
+{
+  do {
+    ttl_apply(limit);
+  } while (cmd_buf_send(UNIT_TTL, 0));
 }
 
 /* ============================================================================
@@ -1485,51 +1801,185 @@ static void ttl_advance(int64_t limit)
  * ============================================================================
  */
 
-static int chan_can_accept(int ch)
+/* Places held by undecided windows, and the held decided window whose
+ * result is posted first */
+static int chan_held(chan_t *c, win_t **first)
 {
-  return !M->chan[ch].wait_valid;
+  int i;
+  int held = 0;
+  *first = NULL;
+  for (i = 0; i < c->n; i++) {
+    win_t *w = &c->win[i];
+    if (!w->held) {
+      continue;
+    }
+    held++;
+    if (w->decided && (!*first || w->post_lo < (*first)->post_lo)) {
+      *first = w;
+    }
+  }
+  return held;
 }
 
-static void chan_push(int ch, int number, int length, int64_t ts_lo,
-                      int64_t ts_hi)
+/* A window leaves the sequencer once the channel holds fewer than two, at
+ * the earliest in the tick in which a held window's result is posted */
+static int chan_room(int ch, int64_t now, int64_t *lo, int64_t *hi)
 {
-  chan_t *c = &M->chan[ch];
-  c->wait_valid = 1;
-  c->wait_number = number;
-  c->wait_length = length < 1 ? 1 : length;
-  c->wait_ts_lo = ts_lo;
-  c->wait_ts_hi = ts_hi;
+  win_t *first;
+  *lo = now;
+  *hi = now;
+  if (chan_held(&M->chan[ch], &first) < CHAN_PLACES) {
+    return 1;
+  }
+  if (!first) {
+    return 0;
+  }
+  *lo = imax64(now, first->post_lo);
+  *hi = imax64(now, first->post_hi);
+  return 1;
 }
 
-static void decide(int ch, int result, int64_t end_tick)
+static void chan_push(int ch, const cmd_buf_t *b)
 {
   chan_t *c = &M->chan[ch];
-  rentry_t *e = &M->rfile[ch][c->number & 3];
+  win_t *first;
+  win_t *w;
+  if (chan_held(c, &first) >= CHAN_PLACES && first) {
+    first->held = 0;
+  }
+  if (c->n >= CHAN_SLOTS) {
+    warn("channel %d has no slot for window %d", ch, b->number);
+    return;
+  }
+  w = &c->win[c->n++];
+  memset(w, 0, sizeof *w);
+  w->number = b->number;
+  w->length = b->length < 1 ? 1 : b->length;
+  w->ts_lo = b->ts_lo;
+  w->ts_hi = b->ts_hi;
+  w->leave_lo = b->leave_lo;
+  w->leave_hi = b->leave_hi;
+  w->held = 1;
+}
+
+/* Late checks of the windows that left before tick */
+static void chan_check_late(int ch, int64_t tick)
+{
+  chan_t *c = &M->chan[ch];
+  int i;
+  for (i = 0; i < c->n; i++) {
+    win_t *w = &c->win[i];
+    if (!w->checked && w->leave_hi < tick) {
+      late_check(UNIT_WINDOW, w->leave_lo, w->leave_hi, w->ts_lo, w->ts_hi);
+      w->checked = 1;
+    }
+  }
+}
+
+/* Drops windows that neither hold a place nor stay open in frame f */
+static void chan_retire(int ch, int64_t f)
+{
+  chan_t *c = &M->chan[ch];
+  int i = 0;
+  while (i < c->n) {
+    win_t *w = &c->win[i];
+    if (w->decided && w->f_last < f && (!w->held || w->post_hi < 16 * f)) {
+      memmove(&c->win[i], &c->win[i + 1],
+              (size_t)(c->n - i - 1) * sizeof(win_t));
+      c->n--;
+    } else {
+      i++;
+    }
+  }
+}
+
+static void decide(int ch, win_t *w, int result, int64_t f, int64_t end_tick)
+{
+  rentry_t *e = &M->rfile[ch][w->number & 3];
   int64_t lo = end_tick;
   int64_t hi = end_tick + DEC_SLACK;
-  c->decided = 1;
-  if (e->window == c->number) {
+  int64_t last = w->f_open + w->length - 1;
+  w->decided = 1;
+  w->f_decided = f;
+  w->post_lo = lo;
+  w->post_hi = hi;
+
+  /* An early decision keeps the window open until its result is posted.
+     A result posted by tick 16F + 3 lets the next window open in F. */
+  if (f < last) {
+    w->f_last = imin64(last, tick_frame_ceil(hi - 3) - 1);
+    w->f_last_lo = imin64(last, tick_frame_ceil(lo - 3) - 1);
+  }
+  if (e->window == w->number) {
     e->state = result;
     e->tick_lo = lo;
     e->tick_hi = hi;
   }
-  post_result(ch, c->number, result, lo, hi);
+  post_result(ch, w->number, result, lo, hi);
   if (result == RES_TIMEOUT) {
     post_fault(FLT_READOUT_TIMEOUT, ch, lo / 16, (hi + 2) / 16);
   }
 }
 
-static int count_pulses(int ch, int64_t lo, int64_t hi)
+/* Pulses seen in ticks lo to hi - 1, each kept for ZONE_COUNT. cond names
+ * the decided window when they count only if seen before its result. */
+static int count_pulses(int ch, int64_t lo, int64_t hi, const win_t *cond)
 {
   int i;
   int n = 0;
   for (i = 0; i < M->n_pulses; i++) {
     int64_t t = M->pulses[i].rise + 3;
-    if (M->pulses[i].channel == ch && t >= lo && t < hi) {
-      n++;
+    counted_t *c;
+    if (M->pulses[i].channel != ch || t < lo || t >= hi) {
+      continue;
     }
+    n++;
+    M->counted = (counted_t *)grow(M->counted, &M->cap_counted,
+                                   M->n_counted, sizeof *c);
+    c = &M->counted[M->n_counted++];
+    c->channel = ch;
+    c->seen = t;
+    c->window = cond ? cond->number : -1;
+    c->post_lo = cond ? cond->post_lo : 0;
+    c->post_hi = cond ? cond->post_hi : 0;
   }
   return n;
+}
+
+/* An abort at sample point tick counts the pulses seen up to tick + 1 */
+static void zone_abort(int64_t tick)
+{
+  int i;
+  int n = 0;
+  for (i = 0; i < M->n_counted; i++) {
+    if (M->counted[i].seen <= tick + 1) {
+      M->counted[n++] = M->counted[i];
+    }
+  }
+  M->n_counted = n;
+}
+
+/* A window opens at the first sample point at or after its timestamp and
+ * after its leave tick: 1 for certain, 0 not yet, -1 only at the early
+ * ends of its ranges */
+static int win_ready(const win_t *w, int64_t f)
+{
+  int64_t t = 16 * f;
+  if (t >= w->ts_hi && t > w->leave_hi) {
+    return 1;
+  }
+  return t >= w->ts_lo && t > w->leave_lo ? -1 : 0;
+}
+
+/* Gate of the current frame on channel ch, from its zone's lane */
+static int zone_gate(int ch)
+{
+  const zone_t *z = &M->zone[ch];
+  const lane_t *ln = &M->lane[z->lane & 7];
+  uint64_t av = ln->frame_vel < 0 ? (uint64_t)0 - (uint64_t)ln->frame_vel
+                                  : (uint64_t)ln->frame_vel;
+  return ln->frame_x >= z->x_lo && ln->frame_x <= z->x_hi &&
+         (z->v_max > 0 && av < (uint64_t)z->v_max);
 }
 
 static void readout_frame(int64_t f)
@@ -1538,69 +1988,88 @@ static void readout_frame(int64_t f)
   for (ch = 0; ch < N_DET; ch++) {
     chan_t *c = &M->chan[ch];
     zone_t *z = &M->zone[ch];
-    lane_t *ln;
+    win_t *w = NULL;
+    win_t *next = NULL;
     int64_t start;
     int64_t end;
     int gate;
     int n;
-    uint64_t av;
+    int i;
 
-    /* a window ends at its decision or after its last frame */
-    if (c->open && (c->decided || f >= c->f_open + c->length)) {
-      c->open = 0;
+    chan_check_late(ch, 16 * f);
+    chan_retire(ch, f);
+
+    /* the open window, or the oldest waiting one */
+    for (i = 0; i < c->n; i++) {
+      win_t *x = &c->win[i];
+      if (x->opened && f <= x->f_last) {
+        w = x;
+      } else if (!x->opened && !next) {
+        next = x;
+      }
     }
-    if (!c->open && c->wait_valid) {
-      int64_t fo = tick_frame_ceil(c->wait_ts_lo);
-      if (tick_frame_ceil(c->wait_ts_hi) != fo) {
+    if (next && win_ready(next, f) < 0 && (!w || f > w->f_last_lo)) {
+      M->ambiguous++;
+    } else if (next && w && f > w->f_last_lo && win_ready(next, f) > 0) {
+      M->ambiguous++;
+    }
+    if (!w && next && win_ready(next, f) > 0) {
+      w = next;
+      w->opened = 1;
+      w->f_open = f;
+      w->f_last = f + w->length - 1;
+      w->f_last_lo = w->f_last;
+      w->gate_delay = z->gate_delay;
+      w->llr = 0;
+      w->any_open = 0;
+      if (16 * f + 41 + w->gate_delay < c->cond_end) {
         M->ambiguous++;
       }
-      if (fo <= f) {
-        c->open = 1;
-        c->number = c->wait_number;
-        c->length = c->wait_length;
-        c->f_open = f;
-        c->gate_delay = z->gate_delay;
-        c->llr = 0;
-        c->any_open = 0;
-        c->decided = 0;
-        c->wait_valid = 0;
-      }
     }
-    if (!c->open) {
+    if (!w) {
       continue;
     }
 
-    ln = &M->lane[z->lane & 7];
-    av = ln->frame_vel < 0 ? (uint64_t)0 - (uint64_t)ln->frame_vel
-                           : (uint64_t)ln->frame_vel;
-    gate = ln->frame_x >= z->x_lo && ln->frame_x <= z->x_hi &&
-           (z->v_max > 0 && av < (uint64_t)z->v_max);
-    start = 16 * f + 41 + c->gate_delay;
-    end = 16 * f + 57 + c->gate_delay;
+    /* interval in progress at an early decision */
+    if (w->decided) {
+      if (f == w->f_decided + 1 && f < w->f_open + w->length) {
+        start = 16 * f + 41 + w->gate_delay;
+        end = 16 * f + 57 + w->gate_delay;
+        c->cond_end = end;
+        if (zone_gate(ch)) {
+          count_pulses(ch, start, imin64(end, w->post_hi), w);
+        }
+      }
+      continue;
+    }
+
+    gate = zone_gate(ch);
+    start = 16 * f + 41 + w->gate_delay;
+    end = 16 * f + 57 + w->gate_delay;
     if (start < c->prev_end) {
       start = c->prev_end;
     }
     c->prev_end = end;
 
-    if (!c->decided && gate) {
+    if (gate) {
       int64_t llr;
-      n = count_pulses(ch, start, end);
+      n = count_pulses(ch, start, end, NULL);
       if (n > 255) {
         n = 255;
       }
-      llr = c->llr + (int64_t)n * z->w1 - z->w0;
+      llr = w->llr + (int64_t)n * z->w1 - z->w0;
       if (llr > LLR_MAX) llr = LLR_MAX;
       if (llr < LLR_MIN) llr = LLR_MIN;
-      c->llr = llr;
-      c->any_open = 1;
+      w->llr = llr;
+      w->any_open = 1;
       if (llr >= z->thr_bright) {
-        decide(ch, RES_BRIGHT, end);
+        decide(ch, w, RES_BRIGHT, f, end);
       } else if (llr <= z->thr_dark) {
-        decide(ch, RES_DARK, end);
+        decide(ch, w, RES_DARK, f, end);
       }
     }
-    if (!c->decided && f == c->f_open + c->length - 1) {
-      decide(ch, c->any_open ? RES_UNDECIDED : RES_TIMEOUT, end);
+    if (!w->decided && f == w->f_open + w->length - 1) {
+      decide(ch, w, w->any_open ? RES_UNDECIDED : RES_TIMEOUT, f, end);
     }
   }
 }
@@ -1645,6 +2114,64 @@ static void stage_drop(lane_t *ln)
   memset(&ln->staged, 0, sizeof ln->staged);
 }
 
+/* Window held by a result entry at a tick. The model writes the entry
+ * when the window is issued, but the block writes it when the window
+ * leaves the window buffer, so until then the entry still holds the
+ * window four before. */
+static int entry_window(int ch, int slot, int64_t tick)
+{
+  int window = M->rfile[ch][slot].window;
+  int i;
+  for (i = 0; i < M->cmd_buf_n[UNIT_WINDOW]; i++) {
+    const cmd_buf_t *b = &M->cmd_buf[UNIT_WINDOW][i];
+    if (b->target == ch && b->number == window &&
+        (!b->sent || b->leave_lo > tick)) {
+      return (window - RESULT_ENTRIES) & 0xff;
+    }
+  }
+  return window;
+}
+
+/* An arm is lost when the sequencer marked it at issue, or once its
+ * entry holds a window 1 to 127 above the named one. An older window in
+ * the entry is not a loss. */
+static int arm_lost(const lane_cmd_t *c, int64_t tick)
+{
+  int held = entry_window(c->arm_channel, c->arm_window & 3, tick);
+  int ahead = (held - c->arm_window) & 0xff;
+  return c->arm_marked || (ahead != 0 && ahead < 128);
+}
+
+/* Decision of an arm's named window as the lane sees it at tick: 1 with
+ * its result and ticks, 0 while it is not known. The model has already
+ * given the entry to a window issued four later when that window still
+ * waits in the buffer, so the decision is then found in the results. */
+static int arm_decision(const lane_cmd_t *c, int64_t tick, int *result,
+                        int64_t *lo, int64_t *hi)
+{
+  const rentry_t *e = &M->rfile[c->arm_channel][c->arm_window & 3];
+  int i;
+  if (e->window == c->arm_window) {
+    if (e->state == RES_PENDING || e->state == RES_NONE) {
+      return 0;
+    }
+    *result = e->state;
+    *lo = e->tick_lo;
+    *hi = e->tick_hi;
+    return e->tick_lo + ARM_TICKS <= tick;
+  }
+  for (i = M->n_results - 1; i >= 0; i--) {
+    const result_rec_t *r = &M->results[i];
+    if (r->channel == c->arm_channel && r->window == c->arm_window) {
+      *result = r->result;
+      *lo = r->tick_lo;
+      *hi = r->tick_hi;
+      return r->tick_lo + ARM_TICKS <= tick;
+    }
+  }
+  return 0;
+}
+
 /* Takes the next queued command into staging, or refuses it */
 static void lane_take(int l, int64_t tick)
 {
@@ -1656,7 +2183,8 @@ static void lane_take(int l, int64_t tick)
     int64_t frame = at / 16;
     int refuse = 0;
     int i;
-    memmove(&ln->queue[0], &ln->queue[1], sizeof(lane_cmd_t));
+    memmove(&ln->queue[0], &ln->queue[1],
+            (size_t)(ln->qcount - 1) * sizeof(lane_cmd_t));
     ln->qcount--;
 
     if (ln->reserved_by >= 0) {
@@ -1664,7 +2192,9 @@ static void lane_take(int l, int64_t tick)
     }
     memset(s, 0, sizeof *s);
     s->cmd = c;
-    s->bank = M->bank;
+    /* staging that starts at the sample point of a swap latches the bank
+       from before the swap */
+    s->bank = at == M->sample_tick ? M->sample_bank : M->bank;
     s->arm_choice = -1;
     if (!refuse && c.op != LCMD_RELEASE) {
       get_desc(s->bank, c.desc_a, &s->cand[0]);
@@ -1718,8 +2248,27 @@ static void lane_take(int l, int64_t tick)
       stage_drop(ln);
       continue;
     }
+
+    /* Arm check once the descriptors are read, before any request. A
+       window that takes the entry during staging is found by the check
+       or by the lane's wait, in the same frames, unless the entry showed
+       the decision before. */
+    if (c.op == LCMD_ARM && arm_lost(&c, at + STAGE_ARM)) {
+      int result;
+      int64_t lo;
+      int64_t hi;
+      if (arm_lost(&c, at) || !arm_decision(&c, at, &result, &lo, &hi)) {
+        post_fault(FLT_RESULT_LOST, c.arm_channel, frame,
+                   (at + STAGE_ARM + FAULT_TICKS) / 16);
+        stage_drop(ln);
+        continue;
+      }
+      M->ambiguous++;
+    }
     s->valid = 1;
-    s->ready_tick = at + STAGE_TICKS;
+    s->ready_tick = at + (c.op == LCMD_ARM     ? STAGE_ARM
+                        : c.op == LCMD_SPLIT ? STAGE_SPLIT
+                                             : STAGE_START);
     if (c.op == LCMD_SPLIT || c.op == LCMD_MERGE) {
       M->lane[c.partner].reserved_by = l;
       M->lane[c.partner].reserved_until = -1;
@@ -2045,6 +2594,17 @@ static void lanes_settle(int64_t frame)
   }
 }
 
+/* Buffered lane commands that found room, taken at once by idle lanes */
+static void lanes_drain(int64_t tick)
+{
+  int l;
+  while (cmd_buf_send(UNIT_LANE, tick)) {
+    for (l = 0; l < N_LANES; l++) {
+      lane_take(l, tick);
+    }
+  }
+}
+
 /* Grants and starts at the sample point of a frame */
 static void lanes_sample(int64_t frame)
 {
@@ -2060,6 +2620,42 @@ static void lanes_sample(int64_t frame)
     if (!s->valid) {
       continue;
     }
+
+    /* Armed lane waiting for its decision, granted or not. A decision
+       always comes before the window that overwrites its entry can
+       leave the buffer, so it is looked at first. */
+    if (s->cmd.op == LCMD_ARM && s->arm_choice < 0) {
+      int result = RES_NONE;
+      int64_t lo = 0;
+      int64_t hi = 0;
+      if (arm_decision(&s->cmd, tick, &result, &lo, &hi)) {
+        if ((lo + ARM_TICKS) / 16 != (hi + ARM_TICKS) / 16) {
+          M->ambiguous++;
+        }
+        if (result == RES_BRIGHT) {
+          s->arm_choice = 0;
+        } else if (result == RES_DARK) {
+          s->arm_choice = 1;
+        } else {
+          /* the disarm has no sample point of its own, so the fault may
+             be stamped from the decision's frame on */
+          post_fault(FLT_ARM_NO_DECISION, l, lo / 16, frame + 1);
+          stage_drop(ln);
+          lane_take(l, tick);
+          continue;
+        }
+      } else if (arm_lost(&s->cmd, tick)) {
+        /* Overwritten by a window that left the buffer in the frame
+           before, after the arbiter's snapshot for this sample point,
+           so the request still took part in this frame's arbitration. */
+        post_fault(FLT_RESULT_LOST, s->cmd.arm_channel, frame - 1,
+                   frame + 1);
+        stage_drop(ln);
+        lane_take(l, tick);
+        continue;
+      }
+    }
+
     ts_frame = tick_frame_ceil(s->cmd.ts_lo);
     if (tick_frame_ceil(s->cmd.ts_hi) != ts_frame && frame == ts_frame) {
       M->ambiguous++;
@@ -2080,33 +2676,7 @@ static void lanes_sample(int64_t frame)
     }
     if (s->cmd.op == LCMD_ARM) {
       if (s->arm_choice < 0) {
-        int ch = s->cmd.arm_channel;
-        rentry_t *e = &M->rfile[ch][s->cmd.arm_window & 3];
-        if (e->window != s->cmd.arm_window) {
-          post_fault(FLT_RESULT_LOST, ch, frame, frame + 1);
-          stage_drop(ln);
-          lane_take(l, tick);
-          continue;
-        }
-        if (e->state == RES_PENDING || e->state == RES_NONE ||
-            e->tick_lo + ARM_TICKS > tick) {
-          continue;
-        }
-        if ((e->tick_lo + ARM_TICKS) / 16 != (e->tick_hi + ARM_TICKS) / 16) {
-          M->ambiguous++;
-        }
-        if (e->state == RES_BRIGHT) {
-          s->arm_choice = 0;
-        } else if (e->state == RES_DARK) {
-          s->arm_choice = 1;
-        } else {
-          /* the disarm has no sample point of its own, so the fault may
-             be stamped from the decision's frame on */
-          post_fault(FLT_ARM_NO_DECISION, l, e->tick_lo / 16, frame + 1);
-          stage_drop(ln);
-          lane_take(l, tick);
-          continue;
-        }
+        continue;
       }
       lane_go(l, s->arm_choice, frame);
     } else {
@@ -2114,6 +2684,7 @@ static void lanes_sample(int64_t frame)
     }
     lane_take(l, tick);
   }
+  lanes_drain(tick);
 }
 
 /* ============================================================================
@@ -2275,10 +2846,14 @@ static void frame_datapath(int64_t frame)
   M->out_active[frame] = (uint8_t)active;
 
   /* The clamp faults of a frame leave one a cycle, in an order that the
-   * testbench does not check, so each gets the window of the last. */
+   * testbench does not check, so each gets the window of the last. A
+   * CTRL.CLAMP_CLEAR can land before an electrode's post-processing of the
+   * frame it was written in, so the faults after it may carry that frame. */
   for (e = 0; e < clamp_faults; e++) {
-    post_fault(clamp_code[e], clamp_elec[e], frame,
+    post_fault(clamp_code[e], clamp_elec[e],
+               frame == M->clear_frame + 1 ? M->clear_frame : frame,
                frame + 2 + (clamp_faults - 1) / 16);
+    M->clamp_wait[clamp_elec[e]] = frame + 2 + (clamp_faults - 1) / 16;
   }
 
   /* step to the next frame */
@@ -2317,6 +2892,9 @@ static void abort_start(int64_t frame)
   M->abort_done = 0;
   M->abort_frame = frame;
   M->seq_running = 0;
+  memset(M->cmd_buf_n, 0, sizeof M->cmd_buf_n);
+  memset(M->cmd_buf_leave, 0, sizeof M->cmd_buf_leave);
+  memset(M->cmd_buf_leave_hi, 0, sizeof M->cmd_buf_leave_hi);
   for (l = 0; l < N_LANES; l++) {
     lane_t *ln = &M->lane[l];
     ln->qcount = 0;
@@ -2325,29 +2903,37 @@ static void abort_start(int64_t frame)
     ln->state = LANE_ABORT;
     ln->vel = 0;
   }
+  zone_abort(16 * frame);
+
+  /* Windows still in the sequencer's buffer are dropped unchecked, and
+     every undecided window that has left ends ABORTED */
   for (ch = 0; ch < N_DET; ch++) {
     chan_t *c = &M->chan[ch];
-    if (c->open && !c->decided) {
-      rentry_t *r = &M->rfile[ch][c->number & 3];
-      if (r->window == c->number) {
+    int i;
+    for (i = 0; i < c->n; i++) {
+      win_t *w = &c->win[i];
+      rentry_t *r = &M->rfile[ch][w->number & 3];
+      if (w->leave_lo >= 16 * frame) {
+        continue;
+      }
+      if (w->leave_hi >= 16 * frame) {
+        M->ambiguous++;
+      }
+      if (!w->checked) {
+        late_check(UNIT_WINDOW, w->leave_lo, w->leave_hi, w->ts_lo,
+                   w->ts_hi);
+      }
+      if (w->decided) {
+        continue;
+      }
+      if (r->window == w->number) {
         r->state = RES_ABORTED;
         r->tick_lo = 16 * frame;
         r->tick_hi = 16 * frame + 4;
       }
-      post_result(ch, c->number, RES_ABORTED, 16 * frame, 16 * frame + 4);
+      post_result(ch, w->number, RES_ABORTED, 16 * frame, 16 * frame + 4);
     }
-    c->open = 0;
-    if (c->wait_valid) {
-      rentry_t *r = &M->rfile[ch][c->wait_number & 3];
-      if (r->window == c->wait_number) {
-        r->state = RES_ABORTED;
-        r->tick_lo = 16 * frame;
-        r->tick_hi = 16 * frame + 4;
-      }
-      post_result(ch, c->wait_number, RES_ABORTED, 16 * frame,
-                  16 * frame + 4);
-    }
-    c->wait_valid = 0;
+    c->n = 0;
   }
   for (ch = 0; ch < N_TTL; ch++) {
     M->ttl_qn[ch] = 0;
@@ -2414,6 +3000,7 @@ static void run_model(void)
       for (l = 0; l < N_LANES; l++) {
         lane_take(l, 0);
       }
+      lanes_drain(tick);
     }
     if (M->commit_pending) {
       commit_copy();
@@ -2421,6 +3008,8 @@ static void run_model(void)
     if (M->abort_req && M->abort_req_tick < tick) {
       abort_start(f);
     }
+    M->sample_bank = M->bank;
+    M->sample_tick = tick;
     dma_service(f, 0, 1);
     if (!M->aborted) {
       lanes_sample(f);
@@ -2434,10 +3023,14 @@ static void run_model(void)
     frame_datapath(f);
     if (!M->aborted) {
       readout_frame(f);
+      cmd_buf_send(UNIT_WINDOW, tick);
     }
   }
   seq_advance(16 * M->frames);
   ttl_advance(16 * M->frames + 1000000);
+  for (f = 0; f < N_DET; f++) {
+    chan_check_late((int)f, 16 * M->frames);
+  }
 }
 
 /* ============================================================================
@@ -2482,8 +3075,10 @@ void bcy_model_close(void)
   free(M->host);
   free(M->regs);
   free(M->pulses);
+  free(M->counted);
   free(M->out_code);
   free(M->out_value);
+  free(M->line_plan);
   free(M->out_flags);
   free(M->out_active);
   free(M->results);
@@ -2505,7 +3100,8 @@ int bcy_model_open(const char *case_dir)
     return -1;
   }
   snprintf(M->dir, sizeof M->dir, "%s", case_dir);
-  if (read_case_txt() || read_host() || read_regs() || read_pulses()) {
+  if (read_case_txt() || read_host() || read_regs() || read_pulses() ||
+      read_line_plan()) {
     fprintf(stderr, "bcy_model: %s\n", model_error);
     return -1;
   }
@@ -2528,6 +3124,7 @@ int bcy_model_open(const char *case_dir)
     M->junc_owner[e] = -1;
   }
   M->dma_err_addr = bcy_model_param("dma_err_addr");
+  M->clear_frame = -2;
 
   run_model();
 
@@ -2588,13 +3185,13 @@ int bcy_model_reg_op(int index, int *kind, int *addr, int *data, int *mask,
 
 int bcy_model_pulse_count(void) { return M ? M->n_pulses : 0; }
 
-int bcy_model_pulse(int index, int *channel, int64_t *rise_tick,
-                    int64_t *fall_tick)
+int bcy_model_pulse(int index, int *channel, int64_t *rise_ps,
+                    int64_t *fall_ps)
 {
   if (!M || index < 0 || index >= M->n_pulses) return -1;
   *channel = M->pulses[index].channel;
-  *rise_tick = M->pulses[index].rise;
-  *fall_tick = M->pulses[index].fall;
+  *rise_ps = M->pulses[index].rise_ps;
+  *fall_ps = M->pulses[index].fall_ps;
   return 0;
 }
 
@@ -2624,6 +3221,14 @@ double bcy_model_value(int frame, int elec)
   if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
     return NAN;
   return M->out_value[(int64_t)frame * N_ELEC + elec];
+}
+
+double bcy_model_line(int frame, int elec)
+{
+  if (!M || !M->line_plan || frame < 0 || frame >= M->frames || elec < 0 ||
+      elec >= N_ELEC)
+    return NAN;
+  return M->line_plan[(int64_t)frame * N_ELEC + elec];
 }
 
 int bcy_model_frame_active(int frame)
@@ -2710,7 +3315,12 @@ int bcy_model_lane_start_frame(int lane, int index)
   return (int)M->lane[lane].start_frames[index];
 }
 
-int bcy_model_clamp_count(void) { return M ? M->clamp_count : 0; }
+/* CLAMP_COUNT saturates at 65,535 */
+int bcy_model_clamp_count(void)
+{
+  if (!M) return 0;
+  return M->clamp_count < 0xffff ? M->clamp_count : 0xffff;
+}
 
 int bcy_model_clamp_sticky(int word)
 {
@@ -2744,6 +3354,51 @@ int bcy_model_fault_dropped(void)
 
 int bcy_model_aborted(void) { return M ? M->aborted : 0; }
 
+/* A pulse seen at tick t is in every read accepted from tick t + 1 on */
+int bcy_model_zone_count(int channel, int64_t tick)
+{
+  int i;
+  uint32_t n = 0;
+  if (!M) return 0;
+  for (i = 0; i < M->n_counted; i++) {
+    const counted_t *c = &M->counted[i];
+    if (c->channel == channel && c->window < 0 && c->seen < tick) {
+      n++;
+    }
+  }
+  return (int)n;
+}
+
+int bcy_model_zone_cond_count(void)
+{
+  int i;
+  int n = 0;
+  if (!M) return 0;
+  for (i = 0; i < M->n_counted; i++) {
+    n += M->counted[i].window >= 0;
+  }
+  return n;
+}
+
+int bcy_model_zone_cond(int index, int *channel, int *window, int64_t *seen,
+                        int64_t *post_lo, int64_t *post_hi)
+{
+  int i;
+  if (!M || index < 0) return -1;
+  for (i = 0; i < M->n_counted; i++) {
+    const counted_t *c = &M->counted[i];
+    if (c->window >= 0 && index-- == 0) {
+      *channel = c->channel;
+      *window = c->window;
+      *seen = c->seen;
+      *post_lo = c->post_lo;
+      *post_hi = c->post_hi;
+      return 0;
+    }
+  }
+  return -1;
+}
+
 void bcy_model_summary(void)
 {
   int l;
@@ -2770,6 +3425,10 @@ void bcy_model_summary(void)
              l, M->lane[l].n_starts, (long long)M->lane[l].start_frames[0],
              M->lane[l].state);
     }
+  }
+  if (M->n_counted) {
+    printf("bcy_model:   %d pulses counted, %d of them only if seen before "
+           "their result\n", M->n_counted, bcy_model_zone_cond_count());
   }
   if (M->ambiguous || M->warnings) {
     printf("bcy_model: %d timing ambiguities, %d warnings\n", M->ambiguous,

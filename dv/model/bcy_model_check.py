@@ -290,6 +290,9 @@ def check_case(model, checks, case_dir):
     # photons is not planned, so the model's own is taken there, once per
     # window and with a real result code.
     planned = set((r[0], r[1]) for r in want_results)
+    checks.check(len(planned) == len(want_results),
+                 "%s: every planned result names its own channel and "
+                 "window number %s" % (name, [r[:2] for r in want_results]))
     left = [r for r in results if r not in want_results]
     missing = [r for r in want_results if r not in results]
     unplanned = [r for r in left if r[0] not in free or
