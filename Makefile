@@ -12,7 +12,7 @@ JOBS           ?= $(shell nproc)
 RTL_LIST       := rtl/bcy.f
 SIM_LIST       := rtl/bcy_sim.f
 TB_LIST        := dv/tb/tb.f
-MODEL_SRC      := dv/model/bcy_model.c
+MODEL_SRC      := dv/model/bcy_model.c dv/model/bcy_regs_dpi.c
 
 # ----------------------------------------------------------------------------
 # Test lists
@@ -31,7 +31,13 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   seq_faults.31 ttl_late.32 readout_timeout.33 arm_undecided.34 \
                   acquire_timeout.35 outside_grid.36 endpoint_miss.37 lane_queue.38 \
                   ttl_exact.39 zone_edge.40 clamp.41 lane_refuse.42 \
-                  lanes8.43 junction_tie.44 split_merge.45 abort_pass.46
+                  lanes8.43 junction_tie.44 split_merge.45 abort_pass.46 \
+                  loop_zero.61 halt_blocked.62 arm_lost.63 acquire_pair.64 tick_wrap.65 \
+                  stage_edge.66 swap_after_load.67 swap_same_frame.68 clamp_again.69 \
+                  swap_tick_after.70 cmd_buffers.80 clamp_wait.81 halt_buffers.82 \
+                  photons.71 photon_gate.72 arm_lost_back.90 arm_lost_wait.91 \
+                  wait_lost.95 acquire_timeout.47 collision.48 photon_gate.49 \
+                  run_renumber.96
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs
@@ -41,15 +47,19 @@ ARGS.smoke.27  := $(call sim_random_init,27)
 
 # The formal checkers, bound into their units as concurrent assertions
 FORMAL_CHECKERS := formal/bcy_junction_props.sv formal/bcy_fb_props.sv \
-                   formal/bcy_ttl_props.sv formal/bcy_dacout_props.sv
+                   formal/bcy_ttl_props.sv formal/bcy_dacout_props.sv \
+                   formal/bcy_readout_props.sv
 ARGS.lanes8.43       := $(FORMAL_CHECKERS)
 ARGS.junction_tie.44 := $(FORMAL_CHECKERS)
 ARGS.split_merge.45  := $(FORMAL_CHECKERS)
 ARGS.abort_pass.46   := $(FORMAL_CHECKERS)
+ARGS.acquire_timeout.47 := $(FORMAL_CHECKERS)
+ARGS.collision.48    := $(FORMAL_CHECKERS)
+ARGS.photon_gate.49  := $(FORMAL_CHECKERS)
 
 # Runs that fail today and are listed in the README's known issues; they
 # run and are reported, but do not fail the suite
-KNOWN_FAIL     := top_lane_queue.38
+KNOWN_FAIL     :=
 
 CASES          := $(sort $(basename $(TOP_RUNS)))
 CASE_FILES     := $(foreach c,$(CASES),$(BUILD)/cases/$(c)/case.txt)
@@ -87,7 +97,7 @@ $(BUILD)/test:
 
 cases: $(CASE_FILES)
 
-$(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py
+$(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py
 	$(PYTHON) dv/gen/bcy_gen.py --case $* --out $(BUILD)/cases/$* --seed $(SEED) > /dev/null
 
 unit: $(UNIT_RCS)
@@ -178,11 +188,12 @@ coverage: $(CASE_FILES)
 # Formal proofs
 # ============================================================================
 
-FORMAL_JOBS    := bcy_fb:fault bcy_fb:result bcy_ttl:prove
+FORMAL_JOBS    := bcy_fb:fault bcy_fb:result bcy_ttl:prove bcy_dacout:prove \
+                  bcy_readout:prove bcy_junction:prove bcy_junction:cover
 
 # Proofs whose induction did not finish within ten minutes; run by hand with
 # make formal FORMAL_JOBS="$(FORMAL_SLOW)" and listed in the known issues
-FORMAL_SLOW    := bcy_junction:prove bcy_dacout:prove
+FORMAL_SLOW    :=
 FORMAL_RCS     := $(foreach j,$(FORMAL_JOBS),$(BUILD)/formal/$(subst :,.,$(j)).rc)
 
 $(BUILD)/formal/%.rc: FORCE
@@ -209,7 +220,7 @@ formal:
 MUTANT_UNITS   := regs,seq,junction,traj,locate,horner,post,dacout,readout,fb,ttl
 
 # Survivors listed in the README's known issues; reported, not failed
-MUTANT_KNOWN   := M03
+MUTANT_KNOWN   := M32
 
 mutants: cases
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) \
@@ -229,12 +240,21 @@ PNR_UNITS      ?= fb dacout seq traj regs ttl horner locate junction readout pos
 .PRECIOUS: $(IMPL)/synth/%/done $(IMPL)/pnr/%/done $(IMPL)/equiv/%/status
 .SECONDEXPANSION:
 
+# Unit outputs that reach another unit through logic, timed by the
+# synthesis of the top
+$(IMPL)/synth/top/unit_outputs.tsv: $(RTL_FILES) syn/unit_outputs.py
+	mkdir -p $(@D)
+	$(PYTHON) syn/unit_outputs.py --out $@
+
 # Full top at the slow corner
-$(IMPL)/synth/top/bcy_top.v: $(RTL_FILES) syn/constraints.sdc tools/synth.tcl
+$(IMPL)/synth/top/bcy_top.v: $(RTL_FILES) syn/constraints.sdc tools/synth.tcl \
+                             $(IMPL)/synth/top/unit_outputs.tsv
 	$(call synth_cmd,bcy_top,$(RTL_LIST),$(IMPL)/synth/top,plain)
 
 synth: $(IMPL)/synth/top/bcy_top.v
 	@cat $(IMPL)/synth/top/results.txt $(IMPL)/synth/top/failing_by_unit.txt
+	@if grep -q "NOT TIMED" $(IMPL)/synth/top/failing_by_unit.txt; then \
+	  echo "FAIL synth: a path between units was not timed"; exit 1; fi
 
 # Each unit alone, with the reference and stages for the equivalence check
 $(IMPL)/synth/%/done: $(RTL_FILES) syn/constraints.sdc tools/synth.tcl
@@ -262,9 +282,34 @@ equiv: $(foreach u,$(PNR_UNITS),$(IMPL)/equiv/$(u)/status)
 	$(PYTHON) syn/pnr_summary.py --pnr $(IMPL)/pnr --equiv $(IMPL)/equiv \
 	  --require-equiv --out $(IMPL)/equiv/summary.txt $(PNR_UNITS)
 
-# Synthesized top from unknown state through reset
-gl: $(IMPL)/synth/top/bcy_top.v
-	$(call gl_cmd,$<,tb_gl_reset,dv/gl/tb_gl_reset.sv)
+# Synthesized top from unknown state through reset, then the smoke case on
+# it with the testbench checking at the ports only
+GL_DIR         := $(BUILD)/gl
+GL_CASE        := smoke
+GL_SEED        := 1
+
+$(GL_DIR):
+	mkdir -p $@
+
+$(GL_DIR)/reset.rc: $(IMPL)/synth/top/bcy_top.v FORCE | $(GL_DIR)
+	-$(call gl_cmd,$<,tb_gl_reset,dv/gl/tb_gl_reset.sv) > $(GL_DIR)/reset.log 2>&1; \
+	  echo $$? > $@
+	@echo "gl reset: $$(grep -E '^(PASS|FAIL)' $(GL_DIR)/reset.log | tail -n 1)"
+
+$(GL_DIR)/$(GL_CASE).rc: $(IMPL)/synth/top/bcy_top.v $(BUILD)/cases/$(GL_CASE)/case.txt \
+                         FORCE | $(GL_DIR)
+	-@start=$$(date +%s); \
+	  $(call gl_tb_cmd,$<,tb,$(GL_SEED),-f $(TB_LIST) $(MODEL_SRC) \
+	    +case=$(BUILD)/cases/$(GL_CASE) +seed=$(GL_SEED)) > $(GL_DIR)/$(GL_CASE).log 2>&1; \
+	  echo $$? > $@; \
+	  echo "wall time: $$(( $$(date +%s) - start )) s" >> $(GL_DIR)/$(GL_CASE).log
+	@echo "gl $(GL_CASE): $$(grep -E 'passed, .* failed|^run:|^wall time' \
+	  $(GL_DIR)/$(GL_CASE).log | tr '\n' ' ')"
+
+gl: $(GL_DIR)/reset.rc $(GL_DIR)/$(GL_CASE).rc
+	@failed=0; for run in reset $(GL_CASE); do \
+	  if [ "$$(cat $(GL_DIR)/$$run.rc)" != 0 ]; then echo "FAIL gl $$run"; failed=1; fi; \
+	done; [ $$failed = 0 ]
 
 # ============================================================================
 # Housekeeping

@@ -114,3 +114,70 @@ are run by ``make test``, the formal proofs by ``make formal``.
      - medium
      - Beats carry the channel-pair index on ``o_dac_pair``, so a DAC loads each beat into its own channels. A beat already offered stays valid until accepted.
      - top-level run with ``+dac_stress=2`` and the stream checker; ``a_restart_pair0``, ``a_pair_order`` and ``a_beat_held`` of the bcy_dacout proof, at 2 streams of 2 beats
+
+2 Review of later changes
+=========================
+
+The pipelined table write bus, the timebase load, the clamp records, the
+command buffers, the lost-window rule and the photon counts were reviewed in
+the same way after they were specified. The findings are listed below.
+
+.. list-table:: Findings on later changes
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - Run 1 halts with a long window open on channel 1 (window 1). Run 2 issues window 1 again on that channel, which waits behind the old one, and a wait with back 0 on it. The old window decides, its decision is written into the entry of the same number, and the wait resolves on the previous run's decision.
+     - high
+     - Window numbers count per channel from reset and never restart at ``CTRL.RUN``. The loss rule keeps its count of windows issued since ``CTRL.RUN``.
+     - top-level ``run_renumber`` case
+   * - 20
+     - Run 2's first window on a channel waits in the window buffer while an arm on it checks the channel's entry, which still holds a higher window number from run 1. The arm posts ``RESULT_LOST`` falsely, or starts on an old decision of the same number.
+     - high
+     - Fixed with row 19, because an entry from an earlier run always holds an older number than the new run's windows.
+     - top-level ``run_renumber`` case
+   * - 21
+     - A tick load lands about 4 ticks before a sample point while a lane is staged and granted for that sample point. The lane's start compare uses a copy of the tick that follows the load two cycles late, so the lane starts at once, where section 3.1 says it waits for the new tick.
+     - medium
+     - None in this release. Section 3.1 asks software to load the tick while the queues are empty, which avoids the case. Listed in the README known issues.
+     - not covered
+   * - 22
+     - A gate delay lowered between two back-to-back windows leaves the newer window's first intervals blind, and each of them is closed with a count of zero, which moves the SPRT towards DARK.
+     - medium
+     - None in this release. Listed in the README known issues.
+     - not covered
+   * - 23
+     - A ``BRANCH`` followed by a ``LANE_START`` reaches the first strobe of the selected primitive 66 to 83 cycles after the decision, over the 64-cycle limit.
+     - medium
+     - The limit is met by ``LANE_ARM``, which stages both candidates before the decision (45 cycles). The ``BRANCH`` path is listed in the README known issues.
+     - top-level ``arm`` case (arm path only)
+   * - 24
+     - Eight lane commands leave the sequencer back to back for one sample point. Descriptor reads are one lane at a time, so the last lane is ready about 21 cycles after its own staging time and can miss the sample point, which the text did not bound.
+     - medium
+     - None in this release. Section 8.1 gives the staging time for one lane alone. Listed in the README known issues.
+     - not covered
+   * - 25
+     - Section 7.4 gave two completion times for a calibration load (4 and 5 cycles after its last read beat).
+     - low
+     - Every load completes 5 cycles after its last read beat.
+     - top-level ``swap_after_load`` case
+   * - 26
+     - Section 8.5 said an entry is written when its window opens, sections 6.2 and 8.3 when it leaves the sequencer's buffer.
+     - low
+     - The sections now agree on the cycle the RTL uses.
+     - top-level ``arm_lost_wait`` case
+   * - 27
+     - An abort while a lane plays the fill bank, with a load into that bank queued, and an arm dropped at a sample point while a swap waits for its reference, have no stated end of the bank reference.
+     - low
+     - None in this release. Listed in the README known issues.
+     - not covered
+   * - 28
+     - A burst of late commands of two kinds makes a unit owe 248 late faults, and the sequencer stalls on it, which section 6.1 did not state.
+     - low
+     - Section 6.1 now states the stall.
+     - not covered

@@ -545,9 +545,10 @@ each instruction's use of them.
 -------------
 
 Writing ``CTRL.RUN`` while the sequencer is halted starts the program at
-``SEQ_START``, clears the four loop counters and the per-channel window
-numbers, and sets the cursor to the current tick plus the issue latency of
-12 ticks. Straight-line code issues one instruction per cycle, and a taken
+``SEQ_START``, clears the four loop counters and the per-channel counts of
+windows issued (section 6.2), and sets the cursor to the current tick plus
+the issue latency of 12 ticks. The window numbers themselves are not
+cleared. Straight-line code issues one instruction per cycle, and a taken
 branch costs at most three cycles. Lane commands, readout windows and TTL
 events carry the cursor as their timestamp.
 
@@ -586,7 +587,10 @@ commands of one kind to one idle target and nothing else.
 The stalled instruction issues in the cycle after the head of its buffer
 leaves. A command is late when it leaves its buffer in a tick later than
 its timestamp. It is still delivered, ``LATE_CMD`` is posted with the
-unit's index and the late count is incremented. A command is checked when it
+unit's index and the late count is incremented. A unit whose late faults
+have not yet been accepted by the fault arbiter holds at most 248 of them,
+and the sequencer also stalls on a command of that unit while 248 are
+owed. A command is checked when it
 leaves the buffer, not when it is issued, so a command issued on time turns
 late when its target stays full past its timestamp.
 
@@ -610,23 +614,30 @@ counter that is already zero wraps it to ``2^32 - 1`` and jumps.
 6.2 Windows and results
 -----------------------
 
-The sequencer numbers the windows it issues on each channel, 1 for the first
-after ``CTRL.RUN``, modulo 256. A window is issued when its WINDOW instruction
+The sequencer numbers the windows it issues on each channel, modulo 256.
+The first window issued on a channel after reset is window 1, and every
+later one is one above the window issued before it on that channel. Only
+reset clears the numbers. They continue across ``CTRL.HALT``, ``CTRL.RUN``
+and aborts, and a window that an abort drops from the window buffer keeps
+the number it was given. A window is issued when its WINDOW instruction
 executes, which can be well before it leaves the window buffer and opens. A
 wait, branch or arm names a window by channel and by a back-reference
 ``back``: 0 is the latest window issued on the channel, 1 the one before it,
-and so on. The named window number is ``latest - back``, resolved when the
-instruction executes.
+and so on. The named window number is ``latest - back`` modulo 256,
+resolved when the instruction executes.
 
-Each channel keeps four result entries, and a window takes the entry of the
-window issued four before it on its channel. Let ``n`` be the number of
-windows issued on the channel since ``CTRL.RUN`` when the wait, branch or arm
-executes, counting those still in the window buffer. The named window is
-overwritten when ``back >= 4``, because the window issued four after it has
-taken its entry or will take it when it leaves the buffer. It was never
-issued in this run when ``back >= n``. Either way the named window is lost,
-and ``RESULT_LOST`` is posted with the channel whatever its result entry
-holds. The outcome for each back-reference is listed below.
+Each channel keeps four result entries, indexed by the low two bits of the
+window number. A window takes over the entry of the window issued four
+before it on its channel when it leaves the window buffer (section 8.5).
+Let ``n`` be the number of windows issued on the channel since the last
+``CTRL.RUN`` when the wait, branch or arm executes, counting those still in
+the window buffer. The named window is overwritten when ``back >= 4``,
+because the window issued four after it has taken its entry or will take it
+when it leaves the buffer. It was never issued in this run when
+``back >= n``, even when an earlier run issued a window of that number.
+Either way the named window is lost, and ``RESULT_LOST`` is posted with the
+channel whatever its result entry holds. The outcome for each back-reference
+is listed below.
 
 .. list-table:: Back-references
    :header-rows: 1
@@ -644,10 +655,23 @@ holds. The outcome for each back-reference is listed below.
      - Any
      - Lost, overwritten
 
-For example, after windows 1 to 5 have been issued on a channel, ``back = 4``
-names window 1 and is lost even while window 5 is still in the window buffer
-and window 1's entry still shows its decision. After one window, ``back = 200``
-is lost, and so is ``back = 1``.
+Until a window leaves the window buffer, its entry holds an older window of
+the channel, whose number is 1 to 127 below its own modulo 256 (window 0
+after reset). A window of an earlier run is therefore never taken for a
+window of the current run. A wait, branch or arm on a window still in the
+buffer waits for its pending mark and then for its decision. The rule holds
+while fewer than 124 windows of the channel have been dropped by aborts
+(section 11) since a window of the channel last left the buffer.
+
+For example, after windows 1 to 5 have been issued on a channel since reset
+and ``CTRL.RUN``, ``back = 4`` names window 1 and is lost even while window 5
+is still in the window buffer and window 1's entry still shows its decision.
+After one window, ``back = 200`` is lost, and so is ``back = 1``. When the
+first run issues windows 1 and 2 on a channel and is halted while window 2
+is still open, the first window of the next run on that channel is window 3.
+In that run a WAIT_RESULT or BRANCH with ``back = 0`` names window 3 and
+waits for its decision, the decision of window 2 is written only into entry
+2, and ``back = 1`` is lost because one window has been issued in the run.
 
 6.3 Instruction set
 -------------------
@@ -770,8 +794,8 @@ pointer is left unchanged, so a partly loaded bank never plays.
 
 Every word of a load passes a fixed pipeline of registers on its way to
 its table memory, and is written there at most 4 cycles after its read beat
-is accepted. A load is complete in the cycle after the write of its last word,
-which is 5 cycles after its last read beat is accepted. Only then does it
+is accepted. A load of any table is complete 5 cycles after its last read
+beat is accepted, once every stage of the pipeline is empty. Only then does it
 leave the queue and count in ``DMA_STATUS``, so ``STATUS.DMA_BUSY`` falls and
 ``IRQ_STATUS.DMA_DONE`` is set only when every word of the queue's loads is in
 its memory. A failed load ends in the same way, after the words taken before
@@ -960,8 +984,12 @@ and disarms the lane, which keeps what it holds and takes its next command.
 even while the trajectory and start location are still being staged, and
 does not wait for the arm's timestamp, a grant or the end of any window. An
 arm that is refused at the check (section 8.2) raises ``ILLEGAL_LANE`` only.
-An entry that still holds an older window is not a loss, and the lane waits,
-because the named window's pending mark may not be visible yet.
+An entry that still holds an older window, whose number is 1 to 127 below
+the named one modulo 256, is not a loss, and the lane waits, because the
+named window may still be in the window buffer. Window numbers never restart
+(section 6.2), so an entry written in an earlier run always holds an older
+window, and the lane waits for the named window's pending mark and then for
+its decision.
 
 A split names a partner lane, which must be IDLE with an empty queue.
 Commands to the partner are refused with ``ILLEGAL_LANE`` until the split's
@@ -1058,11 +1086,13 @@ window may open at its own time.
 
 The result register file keeps four entries per channel, indexed by the low
 two bits of the window number, each holding the window number and its state.
-Opening a window writes its entry as pending. A decision is written into its
-entry if the entry still holds that window, broadcast to the sequencer and the
-lanes in the next cycle, and appended to the result queue, channel order
-first when several channels decide in one cycle. A full result queue drops
-the record and counts it. The result queue holds 32 records.
+A window's entry is written as pending when the window leaves the
+sequencer's window buffer, and shows it from the next cycle, which can be
+frames before the window opens (section 8.4). A decision is written into
+its entry if the entry still holds that window, broadcast to the sequencer
+and the lanes in the next cycle, and appended to the result queue, channel
+order first when several channels decide in one cycle. A full result queue
+drops the record and counts it. The result queue holds 32 records.
 
 8.6 TTL
 -------
@@ -1190,7 +1220,7 @@ shadowed register.
    * - 0x0058
      - RESULT_POP
      - RO
-     - A read pops. 31 valid, 28:24 channel, 18:16 result, 7:0 window
+     - A read pops. 31 valid, 28:24 channel, 18:16 result, 7:0 window number, counted per channel from reset modulo 256 (section 6.2)
    * - 0x005C
      - RESULT_INFO
      - RO

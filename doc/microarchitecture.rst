@@ -205,20 +205,32 @@ clear, an electrode has at most one clamp fault waiting in bcy_post.
 7 Result entries
 ================
 
-bcy_seq marks a window pending with ``pend_valid`` in the cycle its window
-command is accepted, and bcy_fb shows the pending entry on ``results`` in the
-next cycle. A wait, branch or arm therefore never judges an entry earlier
-than two cycles after the window it names was issued.
+bcy_seq marks a window pending with ``pend_valid`` in the cycle bcy_readout
+accepts its window command, which is the cycle the window leaves the window
+buffer, and bcy_fb shows the pending entry on ``results`` in the next cycle.
+Until then the entry holds an older window. A wait or branch on a window in
+the buffer or with its mark on the way (``window_in_flight``) judges neither
+a decision nor a loss, and a lane waits on an entry that holds an older
+window.
+
+bcy_seq keeps the latest window number of each channel in
+``last_window_r``. Only reset clears it, so the numbers run on across
+``CTRL.RUN``, and an entry left by an earlier run holds a number 1 to 127
+below the new window's in the lanes' modulo compare, never a newer one or
+the same one. ``a_window_numbers_kept`` checks that the numbers change only
+with a window issued, and ``a_pend_replaces_older`` that every pending mark
+replaces an older window.
 
 A back-reference can be judged stale without its entry. bcy_seq keeps a
-count per channel of the windows issued since ``CTRL.RUN``, saturating at
-four, and sets ``exec_stale_r`` when the back-reference is at least that
-count. A stale wait or branch posts ``RESULT_LOST`` at once. A stale arm
-is issued with ``arm_stale`` set in its ``lane_cmd_t``, and the lane drops
-it with ``RESULT_LOST`` at its check, whatever the entry holds. The lane's
-own entry compare is modulo 256, so it cannot tell a reference far back
-from a recent one, and before the window that reuses an entry leaves the
-window buffer, the entry still holds the named window.
+count per channel of the windows issued since the last ``CTRL.RUN``
+(``issued_r``), saturating at four and cleared by ``CTRL.RUN``, and sets
+``exec_stale_r`` when the back-reference is at least that count. A stale
+wait or branch posts ``RESULT_LOST`` at once. A stale arm is issued with
+``arm_stale`` set in its ``lane_cmd_t``, and the lane drops it with
+``RESULT_LOST`` at its check, whatever the entry holds. The lane's own
+entry compare is modulo 256, so it cannot tell a reference far back from a
+recent one, and before the window that reuses an entry leaves the window
+buffer, the entry still holds the named window.
 
 8 Table write bus
 =================

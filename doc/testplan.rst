@@ -45,11 +45,12 @@ The testbench is made of the modules listed below.
        beat answered SLVERR or DECERR on request
    * - ``tb_dac_stream``
      - One DAC array (12 instances). Ready profile, beat loading by
-       ``o_dac_pair``, transfer on ``o_dac_update``, the board's single-pole
-       line filter, stream rule checks
+       ``o_dac_pair``, transfer on ``o_dac_update``, the board's line filter
+       on every channel and its comparison with the planned voltage, stream
+       rule checks
    * - ``tb_det_driver``
-     - Detector and trigger pulses of the case, each edge placed at random
-       inside its cycle
+     - Detector and trigger pulses of the case at their times in
+       picoseconds, with width, gap and edge margin checks
    * - ``tb_scoreboard``
      - Frame comparison, accuracy, results, faults, TTL edges, lane starts,
        endpoints, abort ramp and feedback latencies
@@ -63,10 +64,11 @@ The clock period is 1,739 ps with a 1 ps time unit. The testbench counts
 ticks from the first cycle after reset, as the block's timebase does, so
 frame ``F`` is strobed at tick ``16F + 41``. Inputs are driven by
 nonblocking assignments at the rising edge and outputs are sampled at the
-rising edge. A detector or trigger edge of the case, given as a tick, is
-placed at least 300 ps away from either clock edge of that tick's cycle.
-With the generator's minimum of three cycles, every pulse and gap is then
-at least 4 ns wide, which the driver checks again.
+rising edge. Detector and trigger edges come from the case in picoseconds
+from the start of tick 0, at any phase to the clock. The driver checks
+that every pulse and gap is at least 4 ns wide and that every rising edge
+is at least 300 ps away from both clock edges around it, because the
+specification does not say which edge samples a closer one.
 
 Settings that the tests change at time zero are given as declaration
 initializers, so that no ``initial`` block of a component races the test.
@@ -203,13 +205,15 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - Passes
    * - ``accuracy``
      - Random trajectories over several primitives
-     - Accuracy figures
+     - Accuracy figures, line filter output within 0.55 LSB of the planned
+       voltage
      - 4.6
      - Passes
    * - ``throughput``
      - All 8 lanes moving for 10,000 frames
-     - No missing strobe, frames with all 192 electrodes evaluated
-     - 3.3
+     - No missing strobe, frames with all 192 electrodes evaluated, line
+       filter output within 0.55 LSB of the planned voltage
+     - 3.3, 4.6
      - Passes
    * - ``smoke +dac_stress=1``
      - Up to five stall cycles per stream and frame
@@ -237,8 +241,13 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - Reset values, read back of every RW field, unmapped reads and writes
        answer SLVERR and change nothing, a read in the cycle of a write
        returns the old value, ``TICK_LO`` within the transfer, a full DMA
-       queue refuses a push, ``DMA_DONE`` and ``o_irq``
-     - 7.1, 9
+       queue refuses a push, ``DMA_DONE`` and ``o_irq``. ``CTRL.TICK_LOAD``
+       loads tick 63:5 while halted with bits 4:0 counting on, also when
+       written with ``RUN``, which is ignored, and is ignored while a
+       program waits on a trigger. ``TICK_HI`` holds its latch across the
+       carry into bit 32. ``ZONE_COUNT`` of every channel reads zero after
+       reset and stays zero through writes
+     - 3.1, 7.1, 9
      - Passes
    * - ``dma_error``
      - A load across a 4 KB page with one beat answered SLVERR or DECERR, a
@@ -256,19 +265,25 @@ faults, TTL edges, lane starts, endpoints and register state compared.
    * - ``junction_tie``, ``junction_cross``, ``convoy``, ``convoy_same``
      - Two approaches on one junction in one frame, a later request behind a
        waiting one, convoys that ask for electrodes they already hold
-     - Grant order through the lane start frames and the frames
+     - Grant order through the lane start frames and the frames. Ownership,
+       atomic grants, oldest first and progress are also proved by
+       ``bcy_junction:prove`` at 4 lanes (formal/README.rst)
      - 8.2, 13
      - Passes
    * - ``collision``
      - Two resting lanes ask for electrodes under each other, then
        ``CTRL.ABORT`` and ``ABORT_CLEAR``
-     - ``DEADLOCK`` with both lanes in the mask, ramp frames
+     - ``DEADLOCK`` with both lanes in the mask, ramp frames. The deadlock
+       frame and mask are also proved by ``a_deadlock`` in
+       ``bcy_junction:prove``
      - 8.2, 11
      - Passes
    * - ``gate_close``, ``gate_delay``
      - The zone's lane leaves the zone mid-window with one channel at its
        threshold, a gate delay lowered between back-to-back windows
-     - Decisions and counts through the model's results
+     - Decisions and counts through the model's results. Single counting in
+       non-overlapping intervals, each with its own frame's gate, is also
+       proved for one channel at small sizes (bcy_readout_chan proof)
      - 8.4, 8.5
      - Passes
    * - ``swap_mid``, ``dma_error`` (case)
@@ -292,7 +307,9 @@ faults, TTL edges, lane starts, endpoints and register state compared.
    * - ``split_merge``, ``pass_refused``
      - A split with a refused start on the partner and a merge back, a pass
        and an exit without their junctions
-     - ``ILLEGAL_LANE``, partner position and gating
+     - ``ILLEGAL_LANE``, partner position and gating. The split and merge
+       transfers of the owner map are also proved by ``a_owner_source`` in
+       ``bcy_junction:prove``
      - 8.2, 8.3
      - Passes
    * - ``early_backpressure``
@@ -329,10 +346,180 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - ``ILLEGAL_LANE`` for each, the lane stays and moves afterwards
      - 8.2
      - Passes
+   * - ``photons``
+     - Poisson photons at a random phase over whole windows, widths from
+       4 ns up, bursts at 4 ns high and 4 ns low, on SPRT windows, windows
+       that end at their first or second counted photon, windows that
+       decide on a running count and windows that drift to DARK, where each
+       counted photon delays the decision
+     - Every decision and its tick against the model, which counts each
+       pulse from its synchronized tick. ``ZONE_COUNT`` read in the tick
+       each counted pulse is seen or the tick after, including pulses of
+       the interval in progress at an early decision
+     - 8.4, 8.5
+     - Passes
+   * - ``photon_gate``
+     - The gate opens and closes mid-window, with photons seen in the last
+       and first tick around each edge and Poisson photons and bursts on
+       both sides
+     - A photon counted on the wrong side of a gate edge changes a decision
+       and a ``ZONE_COUNT`` read
+     - 8.4, 8.5
+     - Passes
+   * - ``loop_zero``
+     - ``LOOP`` on a counter cleared by ``CTRL.RUN``, on one loaded with
+       zero and again on the wrapped counter, and a counter of one
+     - A TTL edge on every path taken and none on a path skipped
+     - 6.1, 6.3
+     - Passes
+   * - ``halt_blocked``
+     - ``CTRL.HALT`` during a ``WAIT_TRIG`` and a ``WAIT_TIME``, with a start
+       and a TTL event queued, then a third run with a trigger wait
+     - ``SEQ_PC`` on the abandoned wait, ``STATUS.HALTED``, the queued
+       start and edge after the halt, no edge behind an abandoned wait
+     - 6.1
+     - Passes
+   * - ``arm_lost``
+     - An arm naming a window four back
+     - ``RESULT_LOST`` with the channel within the arm's staging time, the
+       lane disarmed in HOLD, the sequencer still running
+     - 6.2, 6.3, 8.3
+     - Passes
+   * - ``arm_lost_back``
+     - Arms naming a window 200 back after one window, 4 and 5 back while
+       the newer windows wait in the window buffer and the named entry
+       still shows a decision, 1 back after one window and 0 back on a
+       channel without windows, each followed by a start of the same lane.
+       ``ACQUIRE_TIMEOUT`` at 8, with one arm's union under another lane
+     - ``RESULT_LOST`` with the channel within each arm's staging time, no
+       ``ACQUIRE_TIMEOUT`` and no start of a candidate, and the next start
+       of each lane on its stamp
+     - 6.2, 6.3, 8.3
+     - Passes
+   * - ``arm_lost_wait``
+     - An arm issued while its window is pending, waiting in the lane's
+       queue behind a staged move until four more windows have left the
+       buffer, and two lanes asking for the free electrodes of its union
+       right after its check
+     - ``RESULT_LOST`` at the check when the lane takes the arm, the lane
+       keeping its own window and taking its next command, the other two
+       lanes granted and started on their stamps
+     - 6.2, 8.2, 8.3
+     - Passes
+   * - ``wait_lost``
+     - Four runs, each ending on a wait or branch that names a window never
+       issued since its ``CTRL.RUN``: a branch 1 back after one decided
+       window, a branch 0 back on a channel whose only window was issued in
+       the run before, a ``WAIT_RESULT`` 1 back while the run's only window
+       waits for its stamp, and a ``WAIT_RESULT`` 0 back on a channel that
+       never had a window. A branch 0 back on a decided window is taken
+     - ``RESULT_LOST`` with the channel within two frames of the
+       instruction, ``STATUS.HALTED`` and ``SEQ_PC`` on the instruction, no
+       TTL edge behind it, and the windows of the halted runs still
+       deciding
+     - 6.1, 6.2, 6.3
+     - Passes
+   * - ``run_renumber``
+     - A 60-frame window left open by a halt, then in the next run a window
+       on the same channel, an arm of another lane, a ``WAIT_RESULT`` and a
+       ``BRANCH``, all 0 back. A channel whose window 1 of the first run
+       decided BRIGHT gets its fifth window, which waits in the window
+       buffer behind a full channel while another lane's arm names it
+     - Result records numbered 1 and 2 on the first channel and 5 on the
+       second, ``SEQ_PC`` on the wait after the old window's DARK, the
+       branch taken on the new window's BRIGHT, each arm starting the
+       candidate of its new window's decision in the frame after it, and
+       no fault
+     - 6.1, 6.2, 8.3, 8.5
+     - Passes
+   * - ``acquire_pair``
+     - A split and a merge waiting on a resting lane with
+       ``ACQUIRE_TIMEOUT`` at 8
+     - ``ACQUIRE_TIMEOUT`` for each, the partner and the donor free
+       afterwards, the donor in HOLD
+     - 8.2, 8.3
+     - Passes
+   * - ``tick_wrap``
+     - ``CTRL.TICK_LOAD`` while halted to 3,072 ticks below 2^32, and once
+       while running
+     - ``TICK_LOAD_LO`` read back, ``TICK_LO`` and the ``TICK_HI`` latch
+       before and after 2^32, waits on 64-bit times, a start stamped above
+       2^32
+     - 3.1, 6.1, 9.2
+     - Passes
+   * - ``stage_edge``
+     - A start, an arm and a split leaving the sequencer exactly ``K``
+       ticks before a sample point, and one tick later
+     - Start frames of each pair one frame apart, so one more cycle of
+       staging moves a start
+     - 8.1
+     - Passes
+   * - ``swap_after_load``
+     - Loads into the fill bank with a swap directly behind them, lanes
+       staging at the first sample point after the loads' latest end
+     - Every code of the lane playing across the swap from the old bank,
+       every code of the later lanes from the new one
+     - 7.4
+     - Passes
+   * - ``swap_same_frame``
+     - A swap applied at the end of a settle frame, a lane staging at that
+       sample point and one a frame later, a load into the bank still
+       referenced
+     - The first lane plays the old bank throughout, the second the new,
+       the load waits for the reference to end
+     - 7.4, 13
+     - Passes
+   * - ``swap_tick_after``
+     - As ``swap_same_frame``, the second lane leaving the sequencer one
+       tick after the swap's sample point
+     - The second lane plays the new bank
+     - 7.4
+     - Fails (known issue)
+   * - ``cmd_buffers``
+     - Five one-frame windows on one channel, four of them with one stamp,
+       then seven TTL events on one channel, issued back to back, then a
+       window that decides early with the next one stamped behind it
+     - ``SEQ_PC`` on the fifth window and the seventh event, the decision
+       ticks of windows opening in the stamp's frame, the next, and the
+       fourth and fifth after it, ``LATE_CMD`` in the frames the last two
+       leave the buffer, ``LATE_COUNT``, the TTL levels of events due at
+       one tick, and the next window opening only after the early result
+       is posted
+     - 6.1, 8.4, 8.6
+     - Passes
+   * - ``halt_buffers``
+     - ``CTRL.HALT`` while the sequencer stalls on a window, with two TTL
+       events behind a full TTL queue and two windows behind a full
+       channel in the buffers, one for an idle channel
+     - ``SEQ_PC`` on the abandoned window, ``STATUS.HALTED``, the
+       buffered windows' decisions and TTL edges after the halt,
+       ``LATE_CMD`` for each of the four as it leaves, ``LATE_COUNT``
+       before and after
+     - 6.1, 8.4, 8.6
+     - Passes
+   * - ``clamp_again``
+     - 24 electrodes clamping every frame of two plays, 100 and 2,700
+       frames long, three ``CTRL.CLAMP_CLEAR`` writes while they clamp
+     - One fault per electrode and rise, ``CLAMP_COUNT`` exact between the
+       plays and saturated at the end, ``CLAMP_STICKY``, ``FAULT_INFO``
+       dropped count
+     - 4.5, 10.1
+     - Passes
+   * - ``clamp_wait``
+     - All 192 electrodes clamping in one frame and the two after it,
+       ``CTRL.CLAMP_CLEAR`` while most of their faults wait, and all of
+       them clamping again while the last faults still wait
+     - Bits of waiting faults kept by the clear (at least 107 of 192),
+       one fault per rise as a set, queued plus dropped equal to the rises
+       counted from ``CLAMP_STICKY``, ``CLAMP_COUNT``
+     - 10.1
+     - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
        commit, ``ACQUIRE_TIMEOUT``
-     - ``LATE_CMD``, ``LATE_TTL``, ``LATE_COUNT``, commit timing
+     - ``LATE_CMD``, ``LATE_TTL``, ``LATE_COUNT``, commit timing. The frame
+       of an acquire timeout is proved by ``a_timeout`` in
+       ``bcy_junction:prove``
      - 6.1, 8.6, 9.1
      - Not written
 
@@ -380,12 +567,20 @@ The checks of a case run are listed below.
      - 3.3
    * - Every stream: pairs 0 to 7 in order between strobes, eight beats per
        strobe, valid held with stable data and pair until ready, no beat
-       accepted in a strobe cycle
+       accepted in a strobe cycle. The bcy_dacout proof covers the same rules
+       at 2 streams of 2 beats (``formal/README.rst``)
      - 3.3
-   * - All 192 applied codes equal the model's codes of frame ``F``
+   * - All 192 applied codes equal the model's codes of frame ``F``. That a
+       strobe applies the codes of one frame is also proved at 2 streams of 2
+       beats (bcy_dacout, ``a_strobe_one_frame``)
      - 3.2, 4
    * - Every evaluated, unclamped code within 1 LSB of the model's double
        value, and at least 99.5% equal to its round half up
+     - 4.6
+   * - With ``line_check``, every channel through the board's line filter
+       within 0.55 LSB of the generator's planned voltage at every strobe,
+       outside the 24 frames from an evaluation without history or a
+       clamped code
      - 4.6
    * - Popped results equal the model's results in order, and each decision
        falls in the model's tick window
@@ -409,6 +604,12 @@ The checks of a case run are listed below.
    * - ``FAULT_INFO`` before the queue is popped holds the model's queued and
        dropped counts, and after it an empty queue and the same drops
      - 9.2, 10
+   * - ``ZONE_COUNT`` of every channel equals the model's count at the tick
+       in which the read's address was accepted. All 32 are read at the end
+       of the run and, in a case with detector pulses, every 32 frames, and
+       a pulse's channel is read in the tick the pulse is seen or the tick
+       after (``dv/README.rst``, section 6)
+     - 8.4, 9.2
    * - The DMA reads as many words as the pushed loads hold, each inside one
        of them
      - 7.1
