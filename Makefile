@@ -191,9 +191,6 @@ coverage: $(CASE_FILES)
 FORMAL_JOBS    := bcy_fb:fault bcy_fb:result bcy_ttl:prove bcy_dacout:prove \
                   bcy_readout:prove bcy_junction:prove bcy_junction:cover
 
-# Proofs whose induction did not finish within ten minutes; run by hand with
-# make formal FORMAL_JOBS="$(FORMAL_SLOW)" and listed in the known issues
-FORMAL_SLOW    :=
 FORMAL_RCS     := $(foreach j,$(FORMAL_JOBS),$(BUILD)/formal/$(subst :,.,$(j)).rc)
 
 $(BUILD)/formal/%.rc: FORCE

@@ -603,7 +603,8 @@ the trigger consumes it.
 Writing ``CTRL.HALT`` stops the sequencer after the instruction in progress.
 An instruction that is blocked on a wait or a full command buffer is
 abandoned, and ``SEQ_PC`` then shows it. ``SEQ_PC`` shows the instruction
-being executed. A halt drops no command. Commands already issued stay in
+being executed. After a halt on a fault (``RESULT_LOST``, ``ILLEGAL_INSTR``)
+it shows the faulting instruction. A halt drops no command. Commands already issued stay in
 the command buffers and in the queues of their units, leave the buffers as
 their targets make room, and are checked for lateness when they leave. Only
 an abort empties the buffers, and their commands are then dropped without a

@@ -38,14 +38,20 @@ SystemVerilog for one clock of 575 MHz on ASAP7.
 | doc/microarchitecture.rst | Units and the protocols between them |
 | doc/design_review.rst | Review findings and the tests that cover them |
 | doc/testplan.rst | Tests, checks and cover points |
+| dv/README.rst | Testbench, reference model, cases and the netlist run |
+| formal/README.rst | Formal proofs, their sizes, depths and run times |
+| syn/README.rst | Constraints, synthesis of the top, layout and equivalence by unit |
+| include/bcy_iss_regs.h | Register header for software: addresses, fields, codes and encodings |
 | tools/README.rst | Tool versions and which tool runs each step |
 
 ## Running
 
-The test command is `make test`. CI runs `bash .ci/run`, which installs the
-Python packages into `build/venv` and runs `make lint`, `make elab` and
-`make test`. The simulator, synthesis and equivalence commands are kept in
-`tools/tools.mk`.
+The test command is `make test`. CI runs `bash .ci/run`, which installs
+NumPy and SciPy into `build/venv` and runs `make lint`, `make elab`,
+`make test`, `make coverage`, `make formal` and `make mutants`. The
+implementation targets run outside CI. The simulator, synthesis, layout and
+equivalence commands are kept in `tools/tools.mk`, and tools/README.rst says
+which tool runs each step.
 
 | Target | Runs |
 |---|---|
@@ -53,8 +59,12 @@ Python packages into `build/venv` and runs `make lint`, `make elab` and
 | `make elab` | Elaboration with chip rules (no latch, loop, undriven or multiply driven net) |
 | `make test` | Unit and top-level tests in the simulator, and the testbench built in Verilator |
 | `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) |
-| `make formal` | SymbiYosys proofs of ownership, ordering and progress (formal/README.rst) |
-| `make mutants` | The 30 deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test |
+| `make formal` | SymbiYosys proofs of ownership, ordering, single counting and progress (formal/README.rst) |
+| `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test |
+| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units |
+| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners |
+| `make equiv` | Each routed unit netlist proved equal to its RTL |
+| `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports |
 
 ## Features
 
@@ -69,20 +79,26 @@ Python packages into `build/venv` and runs `make lint`, `make elab` and
   oldest-first arbitration, the convoy rule, deadlock detection and an
   acquire timeout.
 - Two-tap pre-emphasis, gain and offset, round to nearest, window and step
-  clamps with sticky flags, counts and faults, and an abort ramp to safe
+  clamps with sticky flags, counts and one fault per rise of a sticky flag,
+  and an abort ramp to safe
   codes under the step limit.
 - 12 DAC streams of two-channel beats with a pair index, skid buffering, one
   update strobe per frame, and underrun detection with a restart of the step
   reference from the applied codes.
 - 32 photon-counting channels gated by lane position and speed, counting
-  intervals that never overlap, and an SPRT with inclusive thresholds.
+  intervals that never overlap, an SPRT with inclusive thresholds, and a
+  running count of counted pulses per channel (`ZONE_COUNT`).
 - Timeline sequencer with 16K instructions, 64-bit timestamps, waits on time,
   trigger and numbered readout windows, branches, four loop counters and
-  per-unit command queues.
+  two-entry command buffers per unit kind. A wait, branch or arm that names
+  a lost window posts `RESULT_LOST`. The timebase can be loaded while the
+  sequencer is halted.
 - 64 TTL outputs with calibrated delays, scheduled at timestamp plus delay.
 - AXI4-Lite registers with shadows applied at a frame boundary, result and
   fault queues, interrupt, and an AXI4 DMA that fills double-banked tables
-  and swaps banks in order, cancelling a swap after a failed load.
+  and swaps banks in order, cancelling a swap after a failed load. Table
+  words pass a register stage at the DMA and at each table unit, and a swap
+  or the end of a load waits for the writes still in those stages.
 
 ## Measured results
 
@@ -91,54 +107,86 @@ target named in each row. Targets are the customer's figures.
 
 | Figure | Target | Measured | Target met | Make target |
 |---|---|---|---|---|
-| Codes within 1 LSB of the double-precision evaluation | every code | every code (worst 0.5008 LSB) | yes | `make test` (`accuracy`, `throughput` and every case) |
+| Codes within 1 LSB of the double-precision evaluation | every code | every code (worst 0.5007 LSB) | yes | `make test` (`accuracy`, `throughput` and every case) |
 | Codes equal to round-to-nearest | at least 99.5% | 99.962% in `accuracy` (92,712 codes), 99.969% in `throughput` (1,920,384 codes) | yes | `make test` |
+| Line-filtered electrode waveform against the planned waveform | within 0.55 LSB (interface specification, section 4.6) | worst 0.5004 LSB in `accuracy` (143,856 samples), 0.5024 LSB in `throughput` (1,923,456 samples) | yes | `make test` |
 | Frames with all 192 electrodes updated, 8 lanes moving, no underrun | 10,000 | 10,002 consecutive frames, no strobe missing | yes | `make test` (`throughput`) |
-| Decision to first strobe of the branch-selected primitive | at most 64 cycles | 45 cycles | yes | `make test` (`arm`) |
+| Decision to first strobe of the branch-selected primitive | at most 64 cycles | 45 cycles through `LANE_ARM`; 66 to 83 cycles through `BRANCH` and `LANE_START` (by reasoning, not measured) | `LANE_ARM` only | `make test` (`arm`) |
 | Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
-| RTL line coverage (after exclusions) | at least 90% | 99.4% (2,933 of 2,950) | yes | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | 97.6% (1,042 of 1,068) | yes | `make coverage` |
+| Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run (343 reads in `photons`) | yes | `make test` |
+| RTL line coverage (after exclusions) | at least 90% | 99.5% | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 97.6% | yes | `make coverage` |
 | Test plan cover points hit | every one | 63 of 63 | yes | `make coverage` |
-| Mutants killed | every one, at most two waived | 27 killed, 2 proved equivalent and waived, 1 survivor (known issue) | no | `make mutants` |
-| Formal proofs | every job | fault order, result order and TTL issue order proved; arbiter and DAC frame proofs unfinished | no | `make formal` |
-| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | -92 ps layout estimate, -706 ps timing report before repair; 1,025,393 cells | no | `make synth` |
-| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | all 11 units, unit by unit | yes | `make pnr` |
-| Routed unit netlists proved equal to the RTL | every unit | all 11 units | yes | `make equiv` |
+| Mutants killed | every one, at most two waived | 28 of 31 killed, 2 proved equivalent and waived, 1 survivor (M32, known issue) | no | `make mutants` |
+| Formal proofs | every job | 7 of 7 jobs pass: ownership, oldest first and progress (4 lanes), DAC frame rule (2 streams of 2 beats), single counting, fault order, result order, TTL issue order | yes | `make formal` |
+| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +62.7 ps timing report, +263 ps layout estimate, 0 failing endpoints; 1,137,723 cells | yes | `make synth` |
+| Worst path between units (synthesis of the top) | at least 100 ps where an output is driven through logic | +237.5 ps; every one of 27 outputs driven through logic at least +347.1 ps | yes | `make synth` |
+| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | all 11 units, unit by unit; worst WC setup +111.0 ps (bcy_horner), worst hold +5.1 ps (bcy_locate, BC) | yes | `make pnr` |
+| Routed unit netlists proved equal to the RTL | every unit | all 11 units (3 with x of the RTL as don't care) | yes | `make equiv` |
 | Synthesized top leaves reset with every control output known | yes | yes | yes | `make gl` |
+| Synthesized top passes the smoke case checked at the ports | yes | 19,633 cycles, 16,449 checks passed, 0 failed (106 s) | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
 
 ## Known issues
 
-- Timing of the assembled top is not closed. Every unit meets 1,739 ps
-  after its own layout, but the full top was not laid out as one piece, and
-  its synthesis estimate misses by 92 ps (-706 ps in the timing report with
-  ideal clocks). The worst paths start at the DMA's table write bus, which
-  reaches every table memory of the block in one cycle and needs a register
-  stage per unit (`make synth`).
-- Seven units needed x-tolerant equivalence checking because their RTL has
-  undefined values: reads that can pass the end of an array
-  (bcy_readout_chan `gates_r`, bcy_ram_1r1w at depths 24 and 12) and a
-  `parallel_case` in bcy_regs (`make equiv`).
-- The synthesized netlist has not run a top-level test, because the
-  testbench reads internal nets that the flat netlist lacks.
-- The formal proofs of the junction arbiter (exclusive ownership, oldest
-  first, progress) and of the DAC frame rule did not finish their induction
-  within ten minutes, so they are not part of `make formal`. Their checkers
-  run as concurrent assertions in four top-level runs.
-- `lane_queue.38` fails. The specification now states the sequencer's
-  two-entry command buffer per unit, but the reference model still expects
-  the sequencer to stall one command earlier, so its `SEQ_PC` read differs.
-- Mutant M03 (junction descriptor fetch) survives. Its only effect is one
-  more cycle of staging latency, within the 32 cycles that the
-  specification allows, so no test derived from the specification can see
-  it.
-- If an electrode clamps again after `CTRL.CLAMP_CLEAR` while its earlier
-  clamp fault is still waiting inside bcy_post, the two faults are posted as
-  one.
-- No test yet covers a LOOP on a zero counter, `CTRL.HALT` abandoning a
-  blocked instruction, `RESULT_LOST` on an arm, an acquire timeout of a split
-  or merge request, or the `TICK_HI` latch above 2^32 ticks.
-- The DAC model's single-pole line filter only reports the largest step of
-  its output, and nothing checks the filtered waveform.
+- The full top is synthesized and timed as one netlist but laid out unit by
+  unit, so the paths between units are timed only by the synthesis of the
+  top (`make synth`, worst +237.5 ps).
+- A `BRANCH` followed by a `LANE_START` reaches the first strobe of the
+  selected primitive 66 to 83 cycles after the decision, over the 64-cycle
+  limit. The limit is met only by `LANE_ARM`, which stages both candidates
+  before the decision (45 cycles).
+- A tick load that lands within about 5 ticks before a sample point is seen
+  two cycles late by the lane start compare and the TTL issue, so a staged
+  and granted lane can start at once. The specification asks software to
+  load the tick with empty queues, which avoids it. No test covers it.
+- A gate delay lowered between two back-to-back windows leaves the newer
+  window's first intervals blind, and each is closed with a count of zero,
+  which moves its SPRT towards DARK. No test covers it.
+- Section 8.1 gives the staging time of one lane alone. Eight lanes staging
+  for one sample point read their descriptors one lane at a time, so the
+  last can miss that sample point, and no bound is specified.
+- The end of a bank reference is not specified for a lane frozen by an
+  abort, nor for an arm dropped at the sample point at which a swap waits
+  for it.
+- An arm queued in its lane while 128 or more later windows of its channel
+  leave the window buffer misjudges its result entry, because window numbers
+  are compared modulo 256. Entry ageing also assumes that fewer than 124
+  windows of a channel are dropped by aborts between two that leave the
+  buffer (`a_pend_replaces_older` checks it).
+- `CTRL.ABORT_CLEAR` accepted in the first cycle of an abort whose ramp
+  already shows done ends the abort after one cycle, which the
+  specification does not describe. bcy_readout_chan tolerates it.
+- Mutant M32 (the reset value of `dec_cand_r` in bcy_junction_lane)
+  survives `lanes8` and `arm`. The register is written at every decision
+  before it is read, so it is expected to be equivalent, but both waivers
+  are taken (dv/mutants/README.rst).
+- The reference model checks commands still in a buffer across
+  `CTRL.TICK_LOAD` against the old tick, so the cases load the tick only
+  with empty buffers.
+- The netlist run of `make gl` checks at the ports only. It cannot see
+  decision ticks, lane starts, positions or latencies, has no line-filter
+  check (the pole is read from a table write probe) and runs without
+  timing (dv/README.rst section 10).
+- The junction proof runs at 4 lanes, 8 electrodes and 2 junctions; 4
+  lanes, 16 electrodes and 4 junctions pass by hand in 653 s, 8 lanes are
+  not proved. The descriptor fetch, staging, the lane state machines and
+  the junction's fault port are outside the proof, and `a_eval_owned` runs
+  in simulation only.
+- Slack in the synthesis of the top moves by up to about 70 ps between runs
+  with unrelated RTL changes. In the last run bcy_horner has 62.7 ps and
+  bcy_locate 73.8 ps, only 12.7 ps and 23.8 ps above the 50 ps aimed for.
+- Section 8.4 does not say whether a window that decides in one of its last
+  three frames stays open past its last frame, nor whether the interval cut
+  short by an early decision counts as the channel's previous interval for
+  the next window. The model takes the first as never and flags the second
+  as a timing ambiguity; no case tells the readings apart.
+- bcy_regs (bcy_regs_axil, bcy_regs_dma), bcy_dacout and bcy_junction still
+  have undefined values in their equivalence reference, so their jobs treat
+  an x of the RTL as don't care (`make equiv`). The other eight units are
+  proved without it.
+- Noticed and not changed: the two fault serializers of bcy_readout and
+  bcy_seq_fault could share bcy_lane_fault, and port lists repeat between
+  units.
