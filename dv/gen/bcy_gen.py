@@ -1658,7 +1658,10 @@ def build_collision(case):
     return abort + 30
 
 
-def build_gate_close(case):
+def gate_move(case):
+    """Lane 0 rests, then glides across a zone. Returns the move's start
+    frame, its positions and the frames f_in and f_out whose exact positions
+    are the zone's ends."""
     g = case.f0 + 10
     move = g + 10
     shp = span_shape(case, "move0", 40, 63, 40, 63)
@@ -1667,12 +1670,14 @@ def build_gate_close(case):
     m0 = prim(case, shp, "linear", glide(x0, elec_x(60), 60))
     case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
     case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move)
+    pos = case.descs[m0]["traj"].pos
+    return move, pos, move + 20, move + 35
 
+
+def build_gate_close(case):
     # The zone's ends are the exact positions of two frames of the move, so
     # the gate is open from f_in to f_out, both ends inclusive.
-    pos = case.descs[m0]["traj"].pos
-    f_in = move + 20
-    f_out = move + 35
+    move, pos, f_in, f_out = gate_move(case)
     m = f_out - f_in + 1
     first = f_in - 6
     length = f_out - first + 13
@@ -2533,20 +2538,9 @@ def build_photons(case):
 
 
 def build_photon_gate(case):
-    g = case.f0 + 10
-    move = g + 10
-    shp = span_shape(case, "move0", 40, 63, 40, 63)
-    x0 = elec_x(43)
-    r0 = prim(case, shp, "linear", hold(x0))
-    m0 = prim(case, shp, "linear", glide(x0, elec_x(60), 60))
-    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
-    case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move)
-
     # The zone's ends are the exact positions of two frames of the move, so
     # the gate opens at f_in and closes after f_out, mid-window
-    pos = case.descs[m0]["traj"].pos
-    f_in = move + 20
-    f_out = move + 35
+    move, pos, f_in, f_out = gate_move(case)
     first = f_in - 6
     length = f_out - first + 13
     last = first + length
