@@ -474,7 +474,7 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        tick after the swap's sample point
      - The second lane plays the new bank
      - 7.4
-     - Fails (known issue)
+     - Passes
    * - ``cmd_buffers``
      - Five one-frame windows on one channel, four of them with one stamp,
        then seven TTL events on one channel, issued back to back, then a
