@@ -60,6 +60,11 @@ def rest_lane(case, lane, lo, hi, e):
     return shp, G.prim(case, shp, "linear", G.hold(G.elec_x(e)))
 
 
+def glide_lane(case, name, lo, hi, e_from, e_to, frames):
+    shp = G.span_shape(case, name, lo, hi, lo, hi)
+    return G.prim(case, shp, "linear", G.glide(G.elec_x(e_from), G.elec_x(e_to), frames))
+
+
 # ============================================================================
 # Sequencer faults, loops, release, IRQ and the ABORT instruction
 # ============================================================================
@@ -752,7 +757,6 @@ def arm_lost_frames(issue, take=None):
 
 def build_arm_lost_back(case):
     g = case.f0 + 10
-    span = G.span_shape
     x = G.elec_x
     glide = G.glide
     _, r0 = rest_lane(case, 0, 24, 35, 30)
@@ -761,18 +765,12 @@ def build_arm_lost_back(case):
     _, r3 = rest_lane(case, 3, 120, 131, 125)
     rest4, r4 = rest_lane(case, 4, 156, 167, 161)
     rest5, r5 = rest_lane(case, 5, 168, 179, 173)
-    b0 = G.prim(case, span(case, "right0", 24, 47, 24, 47), "linear",
-                glide(x(30), x(40), 40))
-    c0 = G.prim(case, span(case, "left0", 12, 35, 12, 35), "linear",
-                glide(x(30), x(18), 40))
-    b2 = G.prim(case, span(case, "right2", 96, 113, 96, 113), "linear",
-                glide(x(101), x(108), 30))
-    c2 = G.prim(case, span(case, "left2", 90, 107, 90, 107), "linear",
-                glide(x(101), x(95), 30))
-    b3 = G.prim(case, span(case, "right3", 120, 137, 120, 137), "linear",
-                glide(x(125), x(132), 30))
-    c3 = G.prim(case, span(case, "left3", 114, 131, 114, 131), "linear",
-                glide(x(125), x(119), 30))
+    b0 = glide_lane(case, "right0", 24, 47, 30, 40, 40)
+    c0 = glide_lane(case, "left0", 12, 35, 30, 18, 40)
+    b2 = glide_lane(case, "right2", 96, 113, 101, 108, 30)
+    c2 = glide_lane(case, "left2", 90, 107, 101, 95, 30)
+    b3 = glide_lane(case, "right3", 120, 137, 125, 132, 30)
+    c3 = glide_lane(case, "left3", 114, 131, 125, 119, 30)
     for lane, desc in ((0, r0), (1, r1), (2, r2), (3, r3), (4, r4), (5, r5)):
         case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
     case.at_tick(16 * g + 2, write(REG_ACQUIRE_TIMEOUT, 8))
@@ -859,7 +857,6 @@ def build_arm_lost_back(case):
 
 def build_arm_lost_wait(case):
     g = case.f0 + 10
-    span = G.span_shape
     x = G.elec_x
     glide = G.glide
     rest0, r0 = rest_lane(case, 0, 24, 35, 30)
@@ -869,10 +866,8 @@ def build_arm_lost_wait(case):
     out0 = G.prim(case, rest0, "linear", glide(x(30), x(33), 60))
     back0 = G.prim(case, rest0, "linear", glide(x(33), x(30), 20))
     again0 = G.prim(case, rest0, "linear", glide(x(30), x(27), 20))
-    b0 = G.prim(case, span(case, "right0", 24, 47, 24, 47), "linear",
-                glide(x(30), x(40), 40))
-    c0 = G.prim(case, span(case, "left0", 12, 35, 12, 35), "linear",
-                glide(x(30), x(18), 40))
+    b0 = glide_lane(case, "right0", 24, 47, 30, 40, 40)
+    c0 = glide_lane(case, "left0", 12, 35, 30, 18, 40)
     for lane, desc in ((0, r0), (3, r3)):
         case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
     case.at_tick(16 * g + 2, write(REG_ACQUIRE_TIMEOUT, 8))
@@ -1696,20 +1691,13 @@ def build_wait_lost(case):
 def build_run_renumber(case):
     g = case.f0 + 10
     prog = case.prog
-    span = G.span_shape
-    x = G.elec_x
-    glide = G.glide
     _, r0 = rest_lane(case, 0, 24, 35, 30)
     _, r1 = rest_lane(case, 1, 72, 83, 78)
     _, r2 = rest_lane(case, 2, 120, 131, 125)
-    b1 = G.prim(case, span(case, "right1", 72, 95, 72, 95), "linear",
-                glide(x(78), x(90), 40))
-    c1 = G.prim(case, span(case, "left1", 60, 83, 60, 83), "linear",
-                glide(x(78), x(66), 40))
-    b2 = G.prim(case, span(case, "right2", 120, 137, 120, 137), "linear",
-                glide(x(125), x(132), 30))
-    c2 = G.prim(case, span(case, "left2", 114, 131, 114, 131), "linear",
-                glide(x(125), x(119), 30))
+    b1 = glide_lane(case, "right1", 72, 95, 78, 90, 40)
+    c1 = glide_lane(case, "left1", 60, 83, 78, 66, 40)
+    b2 = glide_lane(case, "right2", 120, 137, 125, 132, 30)
+    c2 = glide_lane(case, "left2", 114, 131, 125, 119, 30)
     for lane, desc in ((0, r0), (1, r1), (2, r2)):
         case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
     held, blocked, late = 8, 10, 9
