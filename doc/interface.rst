@@ -628,17 +628,23 @@ and so on. The named window number is ``latest - back`` modulo 256,
 resolved when the instruction executes.
 
 Each channel keeps four result entries, indexed by the low two bits of the
-window number. A window takes over the entry of the window issued four
-before it on its channel when it leaves the window buffer (section 8.5).
+window number. Windows leave the window buffer in issue order, and a window
+takes its entry when it leaves (section 8.5). It keeps the entry until the
+window issued four after it on its channel leaves the buffer and takes the
+entry in turn. Window numbers are only ever compared for equality, so the
+rules below hold whatever the number of windows issued, decided or dropped
+by aborts (section 11) between the named window and the instruction that
+names it.
+
 Let ``n`` be the number of windows issued on the channel since the last
 ``CTRL.RUN`` when the wait, branch or arm executes, counting those still in
-the window buffer. The named window is overwritten when ``back >= 4``,
+the window buffer. The named window is lost at once when ``back >= 4``,
 because the window issued four after it has taken its entry or will take it
-when it leaves the buffer. It was never issued in this run when
-``back >= n``, even when an earlier run issued a window of that number.
-Either way the named window is lost, and ``RESULT_LOST`` is posted with the
-channel whatever its result entry holds. The outcome for each back-reference
-is listed below.
+when it leaves the buffer. It is also lost at once when ``back >= n``,
+because it was never issued in this run, even when an earlier run issued a
+window of that number. ``RESULT_LOST`` is then posted with the channel
+whatever its result entry holds. The outcome for each back-reference is
+listed below.
 
 .. list-table:: Back-references
    :header-rows: 1
@@ -656,13 +662,24 @@ is listed below.
      - Any
      - Lost, overwritten
 
-Until a window leaves the window buffer, its entry holds an older window of
-the channel, whose number is 1 to 127 below its own modulo 256 (window 0
-after reset). A window of an earlier run is therefore never taken for a
-window of the current run. A wait, branch or arm on a window still in the
-buffer waits for its pending mark and then for its decision. The rule holds
-while fewer than 124 windows of the channel have been dropped by aborts
-(section 11) since a window of the channel last left the buffer.
+A named window that is not lost at once is awaited in two steps. While it is
+still in the window buffer, its entry is not read, whatever window that
+entry holds. Once it has left the buffer, its entry holds it, first as
+pending and then with its decision, and the wait, branch or arm acts on that
+decision. When the window issued four after it leaves the buffer before the
+decision has been acted on, the decision is lost and ``RESULT_LOST`` is
+posted with the channel. A wait, branch or arm therefore acts on its own
+window's decision or posts ``RESULT_LOST``, and never takes the decision of
+another window, including one whose number is equal modulo 256.
+
+When a wait or branch executes with ``back`` of 3 or less, the window issued
+four after the named one has not been issued yet, and the sequencer issues
+nothing while it waits. A wait or branch is therefore lost only when it
+executes, for ``back >= 4`` or ``back >= n``, and otherwise ends with its
+window's decision, unless a halt or an abort abandons it (section 6.1). An arm can be
+held in the sequencer's lane buffer and in its lane long enough for later
+windows to leave, so its loss can also be found later, by its lane
+(section 8.3).
 
 For example, after windows 1 to 5 have been issued on a channel since reset
 and ``CTRL.RUN``, ``back = 4`` names window 1 and is lost even while window 5
@@ -673,6 +690,10 @@ is still open, the first window of the next run on that channel is window 3.
 In that run a WAIT_RESULT or BRANCH with ``back = 0`` names window 3 and
 waits for its decision, the decision of window 2 is written only into entry
 2, and ``back = 1`` is lost because one window has been issued in the run.
+An arm on window 9 that stays in its lane's queue while windows 10 to 400 of
+its channel are issued and decided is lost once window 13 has left the
+buffer, and is never taken for window 265, which shares its number and its
+entry.
 
 6.3 Instruction set
 -------------------
@@ -972,25 +993,29 @@ other candidate needed. Any other result disarms the lane, posts
 in the last cycle of a frame still starts the lane at the next sample point.
 
 The decision is lost when the arm names a lost window (section 6.2), or when
-the named result entry holds a newer window of the channel, whose number is 1
-to 127 above the named one modulo 256. The sequencer finds the first when it
-issues the arm and marks the lane command, so the entry is not consulted for
-it. The second arises after the arm is issued, when the window issued four
-after the named one leaves the window buffer and takes the entry. The lane
-checks the arm for a loss once its descriptors have been read, before it
-requests any resource, and again in every cycle while it waits for the
-decision. A lost decision raises ``RESULT_LOST`` with the channel as its index
+the window issued four after the named one on its channel leaves the window
+buffer before the lane has taken the named window's decision. The sequencer
+finds the first when it issues the arm and marks the lane command, so the
+entry is not consulted for it. For the second, the arm follows every window
+that leaves the window buffer, from its issue on, while it waits in the
+sequencer's lane buffer, in its lane's queue and staged. A lane sees a window
+leave the buffer two cycles after it leaves. Until the lane has seen the
+named window leave, it does not read the named entry and waits, whatever
+window the entry holds, so an entry left by an earlier run or by a window
+with the same number is never taken for the named one.
+
+The lane checks the arm for a loss once its descriptors have been read,
+before it requests any resource, and again in every cycle while it waits for
+the decision. It takes the decision at the earliest in the cycle after the
+check. A lost decision raises ``RESULT_LOST`` with the channel as its index
 and disarms the lane, which keeps what it holds and takes its next command.
 ``ARM_NO_DECISION`` is not posted for it. The fault is raised at that check,
 even while the trajectory and start location are still being staged, and
 does not wait for the arm's timestamp, a grant or the end of any window. An
 arm that is refused at the check (section 8.2) raises ``ILLEGAL_LANE`` only.
-An entry that still holds an older window, whose number is 1 to 127 below
-the named one modulo 256, is not a loss, and the lane waits, because the
-named window may still be in the window buffer. Window numbers never restart
-(section 6.2), so an entry written in an earlier run always holds an older
-window, and the lane waits for the named window's pending mark and then for
-its decision.
+An arm held in its lane's queue while four or more later windows of its
+channel leave the buffer is therefore lost at its check, however many have
+left.
 
 A split names a partner lane, which must be IDLE with an empty queue.
 Commands to the partner are refused with ``ILLEGAL_LANE`` until the split's
@@ -1090,9 +1115,11 @@ two bits of the window number, each holding the window number and its state.
 A window's entry is written as pending when the window leaves the
 sequencer's window buffer, and shows it from the next cycle, which can be
 frames before the window opens (section 8.4). A decision is written into
-its entry if the entry still holds that window, broadcast to the sequencer
-and the lanes in the next cycle, and appended to the result queue, channel
-order first when several channels decide in one cycle. A full result queue
+its entry, broadcast to the sequencer and the lanes in the next cycle, and
+appended to the result queue, channel order first when several channels
+decide in one cycle. The entry still holds the deciding window, because a
+channel holds two windows (section 8.4) and the window issued four after it
+can only leave the buffer once its result has been posted. A full result queue
 drops the record and counts it. The result queue holds 32 records.
 
 8.6 TTL
