@@ -20,9 +20,12 @@ module bcy_junction
     input  logic      [15:0] i_acquire_timeout,
 
     // readout decisions
-    input result_t [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
-    input logic    [N_DET-1:0]                     i_bcast_valid,
-    input result_t [N_DET-1:0]                     i_bcast,
+    input logic                                      i_pend_valid,
+    input logic      [DET_W-1:0]                     i_pend_channel,
+    input win_num_t                                  i_pend_window,
+    input result_t   [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
+    input logic      [N_DET-1:0]                     i_bcast_valid,
+    input result_t   [N_DET-1:0]                     i_bcast,
 
     // staging
     output logic        [N_LANES-1:0] o_traj_stage_valid,
@@ -142,6 +145,26 @@ module bcy_junction
   end
 
   // ==========================================================================
+  // Windows leaving the window buffer
+  // ==========================================================================
+
+  // Registered once for all lanes, in the cycle the result file shows it
+  win_mark_t mark_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_r.valid <= 1'b0;
+    end else begin
+      mark_r.valid <= i_pend_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mark_r.channel <= i_pend_channel;
+    mark_r.window  <= i_pend_window;
+  end
+
+  // ==========================================================================
   // Lane-to-lane signals
   // ==========================================================================
 
@@ -215,6 +238,7 @@ module bcy_junction
         .i_traj_stage_done(i_traj_stage_done[l]),
         .i_loc_stage_sent (o_loc_stage_valid[l]),
         .i_loc_stage_done (i_loc_stage_done[l]),
+        .i_mark           (mark_r),
         .i_results        (i_results),
         .i_bcast_valid    (i_bcast_valid),
         .i_bcast          (i_bcast),
@@ -366,6 +390,17 @@ module bcy_junction
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // A decision always finds its own window in its entry, so every broadcast
+  // is also in the result file
+  for (genvar c = 0; c < N_DET; c++) begin : g_decision_checks
+    property p_decision_written;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        i_bcast_valid[c] |-> (i_results[c][i_bcast[c].window[RESULT_SLOT_W-1:0]] == i_bcast[c]);
+    endproperty
+    a_decision_written :
+    assert property (p_decision_written);
+  end
+
   property p_fault_held;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(

@@ -47,9 +47,10 @@ module bcy_junction_lane
     input  logic                    i_loc_stage_done,
 
     // readout decisions
-    input result_t [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
-    input logic    [N_DET-1:0]                     i_bcast_valid,
-    input result_t [N_DET-1:0]                     i_bcast,
+    input win_mark_t                                 i_mark,
+    input result_t   [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
+    input logic      [N_DET-1:0]                     i_bcast_valid,
+    input result_t   [N_DET-1:0]                     i_bcast,
 
     // arbiter
     output lane_req_t o_req,
@@ -107,6 +108,8 @@ module bcy_junction_lane
   // ==========================================================================
 
   lane_cmd_t [QUEUE_DEPTH-1:0] queue_r;
+  lane_cmd_t [QUEUE_DEPTH-1:0] queue_next;
+  lane_cmd_t                   push_cmd;
   logic      [      OCC_W-1:0] count_r;
   logic                        pop;
 
@@ -120,15 +123,24 @@ module bcy_junction_lane
     end
   end
 
+  // Queued arms follow the marks, also in the cycle they arrive or move
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      queue_next[i] = follow_arm(queue_r[i], i_mark);
+    end
+    push_cmd = follow_arm(i_cmd, i_mark);
+  end
+
   always_ff @(posedge i_clk) begin
+    queue_r <= queue_next;
     if (pop) begin
-      queue_r[0] <= queue_r[1];
+      queue_r[0] <= queue_next[1];
     end
     if (i_push) begin
       if (count_r == OCC_W'(pop)) begin
-        queue_r[0] <= i_cmd;
+        queue_r[0] <= push_cmd;
       end else begin
-        queue_r[1] <= i_cmd;
+        queue_r[1] <= push_cmd;
       end
     end
   end
@@ -221,52 +233,51 @@ module bcy_junction_lane
   // Arm decision
   // ==========================================================================
 
+  win_ref_t arm_ref;
   result_t  level_r;
+  logic     readable;
   logic     bcast_hit;
   logic     level_hit;
-  logic     level_newer;
-  win_num_t level_diff;
-  result_e  seen_result;
-  logic     seen;
+  logic     entry_lost;
+  logic     known;
+  result_e  known_result;
   logic     watch;
   logic     decide;
   logic     no_decision;
   logic     lost;
 
   always_ff @(posedge i_clk) begin
-    level_r <= i_results[cmd_r.arm_channel][cmd_r.arm_window[1:0]];
+    level_r <= i_results[cmd_r.arm.channel][cmd_r.arm.window[RESULT_SLOT_W-1:0]];
   end
 
-  assign bcast_hit   = i_bcast_valid[cmd_r.arm_channel]
-                    && (i_bcast[cmd_r.arm_channel].window == cmd_r.arm_window);
-  assign level_hit = (level_r.window == cmd_r.arm_window);
-  assign level_diff = level_r.window - cmd_r.arm_window;
-  assign level_newer = (level_diff != '0) && !level_diff[WIN_NUM_W-1];
-  assign seen_result = bcast_hit ? i_bcast[cmd_r.arm_channel].result : level_r.result;
-  assign seen = bcast_hit || level_hit;
-  assign watch = (state_r == CMD_STAGE) && armed && !dec_valid_r;
+  // The entry is read only once the named window has been seen to leave the
+  // window buffer, and then only for equality
+  assign arm_ref      = cmd_r.arm;
+  assign readable     = arm_ref.seen && !arm_ref.lost;
+  assign level_hit    = (level_r.window == arm_ref.window);
+  assign entry_lost   = arm_ref.lost || (arm_ref.seen && !level_hit);
+  assign bcast_hit    = readable && i_bcast_valid[arm_ref.channel]
+                     && (i_bcast[arm_ref.channel].window == arm_ref.window);
+  assign known        = bcast_hit || (readable && level_hit);
+  assign known_result = bcast_hit ? i_bcast[arm_ref.channel].result : level_r.result;
+  assign watch        = (state_r == CMD_STAGE) && armed && !dec_valid_r;
 
-  // An entry that already holds a newer window of the channel has lost the
-  // decision. The arm is checked for this before it requests anything, and
-  // again while it waits. The entry compare is modulo the window number, so
-  // a reference that the sequencer found stale is lost whatever the entry
-  // holds.
   always_comb begin
     decide      = 1'b0;
     no_decision = 1'b0;
     lost        = 1'b0;
     if (watch) begin
-      if (seen) begin
-        case (seen_result)
+      if (known) begin
+        case (known_result)
           RES_NONE, RES_PENDING: ;
           RES_BRIGHT, RES_DARK: decide = 1'b1;
           default: no_decision = 1'b1;
         endcase
       end else begin
-        lost = level_newer;
+        lost = entry_lost;
       end
     end else if ((state_r == CMD_CHECK) && armed) begin
-      lost = cmd_r.arm_stale || (level_newer && !seen);
+      lost = entry_lost;
     end
   end
 
@@ -427,7 +438,7 @@ module bcy_junction_lane
             end
             if (decide) begin
               dec_valid_r <= 1'b1;
-              dec_cand_r  <= (seen_result == RES_DARK);
+              dec_cand_r  <= (known_result == RES_DARK);
             end
           end
         end
@@ -448,8 +459,10 @@ module bcy_junction_lane
       cmd_r  <= '0;
       bank_r <= 1'b0;
     end else if (pop) begin
-      cmd_r  <= queue_r[0];
+      cmd_r  <= queue_next[0];
       bank_r <= i_bank;
+    end else begin
+      cmd_r <= follow_arm(cmd_r, i_mark);
     end
   end
 
@@ -702,7 +715,7 @@ module bcy_junction_lane
       fault_r       <= '{code: FLT_ILLEGAL_LANE, index: 8'(LANE)};
     end else if (lost && !i_abort && !i_abort_clear) begin
       fault_valid_r <= 1'b1;
-      fault_r       <= '{code: FLT_RESULT_LOST, index: 8'(cmd_r.arm_channel)};
+      fault_r       <= '{code: FLT_RESULT_LOST, index: 8'(cmd_r.arm.channel)};
     end else if (no_decision && !go && !i_abort && !i_abort_clear) begin
       fault_valid_r <= 1'b1;
       fault_r       <= '{code: FLT_ARM_NO_DECISION, index: 8'(LANE)};
@@ -785,32 +798,42 @@ module bcy_junction_lane
   property p_lost_dropped;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_fault_valid && (o_fault.code == FLT_RESULT_LOST) |->
-        armed && (o_fault.index == 8'(cmd_r.arm_channel)) && (state_r == CMD_EMPTY)
+        armed && (o_fault.index == 8'(cmd_r.arm.channel)) && (state_r == CMD_EMPTY)
         && !o_req.valid;
   endproperty
   a_lost_dropped :
   assert property (p_lost_dropped);
 
-  // A stale arm never requests and posts its loss at the check, unless it is
+  // A lost arm never requests and posts its loss at the check, unless it is
   // refused there
-  property p_stale_arm_lost;
+  property p_lost_arm_at_check;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == CMD_CHECK) && armed && cmd_r.arm_stale && legal && !i_abort && !i_abort_clear
+      (state_r == CMD_CHECK) && armed && cmd_r.arm.lost && legal && !i_abort && !i_abort_clear
         |=> o_fault_valid && (o_fault.code == FLT_RESULT_LOST) && (state_r == CMD_EMPTY);
   endproperty
-  a_stale_arm_lost :
-  assert property (p_stale_arm_lost);
+  a_lost_arm_at_check :
+  assert property (p_lost_arm_at_check);
 
-  property p_stale_arm_not_staged;
-    @(posedge i_clk) disable iff (!i_rst_n) (state_r == CMD_STAGE) && armed |-> !cmd_r.arm_stale;
+  // An arm that loses its window while it waits leaves in the next cycle
+  property p_lost_arm_leaves;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      watch && cmd_r.arm.lost && !i_abort && !i_abort_clear |=> (state_r == CMD_EMPTY);
   endproperty
-  a_stale_arm_not_staged :
-  assert property (p_stale_arm_not_staged);
+  a_lost_arm_leaves :
+  assert property (p_lost_arm_leaves);
 
-  // The entry is looked up a cycle late, so the check needs a settled command
+  // Once seen, the entry holds the named window until a later one takes it
+  property p_seen_entry_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r == CMD_CHECK) || (state_r == CMD_STAGE)) && armed && readable |-> level_hit;
+  endproperty
+  a_seen_entry_held :
+  assert property (p_seen_entry_held);
+
+  // The entry is looked up a cycle late, so the check needs a settled window
   property p_check_entry_current;
     @(posedge i_clk) disable iff (!i_rst_n) (state_r == CMD_CHECK) |-> $stable(
-        cmd_r
+        {cmd_r.arm.channel, cmd_r.arm.window}
     );
   endproperty
   a_check_entry_current :

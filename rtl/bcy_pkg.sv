@@ -30,6 +30,7 @@ package bcy_pkg;
   localparam int unsigned TTL_W = 6;
   localparam int unsigned N_LOOPS = 4;
   localparam int unsigned N_RESULT_SLOTS = 4;
+  localparam int unsigned RESULT_SLOT_W = 2;
   localparam int unsigned AXI_ID_W = 4;
 
   // ==========================================================================
@@ -267,6 +268,44 @@ package bcy_pkg;
   } instr_t;
 
   // ==========================================================================
+  // Window references
+  // ==========================================================================
+
+  // A window named by a wait, branch or arm. Its holder sets seen once the
+  // window has left the window buffer, and lost once a later window has
+  // taken its result entry or the reference was lost at issue.
+  typedef struct packed {
+    logic [DET_W-1:0] channel;
+    win_num_t         window;
+    logic             seen;
+    logic             lost;
+  } win_ref_t;
+
+  // A window leaving the window buffer, which writes its entry as pending
+  typedef struct packed {
+    logic             valid;
+    logic [DET_W-1:0] channel;
+    win_num_t         window;
+  } win_mark_t;
+
+  // Numbers are compared only for equality. The first mark on the entry
+  // after the named window's own is the window four after it, so a number
+  // that comes round again 256 windows later is never taken for it.
+  function automatic win_ref_t follow_mark(input win_ref_t ref_in, input win_mark_t mark);
+    win_ref_t ref_out;
+    ref_out = ref_in;
+    if (mark.valid && (mark.channel == ref_in.channel) &&
+        (mark.window[RESULT_SLOT_W-1:0] == ref_in.window[RESULT_SLOT_W-1:0])) begin
+      if (mark.window == ref_in.window) begin
+        ref_out.seen = 1'b1;
+      end else if (ref_in.seen) begin
+        ref_out.lost = 1'b1;
+      end
+    end
+    return ref_out;
+  endfunction
+
+  // ==========================================================================
   // Commands from the sequencer
   // ==========================================================================
 
@@ -284,11 +323,18 @@ package bcy_pkg;
     logic [DESC_IDX_W-1:0] desc_a;
     logic [DESC_IDX_W-1:0] desc_b;
     lane_t                 partner;
-    logic [DET_W-1:0]      arm_channel;
-    win_num_t              arm_window;
-    logic                  arm_stale;
+    win_ref_t              arm;
     tick_t                 time_stamp;
   } lane_cmd_t;
+
+  function automatic lane_cmd_t follow_arm(input lane_cmd_t cmd_in, input win_mark_t mark);
+    lane_cmd_t cmd_out;
+    cmd_out = cmd_in;
+    if (cmd_in.op == LCMD_ARM) begin
+      cmd_out.arm = follow_mark(cmd_in.arm, mark);
+    end
+    return cmd_out;
+  endfunction
 
   typedef struct packed {
     logic [DET_W-1:0]     channel;

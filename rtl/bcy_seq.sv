@@ -42,7 +42,6 @@ module bcy_seq
   localparam int unsigned HALF_W = 32;
   localparam int unsigned LOOP_W = 32;
   localparam int unsigned LOOP_SEL_W = $clog2(N_LOOPS);
-  localparam int unsigned SLOT_SEL_W = $clog2(N_RESULT_SLOTS);
   localparam int unsigned ISSUED_W = $clog2(N_RESULT_SLOTS + 1);
   localparam int unsigned N_UNITS = 3;
   localparam int unsigned UNIT_LANE = 0;
@@ -68,12 +67,6 @@ module bcy_seq
     logic halt;
     logic illegal;
   } op_kind_t;
-
-  // A window as the result file names it
-  typedef struct packed {
-    logic [DET_W-1:0] channel;
-    win_num_t         window;
-  } win_tag_t;
 
   // Halves of the compare tick >= limit
   typedef struct packed {
@@ -220,11 +213,15 @@ module bcy_seq
   logic     [  DET_W-1:0]                exec_channel_r;
   win_num_t                              exec_window_r;
   logic                                  exec_fresh_r;
-  logic                                  exec_stale_r;
+  logic                                  exec_seen_r;
+  logic                                  exec_lost_r;
 
   logic     [  N_DET-1:0][WIN_NUM_W-1:0] last_window_r;
   logic     [  N_DET-1:0][ ISSUED_W-1:0] issued_r;
   logic     [N_LOOPS-1:0][   LOOP_W-1:0] loop_count_r;
+  logic                                  win_skid_valid;
+  win_cmd_t                              win_skid;
+  win_mark_t                             mark_r;
 
   assign start = halted_r && i_run && !i_abort;
 
@@ -258,6 +255,7 @@ module bcy_seq
   win_num_t                decode_latest;
   logic     [ISSUED_W-1:0] decode_issued;
   win_num_t                decode_window;
+  logic                    decode_buffered;
 
   // The latest window number and the issued count forward a WINDOW in
   // execute on the same channel
@@ -284,11 +282,23 @@ module bcy_seq
     end
   end
 
+  // A named window still in the window buffer, or entering it from execute
+  // in this cycle, has not been seen to leave
+  assign decode_buffered =
+      (exec_valid_r && exec_kind_r.window &&
+       (exec_channel_r == decode_channel) && (exec_window_r == decode_window)) ||
+      (o_win_cmd_valid &&
+       (o_win_cmd.channel == decode_channel) && (o_win_cmd.window == decode_window)) ||
+      (win_skid_valid &&
+       (win_skid.channel == decode_channel) && (win_skid.window == decode_window));
+
   // ==========================================================================
   // Execute stage
   // ==========================================================================
 
-  logic exec_load;
+  logic     exec_load;
+  win_ref_t exec_ref;
+  win_ref_t exec_ref_next;
 
   assign exec_load = !exec_stall && decode_valid && !redirect && !stop;
 
@@ -316,9 +326,27 @@ module bcy_seq
       exec_target_r  <= decode_instr.target;
       exec_imm_r     <= decode_instr.imm;
       exec_lane_op_r <= lane_op_of(decode_instr.opcode);
-      exec_stale_r   <= (decode_back >= WIN_NUM_W'(decode_issued));
       exec_channel_r <= decode_channel;
       exec_window_r  <= decode_window;
+    end
+  end
+
+  // Named window, followed across marks while the instruction waits
+  assign exec_ref = '{
+          channel: exec_channel_r,
+          window: exec_window_r,
+          seen: exec_seen_r,
+          lost: exec_lost_r
+      };
+  assign exec_ref_next = follow_mark(exec_ref, mark_r);
+
+  always_ff @(posedge i_clk) begin
+    if (exec_load) begin
+      exec_seen_r <= !decode_buffered;
+      exec_lost_r <= (decode_back >= WIN_NUM_W'(decode_issued));
+    end else begin
+      exec_seen_r <= exec_ref_next.seen;
+      exec_lost_r <= exec_ref_next.lost;
     end
   end
 
@@ -336,8 +364,8 @@ module bcy_seq
   time_cmp_t held_time_r;
 
   always_ff @(posedge i_clk) begin
-    decode_result_r <= i_results[decode_channel][decode_window[SLOT_SEL_W-1:0]];
-    held_result_r   <= i_results[exec_channel_r][exec_window_r[SLOT_SEL_W-1:0]];
+    decode_result_r <= i_results[decode_channel][decode_window[RESULT_SLOT_W-1:0]];
+    held_result_r   <= i_results[exec_channel_r][exec_window_r[RESULT_SLOT_W-1:0]];
     decode_time_r   <= compare_time(tick_next, decode_instr.imm);
     held_time_r     <= compare_time(tick_next, exec_imm_r);
   end
@@ -347,9 +375,7 @@ module bcy_seq
   logic                   time_reached;
   logic                   result_match;
   logic                   result_final;
-  logic                   result_none;
   logic                   result_decided;
-  logic                   window_in_flight;
   logic                   result_lost;
   logic                   branch_taken;
   logic      [LOOP_W-1:0] loop_count;
@@ -360,19 +386,11 @@ module bcy_seq
   assign time_reached = exec_time.hi_gt || (exec_time.hi_eq && exec_time.lo_ge);
   assign result_match = (exec_result.window == exec_window_r);
   assign result_final = (exec_result.result >= RES_BRIGHT) && (exec_result.result <= RES_ABORTED);
-  assign result_decided = result_match && result_final && !window_in_flight && !exec_stale_r;
+  assign result_lost = exec_lost_r || (exec_seen_r && !result_match);
+  assign result_decided = exec_seen_r && !result_lost && result_final;
   assign branch_taken = exec_d_r[exec_result.result];
   assign loop_count = loop_count_r[exec_a_r[LOOP_SEL_W-1:0]];
   assign loop_taken = (loop_count != LOOP_W'(1));
-
-  // Until the named window's pending mark shows, its entry still holds an
-  // older window, so neither a decision nor a loss counts.
-  // A back-reference is stale when it reaches past the windows issued since
-  // the run started, or four or more back. The second names an entry that a
-  // later window has reused, even while that window is still buffered.
-  assign result_none = (exec_result.result == RES_NONE);
-  assign result_lost    = exec_stale_r ||
-      (!result_decided && !window_in_flight && (!result_match || result_none));
 
   // ==========================================================================
   // Issue control
@@ -564,9 +582,7 @@ module bcy_seq
     lane_cmd_new.partner    = exec_c_r[LANE_W-1:0];
     lane_cmd_new.time_stamp = cursor_stamp;
     if (exec_kind_r.lane_arm) begin
-      lane_cmd_new.arm_channel = exec_channel_r;
-      lane_cmd_new.arm_window  = exec_window_r;
-      lane_cmd_new.arm_stale   = exec_stale_r;
+      lane_cmd_new.arm = exec_ref_next;
     end
 
     win_cmd_new.channel    = exec_channel_r;
@@ -583,14 +599,16 @@ module bcy_seq
   assign win_push  = exec_retire && exec_kind_r.window;
   assign ttl_push  = exec_retire && exec_kind_r.ttl;
 
-  // The window queue's skid entry is looked into for its channel and number
-  logic     win_skid_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  win_cmd_t win_skid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Arms in the lane buffer follow the marks like the instruction in execute
+  logic      lane_skid_valid;
+  lane_cmd_t lane_skid;
+  lane_cmd_t lane_head_next;
+  lane_cmd_t lane_skid_next;
+  ttl_evt_t  ttl_skid;
 
-  // The lane and TTL queues leave their skid entries unconnected
-  /* verilator lint_off PINCONNECTEMPTY */
+  assign lane_head_next = follow_arm(o_lane_cmd, mark_r);
+  assign lane_skid_next = follow_arm(lane_skid, mark_r);
+
   bcy_seq_cmdq #(
       .WIDTH($bits(lane_cmd_t))
   ) u_lane_q (
@@ -603,8 +621,10 @@ module bcy_seq
       .o_valid     (o_lane_cmd_valid),
       .o_data      (o_lane_cmd),
       .i_ready     (i_lane_cmd_ready),
-      .o_skid_valid(),
-      .o_skid_data ()
+      .o_skid_valid(lane_skid_valid),
+      .o_skid_data (lane_skid),
+      .i_head_next (lane_head_next),
+      .i_skid_next (lane_skid_next)
   );
 
   bcy_seq_cmdq #(
@@ -620,9 +640,13 @@ module bcy_seq
       .o_data      (o_win_cmd),
       .i_ready     (i_win_cmd_ready),
       .o_skid_valid(win_skid_valid),
-      .o_skid_data (win_skid)
+      .o_skid_data (win_skid),
+      .i_head_next (o_win_cmd),
+      .i_skid_next (win_skid)
   );
 
+  // The TTL buffer's skid flag is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
   bcy_seq_cmdq #(
       .WIDTH($bits(ttl_evt_t))
   ) u_ttl_q (
@@ -636,7 +660,9 @@ module bcy_seq
       .o_data      (o_ttl_evt),
       .i_ready     (i_ttl_evt_ready),
       .o_skid_valid(),
-      .o_skid_data ()
+      .o_skid_data (ttl_skid),
+      .i_head_next (o_ttl_evt),
+      .i_skid_next (ttl_skid)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -644,38 +670,27 @@ module bcy_seq
   // Pending marks
   // ==========================================================================
 
-  logic           win_accept;
-  win_tag_t       named_tag;
-  logic     [1:0] marked_valid_r;
-  win_tag_t [1:0] marked_tag_r;
+  logic      win_accept;
 
   assign win_accept     = o_win_cmd_valid && i_win_cmd_ready;
   assign o_pend_valid   = win_accept;
   assign o_pend_channel = o_win_cmd.channel;
   assign o_pend_window  = o_win_cmd.window;
 
-  // The results show a pending mark two cycles after the accept at the
-  // latest, and the lookup adds one, so accepts of the last two cycles still
-  // count as in flight.
+  // Holders follow each mark one cycle after the accept, when the result
+  // file shows it, so a reference and the registered entry lookup agree.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      marked_valid_r <= '0;
+      mark_r.valid <= 1'b0;
     end else begin
-      marked_valid_r <= {marked_valid_r[0], win_accept};
+      mark_r.valid <= win_accept;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    marked_tag_r <= {marked_tag_r[0], {o_win_cmd.channel, o_win_cmd.window}};
+    mark_r.channel <= o_win_cmd.channel;
+    mark_r.window  <= o_win_cmd.window;
   end
-
-  assign named_tag = '{channel: exec_channel_r, window: exec_window_r};
-
-  assign window_in_flight =
-      (o_win_cmd_valid && ({o_win_cmd.channel, o_win_cmd.window} == named_tag)) ||
-      (win_skid_valid && ({win_skid.channel, win_skid.window} == named_tag)) ||
-      (marked_valid_r[0] && (marked_tag_r[0] == named_tag)) ||
-      (marked_valid_r[1] && (marked_tag_r[1] == named_tag));
 
   // ==========================================================================
   // Pulses
@@ -779,10 +794,12 @@ module bcy_seq
   a_push_room :
   assert property (p_push_room);
 
+  // Only the seen and lost flags of a waiting arm may change
   property p_lane_stable;
     @(posedge i_clk) i_rst_n && o_lane_cmd_valid && !i_lane_cmd_ready |=>
       i_abort || (o_lane_cmd_valid && $stable(
-        o_lane_cmd
+        {o_lane_cmd.op, o_lane_cmd.lane, o_lane_cmd.desc_a, o_lane_cmd.desc_b, o_lane_cmd.partner,
+         o_lane_cmd.arm.channel, o_lane_cmd.arm.window, o_lane_cmd.time_stamp}
     ));
   endproperty
   a_lane_stable :
@@ -814,21 +831,83 @@ module bcy_seq
   a_fault_stable :
   assert property (p_fault_stable);
 
-  // Only a stale reference can find its entry lost, because the window that
-  // reuses the entry of a fresh one has not been issued yet
-  property p_fresh_reference_kept;
-    @(posedge i_clk) i_rst_n && !i_abort && exec_valid_r && exec_kind_r.wait_result &&
-      !exec_stale_r |-> !result_lost;
-  endproperty
-  a_fresh_reference_kept :
-  assert property (p_fresh_reference_kept);
+  // A window named in execute or in the lane buffer is still on its way out
+  // of the window buffer exactly while its holder has not seen it leave
+  function automatic logic names(input win_mark_t tag, input logic [DET_W-1:0] channel,
+                                 input win_num_t window);
+    return tag.valid && (tag.channel == channel) && (tag.window == window);
+  endfunction
 
-  property p_stale_only_arm;
-    @(posedge i_clk) i_rst_n && o_lane_cmd_valid && o_lane_cmd.arm_stale |->
-      (o_lane_cmd.op == LCMD_ARM);
+  win_mark_t win_head_tag;
+  win_mark_t win_skid_tag;
+  logic      exec_on_its_way;
+  logic      lane_head_on_its_way;
+  logic      lane_skid_on_its_way;
+
+  assign win_head_tag = '{valid: o_win_cmd_valid, channel: o_win_cmd.channel,
+                          window: o_win_cmd.window};
+  assign win_skid_tag = '{valid: win_skid_valid, channel: win_skid.channel,
+                          window: win_skid.window};
+
+  assign exec_on_its_way = names(win_head_tag, exec_channel_r, exec_window_r) ||
+      names(win_skid_tag, exec_channel_r, exec_window_r) ||
+      names(mark_r, exec_channel_r, exec_window_r);
+  assign lane_head_on_its_way = names(win_head_tag, o_lane_cmd.arm.channel, o_lane_cmd.arm.window) ||
+      names(win_skid_tag, o_lane_cmd.arm.channel, o_lane_cmd.arm.window) ||
+      names(mark_r, o_lane_cmd.arm.channel, o_lane_cmd.arm.window);
+  assign lane_skid_on_its_way = names(win_head_tag, lane_skid.arm.channel, lane_skid.arm.window) ||
+      names(win_skid_tag, lane_skid.arm.channel, lane_skid.arm.window) ||
+      names(mark_r, lane_skid.arm.channel, lane_skid.arm.window);
+
+  property p_exec_seen;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      exec_valid_r && (exec_kind_r.wait_result || exec_kind_r.lane_arm) && !exec_lost_r |->
+        (exec_seen_r == !exec_on_its_way);
   endproperty
-  a_stale_only_arm :
-  assert property (p_stale_only_arm);
+  a_exec_seen :
+  assert property (p_exec_seen);
+
+  property p_lane_head_seen;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      o_lane_cmd_valid && (o_lane_cmd.op == LCMD_ARM) && !o_lane_cmd.arm.lost |->
+        (o_lane_cmd.arm.seen == !lane_head_on_its_way);
+  endproperty
+  a_lane_head_seen :
+  assert property (p_lane_head_seen);
+
+  property p_lane_skid_seen;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      lane_skid_valid && (lane_skid.op == LCMD_ARM) && !lane_skid.arm.lost |->
+        (lane_skid.arm.seen == !lane_skid_on_its_way);
+  endproperty
+  a_lane_skid_seen :
+  assert property (p_lane_skid_seen);
+
+  // Once seen, the entry holds the named window until a later one takes it
+  property p_seen_entry_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      exec_valid_r && exec_kind_r.wait_result && exec_seen_r && !exec_lost_r |-> result_match;
+  endproperty
+  a_seen_entry_held :
+  assert property (p_seen_entry_held);
+
+  // A wait is lost only at issue, because the window four after the named
+  // one is not issued before the wait ends
+  property p_wait_kept;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      exec_valid_r && exec_kind_r.wait_result && !exec_fresh_r |-> $stable(
+        exec_lost_r
+    );
+  endproperty
+  a_wait_kept :
+  assert property (p_wait_kept);
+
+  property p_reference_only_arm;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_lane_cmd_valid && (o_lane_cmd.arm != '0) |-> (o_lane_cmd.op == LCMD_ARM);
+  endproperty
+  a_reference_only_arm :
+  assert property (p_reference_only_arm);
 
   property p_no_command_aborted;
     @(posedge i_clk) i_rst_n && i_abort |->
@@ -858,20 +937,6 @@ module bcy_seq
   endproperty
   a_issued_restart :
   assert property (p_issued_restart);
-
-  // A pending mark replaces a window 1 to 127 below it, the older half of the
-  // lanes' modulo compare, so no entry left by an earlier run looks newer
-  win_num_t pend_gap;
-
-  assign pend_gap = o_win_cmd.window -
-      i_results[o_win_cmd.channel][o_win_cmd.window[SLOT_SEL_W-1:0]].window;
-
-  property p_pend_replaces_older;
-    @(posedge i_clk) disable iff (!i_rst_n) win_accept |->
-      (pend_gap != '0) && !pend_gap[WIN_NUM_W-1];
-  endproperty
-  a_pend_replaces_older :
-  assert property (p_pend_replaces_older);
 `endif
 
 endmodule

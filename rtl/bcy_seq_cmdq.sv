@@ -15,7 +15,9 @@ module bcy_seq_cmdq #(
     output logic [WIDTH-1:0] o_data,
     input  logic             i_ready,
     output logic             o_skid_valid,
-    output logic [WIDTH-1:0] o_skid_data
+    output logic [WIDTH-1:0] o_skid_data,
+    input  logic [WIDTH-1:0] i_head_next,
+    input  logic [WIDTH-1:0] i_skid_next
 );
 
   // ==========================================================================
@@ -24,7 +26,9 @@ module bcy_seq_cmdq #(
 
   // The head drives the port. The skid entry lets the sequencer push while
   // the head waits, so the full flag comes from a register and never from
-  // the ready input.
+  // the ready input. An entry that stays or moves takes its next value from
+  // i_head_next or i_skid_next, which the owner drives with the entry itself
+  // or with fields it keeps up to date.
   logic             head_valid_r;
   logic             head_valid_nxt;
   logic [WIDTH-1:0] head_r;
@@ -73,10 +77,14 @@ module bcy_seq_cmdq #(
 
   always_ff @(posedge i_clk) begin
     if (head_load) begin
-      head_r <= skid_valid_r ? skid_r : i_data;
+      head_r <= skid_valid_r ? i_skid_next : i_data;
+    end else begin
+      head_r <= i_head_next;
     end
     if (skid_load) begin
       skid_r <= i_data;
+    end else begin
+      skid_r <= i_skid_next;
     end
   end
 
@@ -97,13 +105,14 @@ module bcy_seq_cmdq #(
   a_skid_behind_head :
   assert property (p_skid_behind_head);
 
-  property p_valid_stable;
-    @(posedge i_clk) i_rst_n && o_valid && !i_ready |=> i_flush || (o_valid && $stable(
-        o_data
-    ));
+  // A waiting head changes only as its owner updates it
+  property p_valid_held;
+    @(posedge i_clk) i_rst_n && o_valid && !i_ready |=> i_flush || (o_valid && (o_data == $past(
+        i_head_next
+    )));
   endproperty
-  a_valid_stable :
-  assert property (p_valid_stable);
+  a_valid_held :
+  assert property (p_valid_held);
 `endif
 
 endmodule
