@@ -208,29 +208,79 @@ clear, an electrode has at most one clamp fault waiting in bcy_post.
 bcy_seq marks a window pending with ``pend_valid`` in the cycle bcy_readout
 accepts its window command, which is the cycle the window leaves the window
 buffer, and bcy_fb shows the pending entry on ``results`` in the next cycle.
-Until then the entry holds an older window. A wait or branch on a window in
-the buffer or with its mark on the way (``window_in_flight``) judges neither
-a decision nor a loss, and a lane waits on an entry that holds an older
-window.
+Windows leave in issue order, so after window ``w`` of a channel has left,
+the next pending mark on its entry is window ``w + 4``. bcy_seq keeps the
+latest window number of each channel in ``last_window_r``, which only reset
+clears.
 
-bcy_seq keeps the latest window number of each channel in
-``last_window_r``. Only reset clears it, so the numbers run on across
-``CTRL.RUN``, and an entry left by an earlier run holds a number 1 to 127
-below the new window's in the lanes' modulo compare, never a newer one or
-the same one. ``a_window_numbers_kept`` checks that the numbers change only
-with a window issued, and ``a_pend_replaces_older`` that every pending mark
-replaces an older window.
+A wait, branch or arm carries its window as a ``win_ref_t``: the channel,
+the number and two flags. ``seen`` is set once the window has left the
+window buffer, and ``lost`` once another window has taken the entry after
+it, or when the reference was lost at issue. Each holder of a reference
+follows every mark with ``follow_mark``, which compares numbers only for
+equality. A mark of the named window sets ``seen``, and a mark of another
+window on the same entry sets ``lost`` when ``seen`` is already set. The
+holders are listed in the table below.
 
-A back-reference can be judged stale without its entry. bcy_seq keeps a
-count per channel of the windows issued since the last ``CTRL.RUN``
-(``issued_r``), saturating at four and cleared by ``CTRL.RUN``, and sets
-``exec_stale_r`` when the back-reference is at least that count. A stale
-wait or branch posts ``RESULT_LOST`` at once. A stale arm is issued with
-``arm_stale`` set in its ``lane_cmd_t``, and the lane drops it with
-``RESULT_LOST`` at its check, whatever the entry holds. The lane's own
-entry compare is modulo 256, so it cannot tell a reference far back from a
-recent one, and before the window that reuses an entry leaves the window
-buffer, the entry still holds the named window.
+.. list-table:: Reference holders
+   :header-rows: 1
+
+   * - Holder
+     - Placed in
+     - Flags at load
+   * - Instruction in execute
+     - bcy_seq (``exec_seen_r``, ``exec_lost_r``)
+     - ``seen`` unless the window is in the window buffer or is being pushed
+       into it, ``lost`` for a back-reference past the run or four back
+   * - Lane buffer head and skid entries
+     - bcy_seq (``u_lane_q``)
+     - Those of the instruction, with the mark of its issue cycle
+   * - Lane queue entries
+     - bcy_junction_lane (``queue_r``)
+     - Those of the buffer head, with the mark of the accept cycle
+   * - Staged command
+     - bcy_junction_lane (``cmd_r``)
+     - Those of the queue head, with the mark of the pop cycle
+
+Each holder follows a registered copy of the mark (``mark_r``, one in
+bcy_seq and one in bcy_junction), so a reference takes a mark in the cycle
+in which the registered entry lookup first shows it. Both lag the accept by
+two cycles, and a reference with ``seen`` set always agrees with the entry
+it reads. A reference that moves between holders takes the mark of that
+cycle on its way, so no mark is missed. Until ``seen`` is set the entry is
+not read. With ``seen`` set and ``lost`` clear, the entry holds the named
+window, pending or decided, and a different number there means the window
+is lost.
+
+A wait or branch resolves with the entry lookup of bcy_seq. The lane reads
+the broadcast as well as its registered lookup, so it takes a decision one
+cycle after it is made, and it accepts the broadcast only while ``seen`` is
+set and ``lost`` clear. A decision is made only after its window was
+accepted, so its mark has always reached the holder by then.
+
+The assertions listed below check the rule in simulation.
+
+.. list-table:: Reference assertions
+   :header-rows: 1
+
+   * - Assertion
+     - Placed in
+     - Checks
+   * - ``a_exec_seen``, ``a_lane_head_seen``, ``a_lane_skid_seen``
+     - bcy_seq
+     - ``seen`` is clear exactly while the window is in the window buffer or
+       its mark is in ``mark_r``
+   * - ``a_seen_entry_held``
+     - bcy_seq, bcy_junction_lane
+     - A reference with ``seen`` set and ``lost`` clear finds its window in
+       its entry
+   * - ``a_wait_kept``
+     - bcy_seq
+     - A wait or branch does not become lost while it waits
+   * - ``a_decision_written``
+     - bcy_junction
+     - Every broadcast decision is in its entry, so the entry still held the
+       deciding window and no mark landed on it in the same cycle
 
 8 Table write bus
 =================

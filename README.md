@@ -151,11 +151,6 @@ The implementation figures and their limits are detailed in syn/README.rst.
 - The end of a bank reference is not specified for a lane frozen by an
   abort, nor for an arm dropped at the sample point at which a swap waits
   for it.
-- An arm queued in its lane while 128 or more later windows of its channel
-  leave the window buffer misjudges its result entry, because window numbers
-  are compared modulo 256. Entry ageing also assumes that fewer than 124
-  windows of a channel are dropped by aborts between two that leave the
-  buffer (`a_pend_replaces_older` checks it).
 - `CTRL.ABORT_CLEAR` accepted in the first cycle of an abort whose ramp
   already shows done ends the abort after one cycle, which the
   specification does not describe. bcy_readout_chan tolerates it.
