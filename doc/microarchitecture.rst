@@ -209,9 +209,9 @@ bcy_seq marks a window pending with ``pend_valid`` in the cycle bcy_readout
 accepts its window command, which is the cycle the window leaves the window
 buffer, and bcy_fb shows the pending entry on ``results`` in the next cycle.
 Windows leave in issue order, so after window ``w`` of a channel has left,
-the next pending mark on its entry is window ``w + 4``. bcy_seq keeps the
-latest window number of each channel in ``last_window_r``, which only reset
-clears.
+the next pending mark on its entry is window ``w + 4``. bcy_seq_window,
+inside bcy_seq, keeps the latest window number of each channel in
+``last_window_r``, which only reset clears.
 
 A wait, branch or arm carries its window as a ``win_ref_t``: the channel,
 the number and two flags. ``seen`` is set once the window has left the
@@ -229,11 +229,11 @@ holders are listed in the table below.
      - Placed in
      - Flags at load
    * - Instruction in execute
-     - bcy_seq (``exec_seen_r``, ``exec_lost_r``)
+     - bcy_seq_window (``exec_seen_r``, ``exec_lost_r``)
      - ``seen`` unless the window is in the window buffer or is being pushed
        into it, ``lost`` for a back-reference past the run or four back
    * - Lane buffer head and skid entries
-     - bcy_seq (``u_lane_q``)
+     - bcy_seq (``u_lane_q``), updated by bcy_seq_window
      - Those of the instruction, with the mark of its issue cycle
    * - Lane queue entries
      - bcy_junction_lane (``queue_r``)
@@ -243,7 +243,7 @@ holders are listed in the table below.
      - Those of the queue head, with the mark of the pop cycle
 
 Each holder follows a registered copy of the mark (``mark_r``, one in
-bcy_seq and one in bcy_junction), so a reference takes a mark in the cycle
+bcy_seq_window and one in bcy_junction), so a reference takes a mark in the cycle
 in which the registered entry lookup first shows it. Both lag the accept by
 two cycles, and a reference with ``seen`` set always agrees with the entry
 it reads. A reference that moves between holders takes the mark of that
@@ -252,7 +252,7 @@ not read. With ``seen`` set and ``lost`` clear, the entry holds the named
 window, pending or decided, and a different number there means the window
 is lost.
 
-A wait or branch resolves with the entry lookup of bcy_seq. The lane reads
+A wait or branch resolves with the entry lookup of bcy_seq_window. The lane reads
 the broadcast as well as its registered lookup, so it takes a decision one
 cycle after it is made, and it accepts the broadcast only while ``seen`` is
 set and ``lost`` clear. A decision is made only after its window was
@@ -267,15 +267,15 @@ The assertions listed below check the rule in simulation.
      - Placed in
      - Checks
    * - ``a_exec_seen``, ``a_lane_head_seen``, ``a_lane_skid_seen``
-     - bcy_seq
+     - bcy_seq_window
      - ``seen`` is clear exactly while the window is in the window buffer or
        its mark is in ``mark_r``
    * - ``a_seen_entry_held``
-     - bcy_seq, bcy_junction_lane
+     - bcy_seq_window, bcy_junction_lane
      - A reference with ``seen`` set and ``lost`` clear finds its window in
        its entry
    * - ``a_wait_kept``
-     - bcy_seq
+     - bcy_seq_window
      - A wait or branch does not become lost while it waits
    * - ``a_decision_written``
      - bcy_junction

@@ -14,6 +14,7 @@ rtl/bcy_seq_timebase.sv
 rtl/bcy_seq_fetch.sv
 rtl/bcy_seq_cmdq.sv
 rtl/bcy_seq_fault.sv
+rtl/bcy_seq_window.sv
 rtl/bcy_seq.sv
 rtl/bcy_junction_fetch.sv
 rtl/bcy_junction_lane.sv

@@ -42,7 +42,6 @@ module bcy_seq
   localparam int unsigned HALF_W = 32;
   localparam int unsigned LOOP_W = 32;
   localparam int unsigned LOOP_SEL_W = $clog2(N_LOOPS);
-  localparam int unsigned ISSUED_W = $clog2(N_RESULT_SLOTS + 1);
   localparam int unsigned N_UNITS = 3;
   localparam int unsigned UNIT_LANE = 0;
   localparam int unsigned UNIT_WIN = 1;
@@ -119,13 +118,6 @@ module bcy_seq
     endcase
   endfunction
 
-  function automatic logic [ISSUED_W-1:0] issued_after(input logic [ISSUED_W-1:0] issued);
-    if (issued == ISSUED_W'(N_RESULT_SLOTS)) begin
-      return issued;
-    end
-    return issued + ISSUED_W'(1);
-  endfunction
-
   function automatic time_cmp_t compare_time(input tick_t tick, input logic [63:0] limit);
     time_cmp_t cmp;
     cmp.hi_gt = (tick[63:HALF_W] > limit[63:HALF_W]);
@@ -196,7 +188,7 @@ module bcy_seq
   pc_t                                   redirect_pc;
   logic                                  decode_valid;
   pc_t                                   decode_pc;
-  // The pad bits between e and target are reserved
+  // The back-reference is read by bcy_seq_window and the pad bits are reserved
   /* verilator lint_off UNUSEDSIGNAL */
   instr_t                                decode_instr;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -210,18 +202,12 @@ module bcy_seq
   logic     [       63:0]                exec_imm_r;
   op_kind_t                              exec_kind_r;
   lane_op_e                              exec_lane_op_r;
-  logic     [  DET_W-1:0]                exec_channel_r;
-  win_num_t                              exec_window_r;
   logic                                  exec_fresh_r;
-  logic                                  exec_seen_r;
-  logic                                  exec_lost_r;
-
-  logic     [  N_DET-1:0][WIN_NUM_W-1:0] last_window_r;
-  logic     [  N_DET-1:0][ ISSUED_W-1:0] issued_r;
+  logic                                  exec_load;
+  logic     [  DET_W-1:0]                exec_channel;
+  win_num_t                              exec_window;
+  win_ref_t                              exec_ref_next;
   logic     [N_LOOPS-1:0][   LOOP_W-1:0] loop_count_r;
-  logic                                  win_skid_valid;
-  win_cmd_t                              win_skid;
-  win_mark_t                             mark_r;
 
   assign start = halted_r && i_run && !i_abort;
 
@@ -246,60 +232,12 @@ module bcy_seq
   );
 
   // ==========================================================================
-  // Decode stage
+  // Decode and execute
   // ==========================================================================
 
-  op_kind_t                decode_kind;
-  logic     [   DET_W-1:0] decode_channel;
-  win_num_t                decode_back;
-  win_num_t                decode_latest;
-  logic     [ISSUED_W-1:0] decode_issued;
-  win_num_t                decode_window;
-  logic                    decode_buffered;
+  op_kind_t decode_kind;
 
-  // The latest window number and the issued count forward a WINDOW in
-  // execute on the same channel
-  always_comb begin
-    decode_kind = kind_of(decode_instr.opcode);
-    if (decode_kind.lane_arm) begin
-      decode_channel = decode_instr.f_d[DET_W-1:0];
-      decode_back    = decode_instr.f_e;
-    end else begin
-      decode_channel = decode_instr.f_a[DET_W-1:0];
-      decode_back    = decode_instr.f_c;
-    end
-    if (exec_valid_r && exec_kind_r.window && (exec_channel_r == decode_channel)) begin
-      decode_latest = exec_window_r;
-      decode_issued = issued_after(issued_r[decode_channel]);
-    end else begin
-      decode_latest = last_window_r[decode_channel];
-      decode_issued = issued_r[decode_channel];
-    end
-    if (decode_kind.window) begin
-      decode_window = decode_latest + WIN_NUM_W'(1);
-    end else begin
-      decode_window = decode_latest - decode_back;
-    end
-  end
-
-  // A named window still in the window buffer, or entering it from execute
-  // in this cycle, has not been seen to leave
-  assign decode_buffered =
-      (exec_valid_r && exec_kind_r.window &&
-       (exec_channel_r == decode_channel) && (exec_window_r == decode_window)) ||
-      (o_win_cmd_valid &&
-       (o_win_cmd.channel == decode_channel) && (o_win_cmd.window == decode_window)) ||
-      (win_skid_valid &&
-       (win_skid.channel == decode_channel) && (win_skid.window == decode_window));
-
-  // ==========================================================================
-  // Execute stage
-  // ==========================================================================
-
-  logic     exec_load;
-  win_ref_t exec_ref;
-  win_ref_t exec_ref_next;
-
+  assign decode_kind = kind_of(decode_instr.opcode);
   assign exec_load = !exec_stall && decode_valid && !redirect && !stop;
 
   always_ff @(posedge i_clk) begin
@@ -326,69 +264,87 @@ module bcy_seq
       exec_target_r  <= decode_instr.target;
       exec_imm_r     <= decode_instr.imm;
       exec_lane_op_r <= lane_op_of(decode_instr.opcode);
-      exec_channel_r <= decode_channel;
-      exec_window_r  <= decode_window;
-    end
-  end
-
-  // Named window, followed across marks while the instruction waits
-  assign exec_ref = '{
-          channel: exec_channel_r,
-          window: exec_window_r,
-          seen: exec_seen_r,
-          lost: exec_lost_r
-      };
-  assign exec_ref_next = follow_mark(exec_ref, mark_r);
-
-  always_ff @(posedge i_clk) begin
-    if (exec_load) begin
-      exec_seen_r <= !decode_buffered;
-      exec_lost_r <= (decode_back >= WIN_NUM_W'(decode_issued));
-    end else begin
-      exec_seen_r <= exec_ref_next.seen;
-      exec_lost_r <= exec_ref_next.lost;
     end
   end
 
   // ==========================================================================
-  // Result and time lookups
+  // Window references and result waits
   // ==========================================================================
 
-  // Each lookup is registered every cycle, once for the instruction entering
-  // execute and once for the one held there, so a wait sees a broadcast one
-  // cycle after it lands. The time compare is split the same way, halves
-  // here and their combination in execute.
-  result_t   decode_result_r;
-  result_t   held_result_r;
+  logic      result_decided;
+  logic      result_lost;
+  result_e   result;
+  logic      win_skid_valid;
+  win_cmd_t  win_skid;
+  win_mark_t win_head_tag;
+  win_mark_t win_skid_tag;
+  logic      lane_skid_valid;
+  lane_cmd_t lane_skid;
+  lane_cmd_t lane_head_next;
+  lane_cmd_t lane_skid_next;
+  logic      win_accept;
+  logic      win_push;
+
+  assign win_head_tag = '{valid: o_win_cmd_valid, channel: o_win_cmd.channel,
+                          window: o_win_cmd.window};
+  assign win_skid_tag = '{valid: win_skid_valid, channel: win_skid.channel,
+                          window: win_skid.window};
+
+  bcy_seq_window u_window (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (start),
+      .i_abort          (i_abort),
+      .i_decode_instr   (decode_instr),
+      .i_exec_load      (exec_load),
+      .i_exec_valid     (exec_valid_r),
+      .i_exec_fresh     (exec_fresh_r),
+      .i_exec_window    (exec_kind_r.window),
+      .i_exec_wait      (exec_kind_r.wait_result),
+      .i_exec_arm       (exec_kind_r.lane_arm),
+      .i_window_push    (win_push),
+      .o_exec_channel   (exec_channel),
+      .o_exec_window    (exec_window),
+      .o_exec_ref_next  (exec_ref_next),
+      .o_result_decided (result_decided),
+      .o_result_lost    (result_lost),
+      .o_result         (result),
+      .i_win_head       (win_head_tag),
+      .i_win_skid       (win_skid_tag),
+      .i_win_accept     (win_accept),
+      .i_lane_head_valid(o_lane_cmd_valid),
+      .i_lane_head      (o_lane_cmd),
+      .i_lane_skid_valid(lane_skid_valid),
+      .i_lane_skid      (lane_skid),
+      .o_lane_head_next (lane_head_next),
+      .o_lane_skid_next (lane_skid_next),
+      .i_results        (i_results)
+  );
+
+  // ==========================================================================
+  // Time lookup
+  // ==========================================================================
+
+  // Registered like the result lookup, once for the instruction entering
+  // execute and once for the one held there. The halves are compared here
+  // and combined in execute.
   time_cmp_t decode_time_r;
   time_cmp_t held_time_r;
 
   always_ff @(posedge i_clk) begin
-    decode_result_r <= i_results[decode_channel][decode_window[RESULT_SLOT_W-1:0]];
-    held_result_r   <= i_results[exec_channel_r][exec_window_r[RESULT_SLOT_W-1:0]];
-    decode_time_r   <= compare_time(tick_next, decode_instr.imm);
-    held_time_r     <= compare_time(tick_next, exec_imm_r);
+    decode_time_r <= compare_time(tick_next, decode_instr.imm);
+    held_time_r   <= compare_time(tick_next, exec_imm_r);
   end
 
-  result_t                exec_result;
   time_cmp_t              exec_time;
   logic                   time_reached;
-  logic                   result_match;
-  logic                   result_final;
-  logic                   result_decided;
-  logic                   result_lost;
   logic                   branch_taken;
   logic      [LOOP_W-1:0] loop_count;
   logic                   loop_taken;
 
-  assign exec_result = exec_fresh_r ? decode_result_r : held_result_r;
   assign exec_time = exec_fresh_r ? decode_time_r : held_time_r;
   assign time_reached = exec_time.hi_gt || (exec_time.hi_eq && exec_time.lo_ge);
-  assign result_match = (exec_result.window == exec_window_r);
-  assign result_final = (exec_result.result >= RES_BRIGHT) && (exec_result.result <= RES_ABORTED);
-  assign result_lost = exec_lost_r || (exec_seen_r && !result_match);
-  assign result_decided = exec_seen_r && !result_lost && result_final;
-  assign branch_taken = exec_d_r[exec_result.result];
+  assign branch_taken = exec_d_r[result];
   assign loop_count = loop_count_r[exec_a_r[LOOP_SEL_W-1:0]];
   assign loop_taken = (loop_count != LOOP_W'(1));
 
@@ -520,14 +476,12 @@ module bcy_seq
   end
 
   // ==========================================================================
-  // Loop counters and window numbers
+  // Loop counters
   // ==========================================================================
 
   logic [LOOP_SEL_W-1:0] loop_sel;
-  logic [     DET_W-1:0] window_sel;
 
-  assign loop_sel   = exec_a_r[LOOP_SEL_W-1:0];
-  assign window_sel = exec_channel_r;
+  assign loop_sel = exec_a_r[LOOP_SEL_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -541,27 +495,6 @@ module bcy_seq
     end
   end
 
-  // Window numbers run on from reset through every CTRL.RUN, so an entry
-  // left by an earlier run always holds an older number than a new window.
-  // Only the issued counts of the loss rule restart.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_window_r <= '0;
-    end else if (exec_retire && exec_kind_r.window) begin
-      last_window_r[window_sel] <= exec_window_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issued_r <= '0;
-    end else if (start) begin
-      issued_r <= '0;
-    end else if (exec_retire && exec_kind_r.window) begin
-      issued_r[window_sel] <= issued_after(issued_r[window_sel]);
-    end
-  end
-
   // ==========================================================================
   // Commands
   // ==========================================================================
@@ -570,7 +503,6 @@ module bcy_seq
   win_cmd_t  win_cmd_new;
   ttl_evt_t  ttl_evt_new;
   logic      lane_push;
-  logic      win_push;
   logic      ttl_push;
 
   always_comb begin
@@ -585,8 +517,8 @@ module bcy_seq
       lane_cmd_new.arm = exec_ref_next;
     end
 
-    win_cmd_new.channel    = exec_channel_r;
-    win_cmd_new.window     = exec_window_r;
+    win_cmd_new.channel    = exec_channel;
+    win_cmd_new.window     = exec_window;
     win_cmd_new.length     = exec_imm_r[WIN_LEN_W-1:0];
     win_cmd_new.time_stamp = cursor_stamp;
 
@@ -599,15 +531,9 @@ module bcy_seq
   assign win_push  = exec_retire && exec_kind_r.window;
   assign ttl_push  = exec_retire && exec_kind_r.ttl;
 
-  // Arms in the lane buffer follow the marks like the instruction in execute
-  logic      lane_skid_valid;
-  lane_cmd_t lane_skid;
-  lane_cmd_t lane_head_next;
-  lane_cmd_t lane_skid_next;
-  ttl_evt_t  ttl_skid;
-
-  assign lane_head_next = follow_arm(o_lane_cmd, mark_r);
-  assign lane_skid_next = follow_arm(lane_skid, mark_r);
+  // Arms in the lane buffer are kept up to date by bcy_seq_window, and the
+  // other buffers hold their entries as they are
+  ttl_evt_t ttl_skid;
 
   bcy_seq_cmdq #(
       .WIDTH($bits(lane_cmd_t))
@@ -670,27 +596,10 @@ module bcy_seq
   // Pending marks
   // ==========================================================================
 
-  logic      win_accept;
-
   assign win_accept     = o_win_cmd_valid && i_win_cmd_ready;
   assign o_pend_valid   = win_accept;
   assign o_pend_channel = o_win_cmd.channel;
   assign o_pend_window  = o_win_cmd.window;
-
-  // Holders follow each mark one cycle after the accept, when the result
-  // file shows it, so a reference and the registered entry lookup agree.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mark_r.valid <= 1'b0;
-    end else begin
-      mark_r.valid <= win_accept;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    mark_r.channel <= o_win_cmd.channel;
-    mark_r.window  <= o_win_cmd.window;
-  end
 
   // ==========================================================================
   // Pulses
@@ -731,7 +640,7 @@ module bcy_seq
     if (exec_kind_r.illegal) begin
       stop_fault = '{code: FLT_ILLEGAL_INSTR, index: exec_pc_r[7:0]};
     end else begin
-      stop_fault = '{code: FLT_RESULT_LOST, index: 8'(exec_channel_r)};
+      stop_fault = '{code: FLT_RESULT_LOST, index: 8'(exec_channel)};
     end
   end
 
@@ -831,77 +740,6 @@ module bcy_seq
   a_fault_stable :
   assert property (p_fault_stable);
 
-  // A window named in execute or in the lane buffer is still on its way out
-  // of the window buffer exactly while its holder has not seen it leave
-  function automatic logic names(input win_mark_t tag, input logic [DET_W-1:0] channel,
-                                 input win_num_t window);
-    return tag.valid && (tag.channel == channel) && (tag.window == window);
-  endfunction
-
-  win_mark_t win_head_tag;
-  win_mark_t win_skid_tag;
-  logic      exec_on_its_way;
-  logic      lane_head_on_its_way;
-  logic      lane_skid_on_its_way;
-
-  assign win_head_tag = '{valid: o_win_cmd_valid, channel: o_win_cmd.channel,
-                          window: o_win_cmd.window};
-  assign win_skid_tag = '{valid: win_skid_valid, channel: win_skid.channel,
-                          window: win_skid.window};
-
-  assign exec_on_its_way = names(win_head_tag, exec_channel_r, exec_window_r) ||
-      names(win_skid_tag, exec_channel_r, exec_window_r) ||
-      names(mark_r, exec_channel_r, exec_window_r);
-  assign lane_head_on_its_way = names(win_head_tag, o_lane_cmd.arm.channel, o_lane_cmd.arm.window) ||
-      names(win_skid_tag, o_lane_cmd.arm.channel, o_lane_cmd.arm.window) ||
-      names(mark_r, o_lane_cmd.arm.channel, o_lane_cmd.arm.window);
-  assign lane_skid_on_its_way = names(win_head_tag, lane_skid.arm.channel, lane_skid.arm.window) ||
-      names(win_skid_tag, lane_skid.arm.channel, lane_skid.arm.window) ||
-      names(mark_r, lane_skid.arm.channel, lane_skid.arm.window);
-
-  property p_exec_seen;
-    @(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      exec_valid_r && (exec_kind_r.wait_result || exec_kind_r.lane_arm) && !exec_lost_r |->
-        (exec_seen_r == !exec_on_its_way);
-  endproperty
-  a_exec_seen :
-  assert property (p_exec_seen);
-
-  property p_lane_head_seen;
-    @(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      o_lane_cmd_valid && (o_lane_cmd.op == LCMD_ARM) && !o_lane_cmd.arm.lost |->
-        (o_lane_cmd.arm.seen == !lane_head_on_its_way);
-  endproperty
-  a_lane_head_seen :
-  assert property (p_lane_head_seen);
-
-  property p_lane_skid_seen;
-    @(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      lane_skid_valid && (lane_skid.op == LCMD_ARM) && !lane_skid.arm.lost |->
-        (lane_skid.arm.seen == !lane_skid_on_its_way);
-  endproperty
-  a_lane_skid_seen :
-  assert property (p_lane_skid_seen);
-
-  // Once seen, the entry holds the named window until a later one takes it
-  property p_seen_entry_held;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      exec_valid_r && exec_kind_r.wait_result && exec_seen_r && !exec_lost_r |-> result_match;
-  endproperty
-  a_seen_entry_held :
-  assert property (p_seen_entry_held);
-
-  // A wait is lost only at issue, because the window four after the named
-  // one is not issued before the wait ends
-  property p_wait_kept;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      exec_valid_r && exec_kind_r.wait_result && !exec_fresh_r |-> $stable(
-        exec_lost_r
-    );
-  endproperty
-  a_wait_kept :
-  assert property (p_wait_kept);
-
   property p_reference_only_arm;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_lane_cmd_valid && (o_lane_cmd.arm != '0) |-> (o_lane_cmd.op == LCMD_ARM);
@@ -915,28 +753,6 @@ module bcy_seq
   endproperty
   a_no_command_aborted :
   assert property (p_no_command_aborted);
-
-  // Window numbers step by one per window issued and never restart
-  property p_window_number_step;
-    @(posedge i_clk) disable iff (!i_rst_n) win_push |->
-      (exec_window_r == last_window_r[window_sel] + WIN_NUM_W'(1));
-  endproperty
-  a_window_number_step :
-  assert property (p_window_number_step);
-
-  property p_window_numbers_kept;
-    @(posedge i_clk) disable iff (!i_rst_n) !win_push |=> $stable(
-        last_window_r
-    );
-  endproperty
-  a_window_numbers_kept :
-  assert property (p_window_numbers_kept);
-
-  property p_issued_restart;
-    @(posedge i_clk) disable iff (!i_rst_n) start |=> (issued_r == '0);
-  endproperty
-  a_issued_restart :
-  assert property (p_issued_restart);
 `endif
 
 endmodule
