@@ -830,10 +830,40 @@ after every earlier descriptor has completed. A swap that directly follows a
 load is therefore applied at the earliest at a sample point 6 cycles after
 the load's last read beat is accepted. ``P`` then toggles, ``IRQ_STATUS.SWAP``
 is set, and lanes that stage afterwards use the new bank, while lanes
-already playing finish on the old one. A lane references a bank from the
-cycle it starts staging until the end of its settle frame, or until its
-staged command is dropped. A settle frame ends before the next sample point,
-so a swap that waits for it is applied at that sample point.
+already playing finish on the old one.
+
+A lane latches ``P`` as its bank when it starts staging a command, and
+references that bank until the reference ends. The last tick of a reference
+is given in the table below.
+
+.. list-table:: End of a bank reference
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Last tick of the reference
+   * - The lane's primitive passes its settle frame ``F``
+     - ``16(F + 1)``, the sample point that ends the settle frame
+   * - The staged command is refused, disarmed (``ARM_NO_DECISION`` or
+       ``RESULT_LOST``) or dropped with ``ACQUIRE_TIMEOUT``
+     - The tick in which the lane drops it, which for ``ARM_NO_DECISION`` is
+       the tick in which the decision is broadcast
+   * - An abort takes effect at sample point ``16F`` (section 11)
+     - ``16F``, for every lane, whether it plays, settles, stages or is armed
+
+A swap that waits for a reference is applied at the first sample point at
+or after the last tick of that reference. A swap that waits for a settle
+frame, for a command dropped in the tick of a sample point, or for lanes
+frozen by an abort is therefore applied at that same sample point, and no
+swap waits for a lane that will not play again.
+
+A lane frozen by an abort computes no code from its bank after the abort
+takes effect, because the ramp takes safe codes and step limits from ``P``.
+Loads and swaps go on during an abort under the rules of this section. No
+lane references a bank while the abort lasts, so a swap that is at the head
+of the queue during the abort is applied at the first sample point at which
+no write is in flight and every earlier descriptor has completed. Lanes that
+start staging after ``CTRL.ABORT_CLEAR`` latch the bank that is ``P`` then.
 
 Coefficients, segments, descriptors and calibration are all read from the
 bank that the lane latched. Calibration is kept per electrode, and an
@@ -856,10 +886,11 @@ the new fill bank, and the next load into that bank waits at the head of the
 queue until the reference ends.
 
 A load that waits for a reference to end also waits until no code of the
-lane's last frame is still being computed from that bank. After a settle
-frame ``F`` it starts at the earliest at tick ``16(F + 2) + 1``, and after a
-dropped staged command at the earliest in the cycle after the next sample
-point.
+lane's last frame is still being computed from that bank. It starts at the
+earliest in the tick after the first sample point that is later than the
+last tick of the reference. That is tick ``16(F + 2) + 1`` after a settle
+frame ``F``, and tick ``16(F + 1) + 1`` after an abort that takes effect at
+``16F`` or after a command dropped in any tick of frame ``F``.
 
 The calibration-valid flag is cleared by reset. It is set by the first swap
 whose new playing bank has received a complete calibration load since reset.
@@ -873,11 +904,12 @@ an abort holds every code.
 -----------------
 
 Each lane has a command queue of two entries. A lane takes the next command
-from its queue when it has no command staged, so it holds at most three
-commands, one staged and two queued. A staged command leaves the lane when
-it starts, when it takes effect (a release), and when it is refused or
-dropped. A command for a lane whose queue is full waits in the sequencer's
-lane buffer and holds up the lane commands behind it (section 6.1).
+from its queue when it has no command staged and no fault of its own waiting
+to be posted, so it holds at most three commands, one staged and two queued.
+A staged command leaves the lane when it starts, when it takes effect (a
+release), and when it is refused or dropped. A command for a lane whose
+queue is full waits in the sequencer's lane buffer and holds up the lane
+commands behind it (section 6.1).
 
 A lane that takes a command latches ``P`` as its bank, reads the
 descriptor, stages the trajectory and the start location, and requests its
@@ -892,14 +924,14 @@ staged. The command is then ready to start at the first sample point ``S`` with
 its timestamp and ``L + K``, once it is granted and the previous primitive has
 passed its settle frame. A command that leaves one tick later than ``S - K``
 misses the arbiter's request snapshot in phase 2 of the frame before ``S`` and
-starts 16 ticks later at the earliest. ``K`` depends on the number of
-descriptor words read, as listed in the table below.
+starts 16 ticks later at the earliest. ``K`` is 19 ticks plus the number of
+descriptor words ``w`` read, as listed in the table below.
 
-.. list-table:: Staging time
+.. list-table:: Staging time of one lane
    :header-rows: 1
 
    * - Command
-     - Descriptor words read
+     - Descriptor words read ``w``
      - ``K`` (ticks)
    * - ``LANE_START``, ``MERGE``
      - 3
@@ -913,12 +945,56 @@ descriptor words read, as listed in the table below.
 
 For example, a ``LANE_START`` that directly follows a ``WAIT_TIME`` resolving
 at tick ``W`` leaves the sequencer at ``W + 2`` with timestamp ``W + 12``, and
-starts at the first sample point at or after ``W + 24``. An arm also waits for
-its decision (section 8.3). The figures hold when no other lane reads a
-descriptor and no table write reaches the bank being read. Descriptors are
-read for one lane at a time, in round-robin lane order, and a table write to
-the bank being read takes the read port for its cycle, so either can delay
-staging further.
+starts at the first sample point at or after ``W + 24``. It is a late start
+(see below) unless that is also the first sample point at or after
+``W + 12``. An arm also waits for its decision (section 8.3).
+
+Every lane reads its descriptor words over one read port, which reads one
+word per tick. A lane asks for the port in the tick after it takes a
+command. The port serves one lane at a time and reads all of its words
+before it serves the next, in the order in which the lanes asked, the lower
+lane first among lanes that asked in the same tick. The first word of a lane
+that asks in tick ``Q`` is read in tick ``Q + 1`` when the port is free, and
+otherwise in the tick after the last word of the lane served before it. A
+lane whose last descriptor word is read in tick ``E`` is ready to start at the
+first sample point ``S`` with ``S >= E + 17``. The segment reads of staging and
+the location of the start position end within those 17 ticks whatever the
+other lanes do, and table writes never go to a bank that a lane references
+(section 7.4), so neither adds to the bound. A lane that takes a command
+when it leaves the sequencer in tick ``L`` asks in tick ``L + 2``, so a lane
+alone reads its last word in tick ``L + 2 + w`` and ``K = w + 19``.
+
+For ``n`` lanes that each have an empty queue and nothing staged, and whose
+commands leave the sequencer in ticks ``L1 < L2 < ... < Ln`` with ``w1`` to
+``wn`` descriptor words, the lanes are served in that order. Lane ``m``
+reads its last word in tick ``Em``, with::
+
+    E1 = L1 + 2 + w1
+    Em = max(Lm + 2, E(m-1)) + wm
+
+and is ready to start at the first sample point at or after ``Em + 17``.
+The sequencer's lane buffer lets at most one command leave per tick. For
+example, eight ``LANE_START`` commands that leave in ticks ``L`` to ``L + 7``
+read their last words in ticks ``L + 5``, ``L + 8``, and so on to
+``L + 26``, and all eight are ready at the first sample point at or after
+``L + 43``. Eight ``LANE_ARM`` commands that leave in the same ticks are
+ready at the first sample point at or after ``L + 67``. To start eight
+``LANE_START`` commands at sample point ``S``, a program stamps them for ``S``
+and lets the first leave the sequencer by tick ``S - 43``.
+
+A ``LANE_START``, ``SPLIT`` or ``MERGE`` that starts at a sample point later
+than the first sample point at or after its timestamp is a late start,
+whatever held it back (staging, the grant, the previous primitive, or a
+command ahead of it). The start is still carried out. Each late start
+increments ``LATE_START.COUNT`` (section 9.2), which saturates at 65,535 and
+is cleared only by reset, and, while ``LATE_START_ENABLE.FAULT`` is set,
+posts ``LATE_START`` with the lane as its index. The count of a late start
+at sample point ``S`` is included in every read of ``LATE_START`` whose
+address is accepted at tick ``S + 1`` or later, and in no read accepted
+earlier. Several lanes that start late at one sample point are all counted
+at that sample point and each posts its own fault. A late start never
+delays the lane's next command. An arm (``LANE_ARM``) waits for its decision
+by design and is never a late start, and ``LANE_RELEASE`` is not a start.
 
 A lane may stage its next command while it plays, but it is granted nothing
 at a boundary where it still evaluates its previous primitive, unless it
@@ -1172,7 +1248,7 @@ shadowed register.
    * - 0x0000
      - ID
      - RO
-     - 0x42435931
+     - 31:16 BLOCK (0x4243), 15:8 MAJOR (1), 7:0 MINOR (0), so the register reads 0x4243_0100
    * - 0x0004
      - CTRL
      - WO
@@ -1273,6 +1349,14 @@ shadowed register.
      - ACQUIRE_TIMEOUT
      - RW
      - 15:0 frames, 0 disables
+   * - 0x0074
+     - LATE_START
+     - RO
+     - 15:0 COUNT, late lane starts since reset, saturating at 65,535 (section 8.1)
+   * - 0x0078
+     - LATE_START_ENABLE
+     - RW
+     - 0 FAULT, set: every late lane start posts ``LATE_START``
    * - 0x0080 + 4l
      - LANE_STATE
      - RO
@@ -1415,6 +1499,10 @@ below.
      - LATE_TTL
      - TTL channel
      - A TTL event is queued after its due tick
+   * - 18
+     - LATE_START
+     - lane
+     - A lane starts late while ``LATE_START_ENABLE.FAULT`` is set (section 8.1)
 
 A fault starts an abort when it is accepted from its source, so a fault that
 the full queue drops still starts an abort when its bit in ``ABORT_ENABLE``
@@ -1473,7 +1561,9 @@ commands are dropped, every open or waiting window ends ABORTED (a channel
 with an open and a waiting window posts the two results in consecutive
 cycles), the TTL
 queues are flushed and every TTL output goes to its safe level.
-``STATUS.ABORT`` is set.
+``STATUS.ABORT`` is set. The abort takes effect at that sample point, which
+also ends the bank reference of every lane, so a swap that waits for a lane
+is applied there at the latest (section 7.4).
 
 From the first frame whose fan-out cycle follows the abort, every electrode
 moves toward its safe code by at most its step limit per frame, with safe
@@ -1547,6 +1637,16 @@ the table below.
      - The lane latches the bank before the swap
    * - A swap and the end of a settle frame on the fill bank at one sample point
      - The swap is applied, and a lane that starts staging in the next tick latches the new bank
+   * - A swap and an arm disarmed, or a staged command dropped, on the fill bank in the tick of one sample point
+     - The swap is applied at that sample point
+   * - A swap and an abort that takes effect at one sample point
+     - The frozen lanes reference no bank, so the swap is applied there unless a write is in flight
+   * - A swap at the head of the queue during an abort
+     - Applied during the abort, and lanes that stage after ``CTRL.ABORT_CLEAR`` latch the new bank
+   * - A load into the bank of a lane frozen by an abort that takes effect at ``16F``
+     - Starts at tick ``16(F + 1) + 1`` at the earliest
+   * - Lanes that ask for the descriptor read port in one tick
+     - Served whole, lowest lane first
    * - ``CTRL.ABORT_CLEAR`` before abort-done
      - Ignored
    * - A load into the instruction memory while running

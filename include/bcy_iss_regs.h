@@ -33,6 +33,17 @@
 
 #define BCY_FRAME_TICKS             16
 #define BCY_ISSUE_LATENCY           12
+
+/* Lane staging. A lane asks for the descriptor read port 2 ticks after its
+ * command leaves the sequencer, reads one word per tick, and is ready at the
+ * first sample point at least 17 ticks after its last word.
+ */
+#define BCY_STAGE_ASK_TICKS         2
+#define BCY_STAGE_READY_TICKS       17
+#define BCY_STAGE_WORDS_START       3
+#define BCY_STAGE_WORDS_MERGE       3
+#define BCY_STAGE_WORDS_SPLIT       4
+#define BCY_STAGE_WORDS_ARM         6
 #define BCY_WORD_BITS               256
 #define BCY_WORD_BYTES              32
 
@@ -67,6 +78,8 @@
 #define BCY_REG_LATE_COUNT          0x0068u
 #define BCY_REG_RESULT_WMARK        0x006Cu
 #define BCY_REG_ACQUIRE_TIMEOUT     0x0070u
+#define BCY_REG_LATE_START          0x0074u
+#define BCY_REG_LATE_START_ENABLE   0x0078u
 
 /* Lane l (0 to 7) */
 #define BCY_REG_LANE_STATE_BASE     0x0080u
@@ -109,9 +122,18 @@
  * ============================================================================
  */
 
-/* ID */
-#define BCY_ID_VALUE                0x42435931u
-#define BCY_ID_RESET                0x42435931u
+/* ID: block code, major and minor version */
+#define BCY_ID_BLOCK_SHIFT          16
+#define BCY_ID_BLOCK_MASK           0xFFFF0000u
+#define BCY_ID_MAJOR_SHIFT          8
+#define BCY_ID_MAJOR_MASK           0x0000FF00u
+#define BCY_ID_MINOR_SHIFT          0
+#define BCY_ID_MINOR_MASK           0x000000FFu
+#define BCY_ID_BLOCK                0x4243u
+#define BCY_ID_MAJOR                1
+#define BCY_ID_MINOR                0
+#define BCY_ID_VALUE                0x42430100u
+#define BCY_ID_RESET                0x42430100u
 
 /* CTRL (write only, reads zero) */
 #define BCY_CTRL_RUN_SHIFT          0
@@ -303,6 +325,19 @@
 #define BCY_ACQUIRE_TIMEOUT_MASK    0x0000FFFFu
 #define BCY_ACQUIRE_TIMEOUT_RESET   0x00000000u
 
+/* LATE_START, late lane starts since reset, saturating and cleared only by
+ * reset
+ */
+#define BCY_LATE_START_COUNT_SHIFT  0
+#define BCY_LATE_START_COUNT_MASK   0x0000FFFFu
+#define BCY_LATE_START_COUNT_MAX    65535
+#define BCY_LATE_START_RESET        0x00000000u
+
+/* LATE_START_ENABLE: FAULT set posts LATE_START for every late lane start */
+#define BCY_LATE_START_ENABLE_FAULT_SHIFT 0
+#define BCY_LATE_START_ENABLE_FAULT_MASK  0x00000001u
+#define BCY_LATE_START_ENABLE_RESET       0x00000000u
+
 /* LANE_STATE */
 #define BCY_LANE_STATE_SHIFT        0
 #define BCY_LANE_STATE_MASK         0x0000000Fu
@@ -384,6 +419,7 @@
 #define BCY_FAULT_UNDERRUN          15
 #define BCY_FAULT_READOUT_TIMEOUT   16
 #define BCY_FAULT_LATE_TTL          17
+#define BCY_FAULT_LATE_START        18
 
 /* Index of LATE_CMD */
 #define BCY_LATE_CMD_LANE           0
