@@ -951,15 +951,17 @@ starts at the first sample point at or after ``W + 24``. It is a late start
 
 Every lane reads its descriptor words over one read port, which reads one
 word per tick. A lane asks for the port in the tick after it takes a
-command. The port serves one lane at a time and reads all of its words
-before it serves the next, in the order in which the lanes asked, the lower
-lane first among lanes that asked in the same tick. The first word of a lane
-that asks in tick ``Q`` is read in tick ``Q + 1`` when the port is free, and
-otherwise in the tick after the last word of the lane served before it. A
-lane whose last descriptor word is read in tick ``E`` is ready to start at the
-first sample point ``S`` with ``S >= E + 17``. The segment reads of staging and
-the location of the start position end within those 17 ticks whatever the
-other lanes do, and table writes never go to a bank that a lane references
+command, or, when the trajectory or start location of a command it has just
+dropped is still being staged, in the tick after that staging ends. The port
+serves one lane at a time and reads all of its words before it serves the
+next, in the order in which the lanes asked, the lower lane first among
+lanes that asked in the same tick. The first word of a lane that asks in
+tick ``Q`` is read in tick ``Q + 1`` when the port is free, and otherwise in
+the tick after the last word of the lane served before it. A lane whose last
+descriptor word is read in tick ``E`` is ready to start at the first sample
+point ``S`` with ``S >= E + 17``. The segment reads of staging and the
+location of the start position end within those 17 ticks whatever the other
+lanes do, and table writes never go to a bank that a lane references
 (section 7.4), so neither adds to the bound. A lane that takes a command
 when it leaves the sequencer in tick ``L`` asks in tick ``L + 2``, so a lane
 alone reads its last word in tick ``L + 2 + w`` and ``K = w + 19``.
