@@ -513,6 +513,15 @@ package bcy_pkg;
   } fault_src_e;
 
   // ==========================================================================
+  // Identification (block code, major and minor version)
+  // ==========================================================================
+
+  localparam logic [15:0] ID_BLOCK = 16'h4243;
+  localparam logic [7:0] ID_MAJOR = 8'd1;
+  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
+
+  // ==========================================================================
   // Register map (byte addresses)
   // ==========================================================================
 

@@ -55,16 +55,16 @@ module bcy_regs
     output logic          o_cal_valid,
 
     // Sequencer
-    output logic        o_seq_run,
-    output pc_t         o_seq_start_pc,
-    output logic        o_seq_halt,
-    input  logic        i_seq_halted,
-    output logic        o_tick_load,
-    output tick_t       o_tick_load_value,
-    input  pc_t         i_seq_pc,
-    input  logic        i_seq_irq,
-    input  logic [15:0] i_seq_late_count,
-    input  logic [15:0] i_ttl_late_count,
+    output logic         o_seq_run,
+    output pc_t          o_seq_start_pc,
+    output logic         o_seq_halt,
+    input  logic         i_seq_halted,
+    output logic         o_tick_load,
+    output tick_t        o_tick_load_value,
+    input  pc_t          i_seq_pc,
+    input  logic         i_seq_irq,
+    input  logic  [15:0] i_seq_late_count,
+    input  logic  [15:0] i_ttl_late_count,
 
     // Configuration
     output zone_cfg_t [N_DET-1:0] o_zone_cfg,
@@ -105,8 +105,6 @@ module bcy_regs
     output fault_t o_fault,
     input  logic   i_fault_ready
 );
-
-  localparam logic [31:0] ID_VALUE = 32'h4243_5931;
 
   localparam int unsigned WORD_LSB = 2;
   localparam int unsigned LEN_W = 14;
@@ -368,11 +366,11 @@ module bcy_regs
   assign push_refused = is_reg(wr_addr, REG_DMA_PUSH) && dma_full;
   assign wr_err       = !wr_mapped || push_refused;
 
-  logic [  N_IRQ-1:0] irq_enable_r;
-  pc_t                seq_start_r;
-  logic [WMARK_W-1:0] wmark_r;
-  logic [       15:0] acq_timeout_r;
-  tick_t              tick_load_value_r;
+  logic  [  N_IRQ-1:0] irq_enable_r;
+  pc_t                 seq_start_r;
+  logic  [WMARK_W-1:0] wmark_r;
+  logic  [       15:0] acq_timeout_r;
+  tick_t               tick_load_value_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -700,7 +698,9 @@ module bcy_regs
   assert property (p_irq_off_after_reset);
 
   property p_tick_load_halted;
-    @(posedge i_clk) i_rst_n && o_tick_load |-> $past(i_seq_halted) && i_seq_halted;
+    @(posedge i_clk) i_rst_n && o_tick_load |-> $past(
+        i_seq_halted
+    ) && i_seq_halted;
   endproperty
   a_tick_load_halted :
   assert property (p_tick_load_halted);
