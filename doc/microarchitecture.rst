@@ -387,6 +387,20 @@ until the first sample point at which no lane references it
 that no calibration write reaches a bank that a record in flight still
 reads, between its filter read and its limit read.
 
+The lanes leave their staged commands and primitives in the fan-out cycle
+that first sees ``abort``, one cycle after the abort's sample point. Their
+``bank_ref`` outputs are cleared by ``abort`` itself in that cycle, so a
+swap armed at the abort's sample point is applied in its fan-out cycle,
+like one that waits for a settle frame. ``ref_hold_r`` was set by the
+references of the sample point, so a load into a frozen lane's bank still
+waits for the next sample point. The Horner pipelines still read the frozen
+lanes' coefficients for the first ramp frame, whose values bcy_post drops,
+and those reads end 12 cycles after the sample point, before any load can
+start. A refused, disarmed or dropped command leaves ``CMD_CHECK`` or
+``CMD_STAGE`` at the end of the cycle that drops it, so its reference is
+gone in the next cycle, which is the fan-out cycle when it is dropped at a
+sample point.
+
 9 Command buffers
 =================
 

@@ -670,6 +670,8 @@ module bcy_junction_lane
   assign o_free_idle = quiet && idle_r;
   assign o_free_hold = quiet && !idle_r;
 
+  // Frozen lanes give up their references in the fan-out cycle of the abort,
+  // so a swap that waits for them applies at the abort's own sample point
   always_comb begin
     o_bank_ref = '0;
     if ((state_r == CMD_FETCH) || (state_r == CMD_CHECK) || (state_r == CMD_STAGE)) begin
@@ -677,6 +679,9 @@ module bcy_junction_lane
     end
     if (play_r != PLAY_IDLE) begin
       o_bank_ref[ctx_bank_r] = 1'b1;
+    end
+    if (i_abort) begin
+      o_bank_ref = '0;
     end
   end
 
