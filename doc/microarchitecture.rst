@@ -129,6 +129,24 @@ and their order does not matter.
   candidate's staging registers and pulses ``loc_stage_done`` with the outside
   flag.
 
+bcy_junction_fetch reads the descriptor words of one lane at a time, one
+word per cycle, and picks the next lane in the cycle of the last word, so
+lanes that wait are served back to back. It serves the lane that has asked
+longest. An age matrix (``older_r``) records for every pair of asking lanes
+which asked first, and lanes that ask in the same cycle are ordered by lane
+number. A lane asks in the cycle after it pops a command from its queue,
+unless stagings of a command it dropped are still out. The stage requests
+fire when word 1 of a candidate comes back. After the last word of a lane
+is read in cycle ``E``, its request reaches the arbiter in cycle ``E + 3``,
+which is in time for the snapshot in phase 2 when ``E`` is at least 17
+cycles before the sample point. bcy_locate reports the staged location
+14 cycles after the last word, one cycle before the lane decides its start
+in phase 14. A staged segment read in bcy_traj gives way to prefetches of
+moving lanes, but at most seven prefetches and two earlier stagings can go
+ahead of it, so it also ends at least one cycle before that decision.
+``a_take_oldest`` checks the service order against a count of the cycles
+that each lane has waited.
+
 4.2 Go
 ------
 

@@ -68,24 +68,27 @@ module bcy_junction_fetch
   assign wr_addr = entry_wr.addr[DESC_ADDR_W-1:0];
 
   // ==========================================================================
-  // Lane selection, round robin
+  // Lane selection, oldest request first
   // ==========================================================================
 
-  logic                        busy_r;
-  lane_t                       lane_r;
-  fetch_req_t                  info_r;
-  logic                        cand_r;
-  logic       [WORD_IDX_W-1:0] word_r;
-  lane_t                       rr_r;
+  logic                                     busy_r;
+  lane_t                                    lane_r;
+  fetch_req_t                               info_r;
+  logic                                     cand_r;
+  logic       [WORD_IDX_W-1:0]              word_r;
 
-  logic                        issue;
-  logic                        stall;
-  logic                        last_word;
-  logic                        last_issue;
-  logic                        pick;
-  logic                        pick_found;
-  lane_t                       pick_lane;
-  logic       [   N_LANES-1:0] eligible;
+  logic                                     issue;
+  logic                                     stall;
+  logic                                     last_word;
+  logic                                     last_issue;
+  logic                                     pick;
+  logic                                     pick_found;
+  lane_t                                    pick_lane;
+  logic       [   N_LANES-1:0]              eligible;
+  logic       [   N_LANES-1:0]              req_r;
+  logic       [   N_LANES-1:0]              arrive;
+  logic       [   N_LANES-1:0][N_LANES-1:0] older_r;
+  logic       [   N_LANES-1:0][N_LANES-1:0] older;
 
   always_comb begin
     eligible = i_req;
@@ -94,14 +97,47 @@ module bcy_junction_fetch
     end
   end
 
+  // Row i, column j is set while lane i asked before lane j. Lanes that ask
+  // in the same cycle are ordered by lane number.
+  assign arrive = i_req & ~req_r;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N_LANES; i++) begin
+      for (int unsigned j = 0; j < N_LANES; j++) begin
+        if (i == j) begin
+          older[i][j] = 1'b0;
+        end else if (arrive[i]) begin
+          older[i][j] = arrive[j] && (i < j);
+        end else if (arrive[j]) begin
+          older[i][j] = 1'b1;
+        end else begin
+          older[i][j] = older_r[i][j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_r   <= '0;
+      older_r <= '0;
+    end else begin
+      req_r   <= i_req;
+      older_r <= older;
+    end
+  end
+
   always_comb begin
     pick_found = 1'b0;
     pick_lane  = '0;
-    for (int unsigned k = 0; k < N_LANES; k++) begin
-      automatic lane_t cand_lane = rr_r + LANE_W'(k);
-      if (!pick_found && eligible[cand_lane]) begin
+    for (int unsigned j = 0; j < N_LANES; j++) begin
+      automatic logic blocked = 1'b0;
+      for (int unsigned i = 0; i < N_LANES; i++) begin
+        blocked = blocked || (eligible[i] && older[i][j]);
+      end
+      if (!pick_found && eligible[j] && !blocked) begin
         pick_found = 1'b1;
-        pick_lane  = cand_lane;
+        pick_lane  = LANE_W'(j);
       end
     end
   end
@@ -133,7 +169,6 @@ module bcy_junction_fetch
       info_r <= '0;
       cand_r <= 1'b0;
       word_r <= '0;
-      rr_r   <= '0;
     end else if (i_abort) begin
       busy_r <= 1'b0;
     end else if (pick) begin
@@ -142,7 +177,6 @@ module bcy_junction_fetch
       info_r <= i_req_info[pick_lane];
       cand_r <= 1'b0;
       word_r <= '0;
-      rr_r   <= pick_lane + LANE_W'(1);
     end else if (last_issue) begin
       busy_r <= 1'b0;
     end else if (issue) begin
@@ -322,6 +356,38 @@ module bcy_junction_fetch
   endproperty
   a_stage_onehot :
   assert property (p_stage_onehot);
+
+  // Cycles each lane has waited, to check that the longest wait goes first
+  localparam int unsigned WAIT_W = 6;
+
+  logic [N_LANES-1:0][WAIT_W-1:0] wait_r;
+  logic                           pick_oldest;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      if (!i_rst_n || !i_req[l]) begin
+        wait_r[l] <= '0;
+      end else if (wait_r[l] != '1) begin
+        wait_r[l] <= wait_r[l] + WAIT_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    pick_oldest = 1'b1;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      if (eligible[l] && ((wait_r[l] > wait_r[pick_lane]) ||
+                          ((wait_r[l] == wait_r[pick_lane]) && (LANE_W'(l) < pick_lane)))) begin
+        pick_oldest = 1'b0;
+      end
+    end
+  end
+
+  property p_take_oldest;
+    @(posedge i_clk) disable iff (!i_rst_n) pick |-> pick_oldest;
+  endproperty
+  a_take_oldest :
+  assert property (p_take_oldest);
 
   property p_no_read_under_write;
     @(posedge i_clk) disable iff (!i_rst_n) issue |-> !(wr_hit && (wr_bank == info_r.bank));
