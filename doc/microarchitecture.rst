@@ -156,7 +156,22 @@ start position. bcy_traj makes the candidate's trajectory active and presents
 the start position as ``pos`` of frame F. bcy_locate presents the staged
 location as ``loc`` of frame F and makes the candidate's grid active.
 
-4.3 Stepping and done
+4.3 Late starts
+---------------
+
+Each lane compares its command's timestamp plus one frame with the tick of
+the next sample point, over five pipelined cycles after the command is
+loaded. A start whose timestamp was due by the sample point before is late.
+The lane raises ``o_late_start`` with ``go``, except for an arm.
+bcy_junction registers the late starts of all lanes, adds their number to
+the saturating 16-bit count in the next cycle, and, while the enable from
+bcy_regs is set, posts them through its own bcy_lane_fault. That serializer
+counts up to three waiting faults per lane, and a lane starts at most once
+in two frames, so no late-start fault is lost. It is separate from the
+lane's own fault slot, so a late start never holds up the lane's next
+command.
+
+4.4 Stepping and done
 ---------------------
 
 While a lane has steps left, bcy_traj computes the position of frame F + 1
@@ -211,7 +226,7 @@ Each lane of bcy_junction holds at most one fault, with its code and index,
 and takes no command while it waits. The index is the lane, except for
 ``RESULT_LOST`` of an arm, whose index is the arm's channel. bcy_junction
 offers a deadlock first, then acquire timeouts, then lane faults, lowest lane
-first.
+first, and late starts last.
 
 Each bcy_post pipeline keeps one pending clamp fault per electrode, and the
 lowest pipeline with a pending fault moves it into the output register of

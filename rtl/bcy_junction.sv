@@ -18,6 +18,8 @@ module bcy_junction
     input  lane_cmd_t        i_lane_cmd,
     output logic             o_lane_cmd_ready,
     input  logic      [15:0] i_acquire_timeout,
+    input  logic             i_late_start_enable,
+    output logic      [15:0] o_late_start_count,
 
     // readout decisions
     input logic                                      i_pend_valid,
@@ -121,6 +123,7 @@ module bcy_junction
   logic       [N_LANES-1:0]              donor_idle;
   logic       [N_LANES-1:0]              split_in;
   logic       [N_LANES-1:0][        1:0] bank_ref;
+  logic       [N_LANES-1:0]              late_start;
 
   logic       [N_LANES-1:0]              lane_fault_valid;
   fault_t     [N_LANES-1:0]              lane_fault;
@@ -130,6 +133,9 @@ module bcy_junction
   logic                                  deadlock_pend;
   logic       [N_LANES-1:0]              deadlock_mask;
   logic                                  deadlock_take;
+  logic                                  late_fault_valid;
+  fault_t                                late_fault;
+  logic                                  late_fault_take;
 
   // ==========================================================================
   // Command queues
@@ -253,6 +259,7 @@ module bcy_junction
         .o_ctx            (o_lane_ctx[l]),
         .o_state          (o_lane_state[l]),
         .o_bank_ref       (bank_ref[l]),
+        .o_late_start     (late_start[l]),
         .o_fault_valid    (lane_fault_valid[l]),
         .o_fault          (lane_fault[l]),
         .i_fault_take     (lane_fault_take[l])
@@ -330,12 +337,67 @@ module bcy_junction
   );
 
   // ==========================================================================
+  // Late starts
+  // ==========================================================================
+
+  localparam int unsigned LATE_COUNT_W = 16;
+  localparam int unsigned LATE_SUM_W = $clog2(N_LANES + 1);
+
+  logic [   N_LANES-1:0] late_start_r;
+  logic [  LATE_SUM_W-1:0] late_sum;
+  logic [LATE_COUNT_W:0] late_total;
+  logic [LATE_COUNT_W-1:0] late_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_start_r <= '0;
+    end else begin
+      late_start_r <= late_start;
+    end
+  end
+
+  always_comb begin
+    late_sum = '0;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      late_sum = late_sum + LATE_SUM_W'(late_start_r[l]);
+    end
+  end
+
+  assign late_total = {1'b0, late_count_r} + (LATE_COUNT_W + 1)'(late_sum);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_count_r <= '0;
+    end else if (late_total[LATE_COUNT_W]) begin
+      late_count_r <= '1;
+    end else begin
+      late_count_r <= late_total[LATE_COUNT_W-1:0];
+    end
+  end
+
+  assign o_late_start_count = late_count_r;
+
+  // Late-start faults wait apart from the lane's own fault slot, so they
+  // never hold up the lane's next command
+  bcy_lane_fault #(
+      .CODE(FLT_LATE_START)
+  ) u_late_fault (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_post       (late_start_r & {N_LANES{i_late_start_enable}}),
+      .o_fault_valid(late_fault_valid),
+      .o_fault      (late_fault),
+      .i_fault_ready(late_fault_take)
+  );
+
+  // ==========================================================================
   // Fault port
   // ==========================================================================
 
-  // Deadlock first, then timeouts, then lane faults, lowest lane first.
-  // Every source holds its fault until taken, so nothing is lost. A lane
-  // fault carries its own index, which is the channel for RESULT_LOST.
+  // Deadlock first, then timeouts, then lane faults, lowest lane first, then
+  // late starts. Every source holds its fault until taken, so nothing is
+  // lost. A lane fault carries its own index, which is the channel for
+  // RESULT_LOST.
   logic   fault_valid_r;
   fault_t fault_r;
   logic   fault_load;
@@ -350,6 +412,7 @@ module bcy_junction
     deadlock_take   = 1'b0;
     timeout_take    = '0;
     lane_fault_take = '0;
+    late_fault_take = 1'b0;
     if (deadlock_pend) begin
       pick_valid    = 1'b1;
       pick          = '{code: FLT_DEADLOCK, index: 8'(deadlock_mask)};
@@ -368,6 +431,11 @@ module bcy_junction
           pick               = lane_fault[l];
           lane_fault_take[l] = fault_load;
         end
+      end
+      if (!pick_valid && late_fault_valid) begin
+        pick_valid      = 1'b1;
+        pick            = late_fault;
+        late_fault_take = fault_load;
       end
     end
   end

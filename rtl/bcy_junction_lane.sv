@@ -66,6 +66,7 @@ module bcy_junction_lane
     output lane_ctx_t         o_ctx,
     output lane_state_e       o_state,
     output logic        [1:0] o_bank_ref,
+    output logic              o_late_start,
 
     // faults
     output logic   o_fault_valid,
@@ -230,6 +231,31 @@ module bcy_junction_lane
   assign ts_due = ts_ok_r && ts_age_r[1];
 
   // ==========================================================================
+  // Late start compare
+  // ==========================================================================
+
+  // A start is late when its timestamp was already due one frame before the
+  // next sample point. The stamp plus one frame is formed in two halves, and
+  // the carry out of the top keeps a stamp near the end of time from wrapping.
+  logic [  HALF_W:0] late_lo_r;
+  logic [  HALF_W:0] late_hi_r;
+  logic [HALF_W-1:0] late_lo_pass_r;
+  logic              late_hi_lt_r;
+  logic              late_hi_eq_r;
+  logic              late_lo_le_r;
+  logic              late_r;
+
+  always_ff @(posedge i_clk) begin
+    late_lo_r      <= {1'b0, cmd_r.time_stamp[HALF_W-1:0]} + (HALF_W + 1)'(FRAME_CYCLES);
+    late_hi_r      <= {1'b0, cmd_r.time_stamp[63:HALF_W]} + (HALF_W + 1)'(late_lo_r[HALF_W]);
+    late_lo_pass_r <= late_lo_r[HALF_W-1:0];
+    late_hi_lt_r   <= late_hi_r < {1'b0, i_next_sample[63:HALF_W]};
+    late_hi_eq_r   <= late_hi_r == {1'b0, i_next_sample[63:HALF_W]};
+    late_lo_le_r   <= late_lo_pass_r <= i_next_sample[HALF_W-1:0];
+    late_r         <= late_hi_lt_r || (late_hi_eq_r && late_lo_le_r);
+  end
+
+  // ==========================================================================
   // Arm decision
   // ==========================================================================
 
@@ -349,6 +375,7 @@ module bcy_junction_lane
   assign go = sample && go_base_r && (state_r == CMD_STAGE) && (!armed || dec_valid_r);
   assign go_cand = armed && dec_cand_r;
   assign release_now = rel_base_r && (state_r == CMD_RELEASE);
+  assign o_late_start = go && !armed && late_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_abort_clear || sample) begin
@@ -760,6 +787,13 @@ module bcy_junction_lane
   endproperty
   a_go_at_sample :
   assert property (p_go_at_sample);
+
+  // The late compare needs five cycles after the command is loaded
+  property p_late_settled;
+    @(posedge i_clk) disable iff (!i_rst_n) pop |=> !go [* 5];
+  endproperty
+  a_late_settled :
+  assert property (p_late_settled);
 
   property p_go_staged_granted;
     @(posedge i_clk) disable iff (!i_rst_n) go |-> (staged && granted_r && settled);

@@ -482,7 +482,8 @@ package bcy_pkg;
     FLT_STEP_CLAMP      = 5'd14,
     FLT_UNDERRUN        = 5'd15,
     FLT_READOUT_TIMEOUT = 5'd16,
-    FLT_LATE_TTL        = 5'd17
+    FLT_LATE_TTL        = 5'd17,
+    FLT_LATE_START      = 5'd18
   } fault_e;
 
   localparam int unsigned FRAME_TAG_W = 16;
@@ -552,6 +553,8 @@ package bcy_pkg;
   localparam logic [15:0] REG_LATE_COUNT = 16'h0068;
   localparam logic [15:0] REG_RESULT_WMARK = 16'h006c;
   localparam logic [15:0] REG_ACQ_TIMEOUT = 16'h0070;
+  localparam logic [15:0] REG_LATE_START = 16'h0074;
+  localparam logic [15:0] REG_LATE_START_ENABLE = 16'h0078;
   localparam logic [15:0] REG_LANE_STATE = 16'h0080;
   localparam logic [15:0] REG_CLAMP_STICKY = 16'h00c0;
   localparam logic [15:0] REG_ZONE_BASE = 16'h1000;

@@ -65,12 +65,14 @@ module bcy_regs
     input  logic         i_seq_irq,
     input  logic  [15:0] i_seq_late_count,
     input  logic  [15:0] i_ttl_late_count,
+    input  logic  [15:0] i_late_start_count,
 
     // Configuration
     output zone_cfg_t [N_DET-1:0] o_zone_cfg,
     output ttl_cfg_t  [N_TTL-1:0] o_ttl_cfg,
     output logic      [     31:0] o_abort_enable,
     output logic      [     15:0] o_acquire_timeout,
+    output logic                  o_late_start_enable,
 
     // Abort
     output logic o_abort_req,
@@ -139,7 +141,7 @@ module bcy_regs
   localparam int unsigned IRQ_STICKY_LSB = 2;
 
   // Registers below 0x100, read-only and write-only ones included
-  localparam int unsigned N_MISC = 26;
+  localparam int unsigned N_MISC = 28;
   localparam logic [N_MISC-1:0][REG_ADDR_W-1:0] MISC_REGS = {
     REG_ID,
     REG_CTRL,
@@ -166,7 +168,9 @@ module bcy_regs
     REG_CLAMP_COUNT,
     REG_LATE_COUNT,
     REG_RESULT_WMARK,
-    REG_ACQ_TIMEOUT
+    REG_ACQ_TIMEOUT,
+    REG_LATE_START,
+    REG_LATE_START_ENABLE
   };
 
   localparam logic [REG_ADDR_W-1:0] REG_LANE_END = REG_LANE_STATE + 16'(4 * N_LANES);
@@ -370,19 +374,21 @@ module bcy_regs
   pc_t                 seq_start_r;
   logic  [WMARK_W-1:0] wmark_r;
   logic  [       15:0] acq_timeout_r;
+  logic                late_start_enable_r;
   tick_t               tick_load_value_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      irq_enable_r  <= '0;
-      seq_start_r   <= '0;
-      wmark_r       <= WMARK_W'(1);
-      acq_timeout_r <= '0;
-      dma_addr_r    <= '0;
-      dma_length_r  <= '0;
-      dma_table_r   <= TBL_IMEM;
-      dma_bank_r    <= 1'b0;
-      dma_first_r   <= '0;
+      irq_enable_r        <= '0;
+      seq_start_r         <= '0;
+      wmark_r             <= WMARK_W'(1);
+      acq_timeout_r       <= '0;
+      late_start_enable_r <= 1'b0;
+      dma_addr_r          <= '0;
+      dma_length_r        <= '0;
+      dma_table_r         <= TBL_IMEM;
+      dma_bank_r          <= 1'b0;
+      dma_first_r         <= '0;
     end else if (wr_valid) begin
       if (is_reg(wr_addr, REG_IRQ_ENABLE)) begin
         irq_enable_r <= wr_data[N_IRQ-1:0];
@@ -395,6 +401,9 @@ module bcy_regs
       end
       if (is_reg(wr_addr, REG_ACQ_TIMEOUT)) begin
         acq_timeout_r <= wr_data[15:0];
+      end
+      if (is_reg(wr_addr, REG_LATE_START_ENABLE)) begin
+        late_start_enable_r <= wr_data[0];
       end
       if (is_reg(wr_addr, REG_DMA_ADDR_LO)) begin
         dma_addr_r[31:0] <= wr_data;
@@ -415,6 +424,7 @@ module bcy_regs
 
   assign o_seq_start_pc    = seq_start_r;
   assign o_acquire_timeout = acq_timeout_r;
+  assign o_late_start_enable = late_start_enable_r;
 
   // Tick load value
   always_ff @(posedge i_clk) begin
@@ -605,33 +615,35 @@ module bcy_regs
   always_comb begin
     rd_misc = '0;
     case (1'b1)
-      is_reg(rd_addr, REG_ID):           rd_misc = ID_VALUE;
-      is_reg(rd_addr, REG_STATUS):       rd_misc = status_word;
-      is_reg(rd_addr, REG_IRQ_STATUS):   rd_misc = 32'(irq_status);
-      is_reg(rd_addr, REG_IRQ_ENABLE):   rd_misc = 32'(irq_enable_r);
-      is_reg(rd_addr, REG_SEQ_START):    rd_misc = 32'(seq_start_r);
-      is_reg(rd_addr, REG_SEQ_PC):       rd_misc = 32'(i_seq_pc);
-      is_reg(rd_addr, REG_TICK_LO):      rd_misc = i_time.tick[31:0];
-      is_reg(rd_addr, REG_TICK_HI):      rd_misc = tick_hi_r;
+      is_reg(rd_addr, REG_ID): rd_misc = ID_VALUE;
+      is_reg(rd_addr, REG_STATUS): rd_misc = status_word;
+      is_reg(rd_addr, REG_IRQ_STATUS): rd_misc = 32'(irq_status);
+      is_reg(rd_addr, REG_IRQ_ENABLE): rd_misc = 32'(irq_enable_r);
+      is_reg(rd_addr, REG_SEQ_START): rd_misc = 32'(seq_start_r);
+      is_reg(rd_addr, REG_SEQ_PC): rd_misc = 32'(i_seq_pc);
+      is_reg(rd_addr, REG_TICK_LO): rd_misc = i_time.tick[31:0];
+      is_reg(rd_addr, REG_TICK_HI): rd_misc = tick_hi_r;
       is_reg(rd_addr, REG_TICK_LOAD_LO): rd_misc = tick_load_value_r[31:0];
       is_reg(rd_addr, REG_TICK_LOAD_HI): rd_misc = tick_load_value_r[63:32];
-      is_reg(rd_addr, REG_DMA_ADDR_LO):  rd_misc = dma_addr_r[31:0];
-      is_reg(rd_addr, REG_DMA_ADDR_HI):  rd_misc = dma_addr_r[63:32];
-      is_reg(rd_addr, REG_DMA_LENGTH):   rd_misc = 32'(dma_length_r);
-      is_reg(rd_addr, REG_DMA_DEST):     rd_misc = dma_dest_word;
-      is_reg(rd_addr, REG_DMA_STATUS):   rd_misc = dma_status_word;
-      is_reg(rd_addr, REG_FAULT_POP):    rd_misc = fault_word;
-      is_reg(rd_addr, REG_FAULT_INFO):   rd_misc = {8'd0, i_fault_count, i_fault_drops};
-      is_reg(rd_addr, REG_RESULT_POP):   rd_misc = result_word;
-      is_reg(rd_addr, REG_RESULT_INFO):  rd_misc = {8'd0, i_result_drops, 8'd0, i_result_count};
-      is_reg(rd_addr, REG_CLAMP_COUNT):  rd_misc = {16'd0, i_clamp_count};
-      is_reg(rd_addr, REG_LATE_COUNT):   rd_misc = {i_ttl_late_count, i_seq_late_count};
+      is_reg(rd_addr, REG_DMA_ADDR_LO): rd_misc = dma_addr_r[31:0];
+      is_reg(rd_addr, REG_DMA_ADDR_HI): rd_misc = dma_addr_r[63:32];
+      is_reg(rd_addr, REG_DMA_LENGTH): rd_misc = 32'(dma_length_r);
+      is_reg(rd_addr, REG_DMA_DEST): rd_misc = dma_dest_word;
+      is_reg(rd_addr, REG_DMA_STATUS): rd_misc = dma_status_word;
+      is_reg(rd_addr, REG_FAULT_POP): rd_misc = fault_word;
+      is_reg(rd_addr, REG_FAULT_INFO): rd_misc = {8'd0, i_fault_count, i_fault_drops};
+      is_reg(rd_addr, REG_RESULT_POP): rd_misc = result_word;
+      is_reg(rd_addr, REG_RESULT_INFO): rd_misc = {8'd0, i_result_drops, 8'd0, i_result_count};
+      is_reg(rd_addr, REG_CLAMP_COUNT): rd_misc = {16'd0, i_clamp_count};
+      is_reg(rd_addr, REG_LATE_COUNT): rd_misc = {i_ttl_late_count, i_seq_late_count};
       is_reg(rd_addr, REG_RESULT_WMARK): rd_misc = 32'(wmark_r);
-      is_reg(rd_addr, REG_ACQ_TIMEOUT):  rd_misc = {16'd0, acq_timeout_r};
-      is_lane(rd_addr):                  rd_misc = 32'(i_lane_state[rd_lane]);
-      is_sticky(rd_addr):                rd_misc = sticky_words[rd_sticky];
-      is_zone_count(rd_addr):            rd_misc = i_zone_count[rd_zone_ch];
-      default:                           rd_misc = '0;
+      is_reg(rd_addr, REG_ACQ_TIMEOUT): rd_misc = {16'd0, acq_timeout_r};
+      is_reg(rd_addr, REG_LATE_START): rd_misc = {16'd0, i_late_start_count};
+      is_reg(rd_addr, REG_LATE_START_ENABLE): rd_misc = 32'(late_start_enable_r);
+      is_lane(rd_addr): rd_misc = 32'(i_lane_state[rd_lane]);
+      is_sticky(rd_addr): rd_misc = sticky_words[rd_sticky];
+      is_zone_count(rd_addr): rd_misc = i_zone_count[rd_zone_ch];
+      default: rd_misc = '0;
     endcase
   end
 

@@ -158,6 +158,8 @@ module bcy_top
   logic        [            7:0]                     fault_count;
   logic        [           15:0]                     ttl_late_count;
   logic        [           15:0]                     acquire_timeout;
+  logic                                              late_start_enable;
+  logic        [           15:0]                     late_start_count;
 
   // abort
   logic                                              abort_req_reg;
@@ -229,10 +231,12 @@ module bcy_top
       .i_seq_irq          (seq_irq),
       .i_seq_late_count   (seq_late_count),
       .i_ttl_late_count   (ttl_late_count),
+      .i_late_start_count (late_start_count),
       .o_zone_cfg         (zone_cfg),
       .o_ttl_cfg          (ttl_cfg),
       .o_abort_enable     (abort_enable),
       .o_acquire_timeout  (acquire_timeout),
+      .o_late_start_enable(late_start_enable),
       .o_abort_req        (abort_req_reg),
       .o_abort_clear_req  (abort_clear_req),
       .i_abort            (abort),
@@ -263,38 +267,38 @@ module bcy_top
   // ==========================================================================
 
   bcy_seq u_seq (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .o_time          (frame_time),
-      .i_tbl_wr        (tbl_wr),
-      .i_run           (seq_run),
-      .i_start_pc      (seq_start_pc),
-      .i_halt          (seq_halt),
-      .o_halted        (seq_halted),
-      .i_tick_load     (tick_load),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_time           (frame_time),
+      .i_tbl_wr         (tbl_wr),
+      .i_run            (seq_run),
+      .i_start_pc       (seq_start_pc),
+      .i_halt           (seq_halt),
+      .o_halted         (seq_halted),
+      .i_tick_load      (tick_load),
       .i_tick_load_value(tick_load_value),
-      .o_pc            (seq_pc),
-      .o_irq           (seq_irq),
-      .o_late_count    (seq_late_count),
-      .i_trigger       (i_trigger),
-      .o_lane_cmd_valid(lane_cmd_valid),
-      .o_lane_cmd      (lane_cmd),
-      .i_lane_cmd_ready(lane_cmd_ready),
-      .o_win_cmd_valid (win_cmd_valid),
-      .o_win_cmd       (win_cmd),
-      .i_win_cmd_ready (win_cmd_ready),
-      .o_ttl_evt_valid (ttl_evt_valid),
-      .o_ttl_evt       (ttl_evt),
-      .i_ttl_evt_ready (ttl_evt_ready),
-      .o_pend_valid    (pend_valid),
-      .o_pend_channel  (pend_channel),
-      .o_pend_window   (pend_window),
-      .i_results       (results),
-      .o_abort_req     (abort_req_seq),
-      .i_abort         (abort),
-      .o_fault_valid   (fault_valid[FSRC_SEQ]),
-      .o_fault         (fault[FSRC_SEQ]),
-      .i_fault_ready   (fault_ready[FSRC_SEQ])
+      .o_pc             (seq_pc),
+      .o_irq            (seq_irq),
+      .o_late_count     (seq_late_count),
+      .i_trigger        (i_trigger),
+      .o_lane_cmd_valid (lane_cmd_valid),
+      .o_lane_cmd       (lane_cmd),
+      .i_lane_cmd_ready (lane_cmd_ready),
+      .o_win_cmd_valid  (win_cmd_valid),
+      .o_win_cmd        (win_cmd),
+      .i_win_cmd_ready  (win_cmd_ready),
+      .o_ttl_evt_valid  (ttl_evt_valid),
+      .o_ttl_evt        (ttl_evt),
+      .i_ttl_evt_ready  (ttl_evt_ready),
+      .o_pend_valid     (pend_valid),
+      .o_pend_channel   (pend_channel),
+      .o_pend_window    (pend_window),
+      .i_results        (results),
+      .o_abort_req      (abort_req_seq),
+      .i_abort          (abort),
+      .o_fault_valid    (fault_valid[FSRC_SEQ]),
+      .o_fault          (fault[FSRC_SEQ]),
+      .i_fault_ready    (fault_ready[FSRC_SEQ])
   );
 
   // ==========================================================================
@@ -315,6 +319,8 @@ module bcy_top
       .i_pend_valid       (pend_valid),
       .i_pend_channel     (pend_channel),
       .i_pend_window      (pend_window),
+      .i_late_start_enable(late_start_enable),
+      .o_late_start_count (late_start_count),
       .i_results          (results),
       .i_bcast_valid      (bcast_valid),
       .i_bcast            (bcast),
