@@ -77,7 +77,9 @@ which tool runs each step.
 - Lane state machines for linear, approach, junction-pass, exit, split and
   merge primitives, armed starts on a readout decision, atomic grants with
   oldest-first arbitration, the convoy rule, deadlock detection and an
-  acquire timeout.
+  acquire timeout. Descriptors are read oldest request first, with a bound
+  on when each of several lanes is ready, and late lane starts are counted
+  and can post a fault.
 - Two-tap pre-emphasis, gain and offset, round to nearest, window and step
   clamps with sticky flags, counts and one fault per rise of a sticky flag,
   and an abort ramp to safe
@@ -145,12 +147,6 @@ The implementation figures and their limits are detailed in syn/README.rst.
 - A gate delay lowered between two back-to-back windows leaves the newer
   window's first intervals blind, and each is closed with a count of zero,
   which moves its SPRT towards DARK. No test covers it.
-- Section 8.1 gives the staging time of one lane alone. Eight lanes staging
-  for one sample point read their descriptors one lane at a time, so the
-  last can miss that sample point, and no bound is specified.
-- The end of a bank reference is not specified for a lane frozen by an
-  abort, nor for an arm dropped at the sample point at which a swap waits
-  for it.
 - `CTRL.ABORT_CLEAR` accepted in the first cycle of an abort whose ramp
   already shows done ends the abort after one cycle, which the
   specification does not describe. bcy_readout_chan tolerates it.
