@@ -343,9 +343,9 @@ module bcy_junction
   localparam int unsigned LATE_COUNT_W = 16;
   localparam int unsigned LATE_SUM_W = $clog2(N_LANES + 1);
 
-  logic [   N_LANES-1:0] late_start_r;
+  logic [     N_LANES-1:0] late_start_r;
   logic [  LATE_SUM_W-1:0] late_sum;
-  logic [LATE_COUNT_W:0] late_total;
+  logic [  LATE_COUNT_W:0] late_total;
   logic [LATE_COUNT_W-1:0] late_count_r;
 
   always_ff @(posedge i_clk) begin

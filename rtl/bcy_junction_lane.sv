@@ -236,7 +236,8 @@ module bcy_junction_lane
 
   // A start is late when its timestamp was already due one frame before the
   // next sample point. The stamp plus one frame is formed in two halves, and
-  // the carry out of the top keeps a stamp near the end of time from wrapping.
+  // the carry out of the top half keeps a stamp in the last frame before
+  // 2^64 from wrapping.
   logic [  HALF_W:0] late_lo_r;
   logic [  HALF_W:0] late_hi_r;
   logic [HALF_W-1:0] late_lo_pass_r;
