@@ -334,10 +334,10 @@ and a group copy only the words addressed to its group.
      - Placed in
      - Drives
    * - Bus register
-     - bcy_regs_dma (``tbl_wr_r``)
+     - bcy_regs_dma_rd (``tbl_wr_r``)
      - The output stage
    * - Output stage
-     - bcy_regs_dma (``u_bus_out``), where the bus leaves bcy_regs
+     - bcy_regs_dma_rd (``u_bus_out``), where the bus leaves bcy_regs
      - The five entry stages
    * - Entry stage
      - bcy_seq_fetch, bcy_junction_fetch, bcy_traj, bcy_horner, bcy_post

@@ -7,6 +7,7 @@ rtl/bcy_fifo.sv
 rtl/bcy_lane_fault.sv
 rtl/bcy_tbl_stage.sv
 rtl/bcy_regs_axil.sv
+rtl/bcy_regs_dma_rd.sv
 rtl/bcy_regs_dma.sv
 rtl/bcy_regs_shadow.sv
 rtl/bcy_regs.sv

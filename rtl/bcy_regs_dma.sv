@@ -1,5 +1,5 @@
 // ============================================================================
-// bcy_regs_dma.sv : DMA descriptor queue, read master and bank pointer
+// bcy_regs_dma.sv : DMA descriptor queue, bank pointer and swaps
 // ============================================================================
 
 module bcy_regs_dma
@@ -64,17 +64,7 @@ module bcy_regs_dma
   localparam int unsigned DEPTH = 4;
   localparam int unsigned PTR_W = 2;
   localparam int unsigned Q_COUNT_W = 3;
-  localparam int unsigned PAGE_LSB = 12;
-  localparam int unsigned PAGE_W = 64 - PAGE_LSB;
-  localparam int unsigned PAGE_HALF = PAGE_W / 2;
-  localparam int unsigned OFF_W = PAGE_LSB - BEAT_LSB;
-  localparam int unsigned MAX_BEATS = 16;
-  localparam int unsigned MAX_BURSTS = 4;
-  localparam int unsigned BURST_W = 5;
   localparam int unsigned STAT_W = 8;
-
-  localparam logic [2:0] AXSIZE_32B = 3'd5;
-  localparam logic [1:0] AXBURST_INCR = 2'b01;
 
   // ==========================================================================
   // Descriptor queue
@@ -175,7 +165,7 @@ module bcy_regs_dma
   logic                     fault_slot;
 
   logic                     start_load;
-  logic                     load_failed_r;
+  logic                     load_failed;
   logic                     load_drained;
   logic                     wr_in_flight;
   logic                     refused;
@@ -266,7 +256,7 @@ module bcy_regs_dma
 
       HEAD_LOAD: begin
         if (load_drained && !wr_in_flight) begin
-          if (load_failed_r) begin
+          if (load_failed) begin
             if (fault_slot) begin
               fault_valid_nxt = 1'b1;
               fault_nxt       = '{code: FLT_DMA_ERROR, index: 8'(head_table)};
@@ -334,212 +324,50 @@ module bcy_regs_dma
   assign o_fault       = fault_r;
 
   // ==========================================================================
-  // Burst generator
+  // Read master
   // ==========================================================================
 
-  // One burst is computed per pass. Crossing into the next 4 KB page takes
-  // two more cycles, one per half of the 52-bit page increment.
-  typedef enum logic [1:0] {
-    GEN_IDLE,
-    GEN_CALC,
-    GEN_PAGE_LO,
-    GEN_PAGE_HI
-  } gen_state_e;
+  logic   rd_idle;
+  logic   bus_valid;
+  table_e bus_table;
+  logic   bus_bank;
 
-  gen_state_e               gen_state_r;
-  logic       [ PAGE_W-1:0] page_r;
-  logic       [  OFF_W-1:0] off_r;
-  logic                     page_carry_r;
-  logic       [  LEN_W-1:0] remain_r;
-  logic       [        2:0] outstanding_r;
-  logic                     ar_valid_r;
-  logic       [       63:0] ar_addr_r;
-  logic       [        3:0] ar_len_r;
-  logic                     ar_take;
-  logic                     r_take;
-  logic                     burst_end;
-  logic                     issue;
-  logic       [BURST_W-1:0] room;
-  logic       [BURST_W-1:0] take_max;
-  logic       [BURST_W-1:0] burst_beats;
-  logic       [    OFF_W:0] off_sum;
-
-  assign ar_take   = ar_valid_r && i_m_arready;
-  assign r_take    = i_m_rvalid && o_m_rready;
-  assign burst_end = r_take && i_m_rlast;
-
-  // Beats left in the page, capped at one burst
-  always_comb begin
-    if (off_r >= OFF_W'(128 - MAX_BEATS)) begin
-      room = BURST_W'(8'd128 - {1'b0, off_r});
-    end else begin
-      room = BURST_W'(MAX_BEATS);
-    end
-    if (remain_r < LEN_W'(MAX_BEATS)) begin
-      take_max = BURST_W'(remain_r);
-    end else begin
-      take_max = BURST_W'(MAX_BEATS);
-    end
-    burst_beats = (take_max < room) ? take_max : room;
-  end
-
-  assign off_sum = {1'b0, off_r} + (OFF_W + 1)'(burst_beats);
-  assign issue   = (gen_state_r == GEN_CALC) && !load_failed_r && (remain_r != '0) &&
-                   !ar_valid_r && (outstanding_r < 3'(MAX_BURSTS));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gen_state_r <= GEN_IDLE;
-    end else begin
-      unique case (gen_state_r)
-        GEN_IDLE: begin
-          if (start_load) begin
-            gen_state_r <= GEN_CALC;
-          end
-        end
-        GEN_CALC: begin
-          if (load_failed_r || (remain_r == '0)) begin
-            gen_state_r <= GEN_IDLE;
-          end else if (issue && off_sum[OFF_W]) begin
-            gen_state_r <= GEN_PAGE_LO;
-          end
-        end
-        GEN_PAGE_LO: begin
-          gen_state_r <= GEN_PAGE_HI;
-        end
-        GEN_PAGE_HI: begin
-          gen_state_r <= GEN_CALC;
-        end
-        default: begin
-          gen_state_r <= GEN_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start_load) begin
-      page_r   <= head_addr[63-BEAT_LSB:OFF_W];
-      off_r    <= head_addr[OFF_W-1:0];
-      remain_r <= head_length;
-    end else begin
-      if (issue) begin
-        off_r    <= off_sum[OFF_W-1:0];
-        remain_r <= remain_r - LEN_W'(burst_beats);
-      end
-      if (gen_state_r == GEN_PAGE_LO) begin
-        {page_carry_r, page_r[PAGE_HALF-1:0]} <= {1'b0, page_r[PAGE_HALF-1:0]} +
-                                                 (PAGE_HALF + 1)'(1);
-      end
-      if (gen_state_r == GEN_PAGE_HI) begin
-        page_r[PAGE_W-1:PAGE_HALF] <= page_r[PAGE_W-1:PAGE_HALF] +
-                                      (PAGE_W - PAGE_HALF)'(page_carry_r);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Read address channel
-  // ==========================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_valid_r    <= 1'b0;
-      outstanding_r <= '0;
-    end else begin
-      if (issue) begin
-        ar_valid_r <= 1'b1;
-      end else if (i_m_arready) begin
-        ar_valid_r <= 1'b0;
-      end
-      outstanding_r <= outstanding_r + 3'(ar_take) - 3'(burst_end);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ar_addr_r <= '0;
-      ar_len_r  <= '0;
-    end else if (issue) begin
-      ar_addr_r <= {page_r, off_r, BEAT_LSB'(0)};
-      ar_len_r  <= 4'(burst_beats - BURST_W'(1));
-    end
-  end
-
-  assign o_m_arvalid = ar_valid_r;
-  assign o_m_araddr = ar_addr_r;
-  assign o_m_arlen = {4'd0, ar_len_r};
-  assign o_m_arsize = AXSIZE_32B;
-  assign o_m_arburst = AXBURST_INCR;
-  assign o_m_arid = '0;
-  assign o_m_arcache = '0;
-  assign o_m_arprot = '0;
-
-  // The table write bus has no backpressure, so every beat is taken
-  assign o_m_rready = i_rst_n;
-
-  assign load_drained = (head_state_r == HEAD_LOAD) && (gen_state_r == GEN_IDLE) &&
-                        !ar_valid_r && (outstanding_r == '0);
-
-  // ==========================================================================
-  // Read data to the table write bus
-  // ==========================================================================
-
-  logic    [TBL_ADDR_W-1:0] wr_addr_r;
-  logic                     beat_ok;
-  logic                     beat_error;
-  tbl_wr_t                  tbl_wr_r;
-
-  // Bit 0 of a response only tells EXOKAY from OKAY and DECERR from SLVERR
-  logic                     unused_rresp;
-  assign unused_rresp = i_m_rresp[0];
-
-  assign beat_error = r_take && (head_state_r == HEAD_LOAD) && i_m_rresp[1];
-  assign beat_ok    = r_take && (head_state_r == HEAD_LOAD) && !i_m_rresp[1] && !load_failed_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_failed_r <= 1'b0;
-    end else if (start_load) begin
-      load_failed_r <= 1'b0;
-    end else if (beat_error) begin
-      load_failed_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start_load) begin
-      wr_addr_r <= head_first;
-    end else if (beat_ok) begin
-      wr_addr_r <= wr_addr_r + TBL_ADDR_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tbl_wr_r.valid <= 1'b0;
-    end else begin
-      tbl_wr_r.valid <= beat_ok;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (beat_ok) begin
-      tbl_wr_r.table_id <= head_table;
-      tbl_wr_r.bank     <= head_bank;
-      tbl_wr_r.addr     <= wr_addr_r;
-      tbl_wr_r.data     <= i_m_rdata;
-    end
-  end
-
-  // Output stage where the bus leaves the register unit
-  bcy_tbl_stage u_bus_out (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_tbl_wr(tbl_wr_r),
-      .i_take  (1'b1),
-      .o_tbl_wr(o_tbl_wr)
+  bcy_regs_dma_rd #(
+      .LEN_W(LEN_W)
+  ) u_rd (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (start_load),
+      .i_loading  (head_state_r == HEAD_LOAD),
+      .i_addr     (head_addr),
+      .i_length   (head_length),
+      .i_table    (head_table),
+      .i_bank     (head_bank),
+      .i_first    (head_first),
+      .o_idle     (rd_idle),
+      .o_failed   (load_failed),
+      .o_m_arvalid(o_m_arvalid),
+      .i_m_arready(i_m_arready),
+      .o_m_araddr (o_m_araddr),
+      .o_m_arlen  (o_m_arlen),
+      .o_m_arsize (o_m_arsize),
+      .o_m_arburst(o_m_arburst),
+      .o_m_arid   (o_m_arid),
+      .o_m_arcache(o_m_arcache),
+      .o_m_arprot (o_m_arprot),
+      .i_m_rvalid (i_m_rvalid),
+      .o_m_rready (o_m_rready),
+      .i_m_rdata  (i_m_rdata),
+      .i_m_rresp  (i_m_rresp),
+      .i_m_rlast  (i_m_rlast),
+      .i_m_rid    (i_m_rid),
+      .o_bus_valid(bus_valid),
+      .o_bus_table(bus_table),
+      .o_bus_bank (bus_bank),
+      .o_tbl_wr   (o_tbl_wr)
   );
+
+  assign load_drained = (head_state_r == HEAD_LOAD) && rd_idle;
 
   // ==========================================================================
   // Writes in flight
@@ -553,64 +381,17 @@ module bcy_regs_dma
     if (!i_rst_n) begin
       flight_r <= '0;
     end else begin
-      flight_r <= {flight_r[TBL_WR_STAGES-2:0], tbl_wr_r.valid};
+      flight_r <= {flight_r[TBL_WR_STAGES-2:0], bus_valid};
     end
   end
 
-  assign wr_in_flight = tbl_wr_r.valid || (flight_r != '0);
+  assign wr_in_flight = bus_valid || (flight_r != '0);
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  property p_ar_held;
-    @(posedge i_clk) i_rst_n && o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(
-        o_m_araddr
-    ) && $stable(
-        o_m_arlen
-    );
-  endproperty
-  a_ar_held :
-  assert property (p_ar_held);
-
-  property p_arlen_max;
-    @(posedge i_clk) i_rst_n && o_m_arvalid |-> (o_m_arlen < 8'(MAX_BEATS));
-  endproperty
-  a_arlen_max :
-  assert property (p_arlen_max);
-
-  property p_no_4k_cross;
-    @(posedge i_clk) i_rst_n && o_m_arvalid |->
-      ({1'b0, o_m_araddr[PAGE_LSB-1:BEAT_LSB]} + (OFF_W + 1)'(o_m_arlen[3:0])) < (OFF_W + 1)'(128);
-  endproperty
-  a_no_4k_cross :
-  assert property (p_no_4k_cross);
-
-  property p_ar_aligned;
-    @(posedge i_clk) i_rst_n && o_m_arvalid |-> (o_m_araddr[BEAT_LSB-1:0] == '0);
-  endproperty
-  a_ar_aligned :
-  assert property (p_ar_aligned);
-
-  property p_outstanding_max;
-    @(posedge i_clk) i_rst_n |-> (outstanding_r <= 3'(MAX_BURSTS));
-  endproperty
-  a_outstanding_max :
-  assert property (p_outstanding_max);
-
-  property p_no_stray_beat;
-    @(posedge i_clk) i_rst_n && i_m_rvalid |-> (outstanding_r != '0);
-  endproperty
-  a_no_stray_beat :
-  assert property (p_no_stray_beat);
-
-  property p_rid_zero;
-    @(posedge i_clk) i_rst_n && i_m_rvalid |-> (i_m_rid == '0);
-  endproperty
-  a_rid_zero :
-  assert property (p_rid_zero);
-
   property p_queue_bound;
     @(posedge i_clk) i_rst_n |-> (q_count_r <= Q_COUNT_W'(DEPTH));
   endproperty
@@ -678,9 +459,9 @@ module bcy_regs_dma
     flight_bank[TBL_WR_STAGES:1]   <= flight_bank[TBL_WR_STAGES-1:0];
   end
 
-  assign flight_banked[0] = (tbl_wr_r.table_id != TBL_IMEM);
-  assign flight_bank[0]   = tbl_wr_r.bank;
-  assign flight_valid     = {flight_r, tbl_wr_r.valid};
+  assign flight_banked[0] = (bus_table != TBL_IMEM);
+  assign flight_bank[0]   = bus_bank;
+  assign flight_valid     = {flight_r, bus_valid};
 
   // Every write in flight goes to the fill bank, which no lane references
   for (genvar k = 0; k <= TBL_WR_STAGES; k++) begin : g_flight
@@ -704,11 +485,6 @@ module bcy_regs_dma
   a_flight_follows_bus :
   assert property (p_flight_follows_bus);
 
-  property p_quiet_in_reset;
-    @(posedge i_clk) !i_rst_n |=> !o_m_arvalid && !o_tbl_wr.valid;
-  endproperty
-  a_quiet_in_reset :
-  assert property (p_quiet_in_reset);
 `endif
 
 endmodule

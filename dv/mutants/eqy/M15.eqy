@@ -6,14 +6,14 @@
 # line changed, written under build/ and checked to differ before reading.
 
 [gold]
-read_slang -D SYNTHESIS --top bcy_regs_dma rtl/bcy_pkg.sv rtl/bcy_regs_dma.sv
-prep -top bcy_regs_dma
+read_slang -D SYNTHESIS --top bcy_regs_dma_rd rtl/bcy_pkg.sv rtl/bcy_tbl_stage.sv rtl/bcy_regs_dma_rd.sv
+prep -top bcy_regs_dma_rd
 
 [gate]
-!mkdir -p build/survivors/eqy && sed "s/(remain_r < LEN_W'(MAX_BEATS))/(remain_r <= LEN_W'(MAX_BEATS))/" rtl/bcy_regs_dma.sv > build/survivors/eqy/M15_bcy_regs_dma.sv
-!grep -q "if (remain_r <= LEN_W'(MAX_BEATS)) begin" build/survivors/eqy/M15_bcy_regs_dma.sv
-read_slang -D SYNTHESIS --top bcy_regs_dma rtl/bcy_pkg.sv build/survivors/eqy/M15_bcy_regs_dma.sv
-prep -top bcy_regs_dma
+!mkdir -p build/survivors/eqy && sed "s/(remain_r < LEN_W'(MAX_BEATS))/(remain_r <= LEN_W'(MAX_BEATS))/" rtl/bcy_regs_dma_rd.sv > build/survivors/eqy/M15_bcy_regs_dma_rd.sv
+!grep -q "if (remain_r <= LEN_W'(MAX_BEATS)) begin" build/survivors/eqy/M15_bcy_regs_dma_rd.sv
+read_slang -D SYNTHESIS --top bcy_regs_dma_rd rtl/bcy_pkg.sv rtl/bcy_tbl_stage.sv build/survivors/eqy/M15_bcy_regs_dma_rd.sv
+prep -top bcy_regs_dma_rd
 
 [strategy sat]
 use sat
