@@ -6,10 +6,12 @@ rtl/bcy_sync.sv
 rtl/bcy_fifo.sv
 rtl/bcy_lane_fault.sv
 rtl/bcy_tbl_stage.sv
+rtl/bcy_regs_pkg.sv
 rtl/bcy_regs_axil.sv
 rtl/bcy_regs_dma_rd.sv
 rtl/bcy_regs_dma.sv
 rtl/bcy_regs_shadow.sv
+rtl/bcy_regs_read.sv
 rtl/bcy_regs.sv
 rtl/bcy_seq_timebase.sv
 rtl/bcy_seq_fetch.sv

@@ -4,6 +4,7 @@
 
 module bcy_regs
   import bcy_pkg::*;
+  import bcy_regs_pkg::*;
 (
     input logic        i_clk,
     input logic        i_rst_n,
@@ -108,109 +109,6 @@ module bcy_regs
     input  logic   i_fault_ready
 );
 
-  localparam int unsigned WORD_LSB = 2;
-  localparam int unsigned LEN_W = 14;
-  localparam int unsigned DMA_ADDR_LSB = 5;
-  localparam int unsigned WMARK_W = 8;
-  localparam int unsigned STICKY_W = 32;
-  localparam int unsigned N_STICKY = N_ELEC / STICKY_W;
-  localparam int unsigned STICKY_SEL_W = 3;
-
-  // Channel field of the zone window
-  localparam int unsigned ZONE_CH_LSB = 6;
-  localparam int unsigned ZONE_SPAN_LSB = ZONE_CH_LSB + DET_W;
-
-  // CTRL bits
-  localparam int unsigned CTRL_RUN = 0;
-  localparam int unsigned CTRL_HALT = 1;
-  localparam int unsigned CTRL_ABORT = 2;
-  localparam int unsigned CTRL_ABORT_CLEAR = 3;
-  localparam int unsigned CTRL_COMMIT = 4;
-  localparam int unsigned CTRL_CLAMP_CLEAR = 5;
-  localparam int unsigned CTRL_TICK_LOAD = 6;
-
-  // IRQ_STATUS bits, 0 and 1 levels and the rest sticky
-  localparam int unsigned IRQ_FAULT = 0;
-  localparam int unsigned IRQ_RESULT = 1;
-  localparam int unsigned IRQ_HALTED = 2;
-  localparam int unsigned IRQ_DMA_DONE = 3;
-  localparam int unsigned IRQ_SWAP = 4;
-  localparam int unsigned IRQ_ABORT_DONE = 5;
-  localparam int unsigned IRQ_SEQ = 6;
-  localparam int unsigned N_IRQ = 7;
-  localparam int unsigned IRQ_STICKY_LSB = 2;
-
-  // Registers below 0x100, read-only and write-only ones included
-  localparam int unsigned N_MISC = 28;
-  localparam logic [N_MISC-1:0][REG_ADDR_W-1:0] MISC_REGS = {
-    REG_ID,
-    REG_CTRL,
-    REG_STATUS,
-    REG_IRQ_STATUS,
-    REG_IRQ_ENABLE,
-    REG_SEQ_START,
-    REG_SEQ_PC,
-    REG_TICK_LO,
-    REG_TICK_HI,
-    REG_TICK_LOAD_LO,
-    REG_TICK_LOAD_HI,
-    REG_DMA_ADDR_LO,
-    REG_DMA_ADDR_HI,
-    REG_DMA_LENGTH,
-    REG_DMA_DEST,
-    REG_DMA_PUSH,
-    REG_DMA_STATUS,
-    REG_FAULT_POP,
-    REG_FAULT_INFO,
-    REG_RESULT_POP,
-    REG_RESULT_INFO,
-    REG_ABORT_ENABLE,
-    REG_CLAMP_COUNT,
-    REG_LATE_COUNT,
-    REG_RESULT_WMARK,
-    REG_ACQ_TIMEOUT,
-    REG_LATE_START,
-    REG_LATE_START_ENABLE
-  };
-
-  localparam logic [REG_ADDR_W-1:0] REG_LANE_END = REG_LANE_STATE + 16'(4 * N_LANES);
-  localparam logic [REG_ADDR_W-1:0] REG_STICKY_END = REG_CLAMP_STICKY + 16'(4 * N_STICKY);
-
-  // ==========================================================================
-  // Address decode
-  // ==========================================================================
-
-  // Each decoder looks at part of the address only
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic is_reg(logic [REG_ADDR_W-1:0] addr, logic [REG_ADDR_W-1:0] reg_addr);
-    return addr[REG_ADDR_W-1:WORD_LSB] == reg_addr[REG_ADDR_W-1:WORD_LSB];
-  endfunction
-
-  function automatic logic is_lane(logic [REG_ADDR_W-1:0] addr);
-    return (addr[REG_ADDR_W-1:WORD_LSB] >= REG_LANE_STATE[REG_ADDR_W-1:WORD_LSB]) &&
-           (addr[REG_ADDR_W-1:WORD_LSB] < REG_LANE_END[REG_ADDR_W-1:WORD_LSB]);
-  endfunction
-
-  function automatic logic is_sticky(logic [REG_ADDR_W-1:0] addr);
-    return (addr[REG_ADDR_W-1:WORD_LSB] >= REG_CLAMP_STICKY[REG_ADDR_W-1:WORD_LSB]) &&
-           (addr[REG_ADDR_W-1:WORD_LSB] < REG_STICKY_END[REG_ADDR_W-1:WORD_LSB]);
-  endfunction
-
-  function automatic logic is_zone_count(logic [REG_ADDR_W-1:0] addr);
-    return (addr[REG_ADDR_W-1:ZONE_SPAN_LSB] == REG_ZONE_COUNT[REG_ADDR_W-1:ZONE_SPAN_LSB]) &&
-           (addr[ZONE_CH_LSB-1:WORD_LSB] == REG_ZONE_COUNT[ZONE_CH_LSB-1:WORD_LSB]);
-  endfunction
-
-  function automatic logic is_misc(logic [REG_ADDR_W-1:0] addr);
-    logic hit;
-    hit = is_lane(addr) || is_sticky(addr) || is_zone_count(addr);
-    for (int r = 0; r < N_MISC; r++) begin
-      hit = hit || is_reg(addr, MISC_REGS[r]);
-    end
-    return hit;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ==========================================================================
   // AXI4-Lite slave
   // ==========================================================================
@@ -297,7 +195,7 @@ module bcy_regs
   // ==========================================================================
 
   logic   [          63:0] dma_addr_r;
-  logic   [     LEN_W-1:0] dma_length_r;
+  logic   [ DMA_LEN_W-1:0] dma_length_r;
   table_e                  dma_table_r;
   logic                    dma_bank_r;
   logic   [TBL_ADDR_W-1:0] dma_first_r;
@@ -313,7 +211,7 @@ module bcy_regs
   assign dma_push = wr_valid && is_reg(wr_addr, REG_DMA_PUSH) && !dma_full;
 
   bcy_regs_dma #(
-      .LEN_W(LEN_W)
+      .LEN_W(DMA_LEN_W)
   ) u_dma (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -412,7 +310,7 @@ module bcy_regs
         dma_addr_r[63:32] <= wr_data;
       end
       if (is_reg(wr_addr, REG_DMA_LENGTH)) begin
-        dma_length_r <= wr_data[LEN_W-1:0];
+        dma_length_r <= wr_data[DMA_LEN_W-1:0];
       end
       if (is_reg(wr_addr, REG_DMA_DEST)) begin
         dma_table_r <= table_e'(wr_data[2:0]);
@@ -422,8 +320,8 @@ module bcy_regs
     end
   end
 
-  assign o_seq_start_pc    = seq_start_r;
-  assign o_acquire_timeout = acq_timeout_r;
+  assign o_seq_start_pc      = seq_start_r;
+  assign o_acquire_timeout   = acq_timeout_r;
   assign o_late_start_enable = late_start_enable_r;
 
   // Tick load value
@@ -553,128 +451,70 @@ module bcy_regs
   // Register reads
   // ==========================================================================
 
-  // The read is sampled in the cycle after the address handshake and
-  // registered once, then ORed with the shadow word.
-  logic [         LANE_W-1:0]       rd_lane;
-  logic [   STICKY_SEL_W-1:0]       rd_sticky;
-  logic [          DET_W-1:0]       rd_zone_ch;
-  logic [2**STICKY_SEL_W-1:0][31:0] sticky_words;
-  logic [               31:0]       status_word;
-  logic [               31:0]       dma_dest_word;
-  logic [               31:0]       dma_status_word;
-  logic [               31:0]       fault_word;
-  logic [               31:0]       result_word;
-  logic [               31:0]       rd_misc;
-  logic [               31:0]       rd_misc_r;
-  logic                             rd_hit_r;
-  logic [               31:0]       tick_hi_r;
-  logic                             fault_pop_r;
-  logic                             result_pop_r;
+  logic [31:0] read_data;
+  logic        read_hit;
 
-  assign rd_lane = rd_addr[WORD_LSB+:LANE_W];
-  assign rd_sticky = rd_addr[WORD_LSB+:STICKY_SEL_W];
-  assign rd_zone_ch = rd_addr[ZONE_SPAN_LSB-1:ZONE_CH_LSB];
-  assign sticky_words = {{((2 ** STICKY_SEL_W - N_STICKY) * STICKY_W) {1'b0}}, i_clamp_sticky};
+  bcy_regs_read u_read (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_tick             (i_time.tick),
+      .i_rd_valid         (rd_valid),
+      .i_rd_addr          (rd_addr),
+      .o_rd_data          (read_data),
+      .o_rd_hit           (read_hit),
+      .i_irq_status       (irq_status),
+      .i_irq_enable       (irq_enable_r),
+      .i_seq_start        (seq_start_r),
+      .i_tick_load_value  (tick_load_value_r),
+      .i_dma_addr         (dma_addr_r),
+      .i_dma_length       (dma_length_r),
+      .i_dma_table        (dma_table_r),
+      .i_dma_bank         (dma_bank_r),
+      .i_dma_first        (dma_first_r),
+      .i_wmark            (wmark_r),
+      .i_acquire_timeout  (acq_timeout_r),
+      .i_late_start_enable(late_start_enable_r),
+      .i_commit_pending   (commit_pending),
+      .i_bank             (o_bank),
+      .i_cal_valid        (o_cal_valid),
+      .i_abort            (i_abort),
+      .i_abort_done       (i_abort_done),
+      .i_seq_halted       (i_seq_halted),
+      .i_seq_pc           (i_seq_pc),
+      .i_dma_count        (dma_count),
+      .i_dma_busy         (dma_busy),
+      .i_dma_discard      (dma_discard),
+      .i_dma_done_count   (dma_done_count),
+      .i_dma_fail_count   (dma_fail_count),
+      .o_fault_pop        (o_fault_pop),
+      .i_fault_head_valid (i_fault_head_valid),
+      .i_fault_head       (i_fault_head),
+      .i_fault_drops      (i_fault_drops),
+      .i_fault_count      (i_fault_count),
+      .o_result_pop       (o_result_pop),
+      .i_result_head_valid(i_result_head_valid),
+      .i_result_head      (i_result_head),
+      .i_result_count     (i_result_count),
+      .i_result_drops     (i_result_drops),
+      .i_seq_late_count   (i_seq_late_count),
+      .i_ttl_late_count   (i_ttl_late_count),
+      .i_late_start_count (i_late_start_count),
+      .i_clamp_sticky     (i_clamp_sticky),
+      .i_clamp_count      (i_clamp_count),
+      .i_lane_state       (i_lane_state),
+      .i_zone_count       (i_zone_count)
+  );
 
-  assign status_word = {
-    24'd0,
-    commit_pending,
-    dma_busy,
-    o_bank,
-    o_cal_valid,
-    i_abort_done,
-    i_abort,
-    i_seq_halted,
-    !i_seq_halted
-  };
-
-  assign dma_dest_word = {3'd0, dma_first_r, 11'd0, dma_bank_r, 1'b0, dma_table_r};
-
-  assign dma_status_word = {
-    8'd0, dma_fail_count, dma_done_count, 2'd0, dma_discard, dma_busy, 1'b0, dma_count
-  };
-
-  always_comb begin
-    fault_word = '0;
-    if (i_fault_head_valid) begin
-      fault_word = {1'b1, 2'd0, i_fault_head.code, i_fault_head.index, i_fault_head.frame};
-    end
-  end
-
-  always_comb begin
-    result_word = '0;
-    if (i_result_head_valid) begin
-      result_word = {
-        1'b1, 2'd0, i_result_head.channel, 5'd0, i_result_head.result, 8'd0, i_result_head.window
-      };
-    end
-  end
-
-  // The fault queue count and the dropped-result count have no input port
-  // yet and read as zero.
-  always_comb begin
-    rd_misc = '0;
-    case (1'b1)
-      is_reg(rd_addr, REG_ID): rd_misc = ID_VALUE;
-      is_reg(rd_addr, REG_STATUS): rd_misc = status_word;
-      is_reg(rd_addr, REG_IRQ_STATUS): rd_misc = 32'(irq_status);
-      is_reg(rd_addr, REG_IRQ_ENABLE): rd_misc = 32'(irq_enable_r);
-      is_reg(rd_addr, REG_SEQ_START): rd_misc = 32'(seq_start_r);
-      is_reg(rd_addr, REG_SEQ_PC): rd_misc = 32'(i_seq_pc);
-      is_reg(rd_addr, REG_TICK_LO): rd_misc = i_time.tick[31:0];
-      is_reg(rd_addr, REG_TICK_HI): rd_misc = tick_hi_r;
-      is_reg(rd_addr, REG_TICK_LOAD_LO): rd_misc = tick_load_value_r[31:0];
-      is_reg(rd_addr, REG_TICK_LOAD_HI): rd_misc = tick_load_value_r[63:32];
-      is_reg(rd_addr, REG_DMA_ADDR_LO): rd_misc = dma_addr_r[31:0];
-      is_reg(rd_addr, REG_DMA_ADDR_HI): rd_misc = dma_addr_r[63:32];
-      is_reg(rd_addr, REG_DMA_LENGTH): rd_misc = 32'(dma_length_r);
-      is_reg(rd_addr, REG_DMA_DEST): rd_misc = dma_dest_word;
-      is_reg(rd_addr, REG_DMA_STATUS): rd_misc = dma_status_word;
-      is_reg(rd_addr, REG_FAULT_POP): rd_misc = fault_word;
-      is_reg(rd_addr, REG_FAULT_INFO): rd_misc = {8'd0, i_fault_count, i_fault_drops};
-      is_reg(rd_addr, REG_RESULT_POP): rd_misc = result_word;
-      is_reg(rd_addr, REG_RESULT_INFO): rd_misc = {8'd0, i_result_drops, 8'd0, i_result_count};
-      is_reg(rd_addr, REG_CLAMP_COUNT): rd_misc = {16'd0, i_clamp_count};
-      is_reg(rd_addr, REG_LATE_COUNT): rd_misc = {i_ttl_late_count, i_seq_late_count};
-      is_reg(rd_addr, REG_RESULT_WMARK): rd_misc = 32'(wmark_r);
-      is_reg(rd_addr, REG_ACQ_TIMEOUT): rd_misc = {16'd0, acq_timeout_r};
-      is_reg(rd_addr, REG_LATE_START): rd_misc = {16'd0, i_late_start_count};
-      is_reg(rd_addr, REG_LATE_START_ENABLE): rd_misc = 32'(late_start_enable_r);
-      is_lane(rd_addr): rd_misc = 32'(i_lane_state[rd_lane]);
-      is_sticky(rd_addr): rd_misc = sticky_words[rd_sticky];
-      is_zone_count(rd_addr): rd_misc = i_zone_count[rd_zone_ch];
-      default: rd_misc = '0;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_valid) begin
-      rd_misc_r <= rd_misc;
-      rd_hit_r  <= is_misc(rd_addr);
-    end
-  end
-
-  // The pop follows the read that showed the head
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_ack_r     <= 1'b0;
-      fault_pop_r  <= 1'b0;
-      result_pop_r <= 1'b0;
-      tick_hi_r    <= '0;
+      rd_ack_r <= 1'b0;
     end else begin
-      rd_ack_r     <= rd_valid;
-      fault_pop_r  <= rd_valid && is_reg(rd_addr, REG_FAULT_POP) && i_fault_head_valid;
-      result_pop_r <= rd_valid && is_reg(rd_addr, REG_RESULT_POP) && i_result_head_valid;
-      if (rd_valid && is_reg(rd_addr, REG_TICK_LO)) begin
-        tick_hi_r <= i_time.tick[63:32];
-      end
+      rd_ack_r <= rd_valid;
     end
   end
 
-  assign rd_data      = rd_misc_r | shadow_rd_data;
-  assign rd_err       = !(rd_hit_r || shadow_rd_hit);
-  assign o_fault_pop  = fault_pop_r;
-  assign o_result_pop = result_pop_r;
+  assign rd_data = read_data | shadow_rd_data;
+  assign rd_err  = !(read_hit || shadow_rd_hit);
 
   // The fan-out strobe of the frame time is not used here
   logic unused_time;
@@ -685,18 +525,6 @@ module bcy_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  property p_fault_pop_single;
-    @(posedge i_clk) i_rst_n && o_fault_pop |=> !o_fault_pop;
-  endproperty
-  a_fault_pop_single :
-  assert property (p_fault_pop_single);
-
-  property p_result_pop_single;
-    @(posedge i_clk) i_rst_n && o_result_pop |=> !o_result_pop;
-  endproperty
-  a_result_pop_single :
-  assert property (p_result_pop_single);
-
   property p_quiet_in_reset;
     @(posedge i_clk) !i_rst_n |-> !o_s_awready && !o_s_wready && !o_s_arready && !o_m_rready;
   endproperty
