@@ -159,7 +159,7 @@ the same way after they were specified. The findings are listed below.
    * - 24
      - Eight lane commands leave the sequencer back to back for one sample point. Descriptor reads are one lane at a time, so the last lane is ready about 21 cycles after its own staging time and can miss the sample point, which the text did not bound.
      - medium
-     - None in this release. Section 8.1 gives the staging time for one lane alone. Listed in the README known issues.
+     - Descriptors are read oldest request first, and section 8.1 gives the tick by which each of several lanes is ready. A start later than its timestamp allows is counted in ``LATE_START`` and can post the ``LATE_START`` fault.
      - not covered
    * - 25
      - Section 7.4 gave two completion times for a calibration load (4 and 5 cycles after its last read beat).
@@ -174,7 +174,7 @@ the same way after they were specified. The findings are listed below.
    * - 27
      - An abort while a lane plays the fill bank, with a load into that bank queued, and an arm dropped at a sample point while a swap waits for its reference, have no stated end of the bank reference.
      - low
-     - None in this release. Listed in the README known issues.
+     - Section 7.4 gives the last tick of every reference. Frozen lanes drop theirs at the abort's sample point, so a waiting swap applies there, and a dropped arm lets it apply at the sample point of the drop.
      - not covered
    * - 28
      - A burst of late commands of two kinds makes a unit owe 248 late faults, and the sequencer stalls on it, which section 6.1 did not state.
