@@ -987,7 +987,10 @@ and lets the first leave the sequencer by tick ``S - 43``.
 A ``LANE_START``, ``SPLIT`` or ``MERGE`` that starts at a sample point later
 than the first sample point at or after its timestamp is a late start,
 whatever held it back (staging, the grant, the previous primitive, or a
-command ahead of it). The start is still carried out. Each late start
+command ahead of it). The start is judged against the tick in force at the
+sample point, so a command that waits in its lane across a
+``CTRL.TICK_LOAD`` that moves the tick past its timestamp also starts late.
+The start is still carried out. Each late start
 increments ``LATE_START.COUNT`` (section 9.2), which saturates at 65,535 and
 is cleared only by reset, and, while ``LATE_START_ENABLE.FAULT`` is set,
 posts ``LATE_START`` with the lane as its index. The count of a late start
