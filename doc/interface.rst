@@ -122,28 +122,76 @@ cycle ``c0`` of frame ``F`` is tick ``16F + 1``. All timestamps in commands are
 ticks.
 
 Software can load the timebase while the sequencer is halted. A write of
-``CTRL.TICK_LOAD`` while ``STATUS.HALTED`` is set replaces tick bits 63:5 with
-bits 63:5 of ``TICK_LOAD_HI:TICK_LOAD_LO`` in the cycle after the write is
-performed. Tick bits 4:0 keep counting through the load, so the frame phase
-and the parity of the frame number never slip, and bits 4:0 of
-``TICK_LOAD_LO`` are ignored. A write of ``CTRL.TICK_LOAD`` while the
-sequencer is not halted is ignored. The loaded tick is shown by every
-``TICK_LO`` read whose address is accepted after the response of that
-``CTRL`` write, and by the ``TICK_HI`` value latched by such a read. For
-example, loading ``0x0000_0000_FFFF_FFE0`` and reading ``TICK_LO`` at least
-32 ticks later shows a ``TICK_HI`` of 1. A write that sets both ``TICK_LOAD``
-and ``RUN`` loads the tick and ignores ``RUN``.
+``CTRL.TICK_LOAD`` while ``STATUS.HALTED`` is set loads bits 63:5 of
+``TICK_LOAD_HI:TICK_LOAD_LO``, as they are when the write is performed, six
+cycles after the write. When the write is performed in tick ``X``, the cycle
+that would have shown tick ``X + 6`` shows instead the tick whose bits 63:5
+are the loaded bits and whose bits 4:0 are those of ``X + 6``, and the tick
+counts on from there. This cycle is the load cycle. Tick bits 4:0 never
+slip, so the frame phase and the parity of the frame number run on through
+the load, and bits 4:0 of ``TICK_LOAD_LO`` are ignored. A write of
+``CTRL.TICK_LOAD`` while the sequencer is not halted is ignored, and a write
+that sets both ``TICK_LOAD`` and ``RUN`` loads the tick and ignores ``RUN``.
 
-A halted sequencer has no wait in progress, and its next ``CTRL.RUN`` sets
-the cursor from the loaded tick, so every later wait on time compares with
-the new tick. Lane commands, readout windows and TTL events already in the
-queues of their units keep their timestamps and due ticks and are compared
-with the new tick. Those that are due act at once, without a late count or
-fault, and the rest wait for the new tick to reach them. A command still in
-the sequencer's command buffer is checked against the new tick when it
-leaves, so it can be late (section 6.1). The tick should therefore be loaded
-while these queues are empty. Frame numbers in fault records follow the new
-tick.
+Every compare with the tick uses the tick shown in one cycle, as listed in
+the table below, so a compare made in the load cycle or later uses the new
+count. This holds whatever the queues hold. Lane commands queued, staged or
+granted in their lanes, windows waiting to open, TTL events in their queues
+and commands still in the sequencer's command buffers keep their timestamps
+and due ticks and are compared with the new count from the load cycle on.
+A lane command, window or TTL event already in its unit that the new count
+has passed acts at its next compare, without a late count or fault, and the
+rest wait for the new count to reach them. A command still in a command
+buffer is checked for lateness in the tick in which it leaves.
+
+.. list-table:: Tick used by each compare
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Compare
+     - Tick used
+   * - Lane start or release at a sample point (section 8.1)
+     - The tick shown at that sample point
+   * - Window open in frame ``F`` (section 8.4)
+     - The tick shown at the sample point of ``F``, which is ``16F``
+   * - TTL event applied (section 8.6)
+     - The tick of each cycle, so the pin shows the level from the first
+       cycle whose tick is at or after the due tick
+   * - TTL late check (section 8.6)
+     - The tick shown in cycle ``A + 5``, for an event queued in cycle ``A``
+   * - Sequencer late check (section 6.1)
+     - The tick in which the command leaves its buffer
+   * - ``WAIT_TIME``
+     - The tick of each cycle in which the wait is executed
+   * - Cursor set by ``CTRL.RUN`` or by a wait that resolves
+     - The tick shown 12 cycles after the ``CTRL.RUN`` write is performed or
+       the wait resolves, which is the cursor itself
+   * - Frame number of a fault record (section 10)
+     - The tick in which the fault is queued
+   * - ``TICK_LO`` read
+     - The tick shown in the cycle after the read address is accepted
+
+A ``CTRL.RUN`` can be performed between a load write and its load cycle.
+The sequencer then starts at once, and its cursor is in the new count. A
+``TICK_LO`` read whose address is accepted in tick ``X + 5`` or later shows
+the new count, and so does the ``TICK_HI`` value latched by that read. An
+earlier read shows the old count. For example, loading
+``0x0000_0000_FFFF_FFE0`` and reading ``TICK_LO`` at least 32 cycles after
+the load cycle shows a ``TICK_HI`` of 1.
+
+A rule that counts ticks from an event counts cycles, and a load does not
+change it. This applies to the staging time ``K`` (section 8.1), the issue
+latency, the counting intervals of a window (section 8.4), the 41 ticks from
+a lane start to its strobe and the frame schedule of section 3.3. A window
+opens only at a sample point that comes after the cycle in which it left the
+sequencer, whatever the two ticks are.
+
+For example, when the load cycle shows ``0x1000_000E`` (loaded bits
+``0x1000_0000``, counted bits 4:0 of ``0x0E``), the next sample point shows
+``0x1000_0010``. A lane whose ``LANE_START`` is stamped ``0x1000_0010`` or
+earlier, and which is staged and granted, starts at that sample point. A
+TTL event already queued and due at ``0x1000_000F`` sets its pin in the
+cycle after the load cycle.
 
 3.2 Mapping
 -----------
@@ -1573,11 +1621,26 @@ is applied there at the latest (section 7.4).
 From the first frame whose fan-out cycle follows the abort, every electrode
 moves toward its safe code by at most its step limit per frame, with safe
 codes and step limits from bank ``P``. Ramp steps are not flagged as clamps.
-When every electrode's code equals its safe code, ``STATUS.ABORT_DONE`` and
-``IRQ_STATUS.ABORT_DONE`` are set. ``CTRL.ABORT_CLEAR`` is ignored until then.
-A clear releases every junction and electrode, empties every lane queue,
-returns every lane to IDLE and ends the abort. Electrodes then hold their
-safe codes.
+
+``STATUS.ABORT_DONE`` is set only after the abort's own ramp has run for at
+least one frame. Let the abort start at sample point ``16F``, so that frame
+``F`` is its first ramp frame. ``ABORT_DONE`` is set in tick ``16G + 34`` of
+the first ramp frame ``G`` whose 192 codes all equal their safe codes, and
+stays set until the abort ends. When every electrode is already at its safe
+code, ``G`` is ``F`` and ``ABORT_DONE`` is set in tick ``16F + 34``, never
+earlier. A ``STATUS`` read whose address is accepted in tick ``16G + 33`` or
+later shows it, and ``IRQ_STATUS.ABORT_DONE`` is set one tick after
+``ABORT_DONE``.
+
+``CTRL.ABORT_CLEAR`` is accepted only when it is performed in a tick in
+which ``ABORT_DONE`` is set, so the earliest accepted clear is performed in
+tick ``16F + 34``. A clear performed earlier is ignored and is not kept. An
+accepted clear performed in tick ``C`` ends the abort in tick ``C + 1``.
+From that tick ``STATUS.ABORT`` and ``STATUS.ABORT_DONE`` are clear, every
+junction and electrode is released, every lane queue is empty and every lane
+is IDLE. Electrodes then hold their safe codes. The actions of the abort
+listed above take effect from tick ``16F + 1``, so every unit has finished
+them before a clear can be accepted.
 
 When a stream has not delivered all 8 beats of a frame by the last cycle
 before its strobe, the strobe is withheld, the remaining beats of that frame
@@ -1652,8 +1715,13 @@ the table below.
      - Starts at tick ``16(F + 1) + 1`` at the earliest
    * - Lanes that ask for the descriptor read port in one tick
      - Served whole, lowest lane first
-   * - ``CTRL.ABORT_CLEAR`` before abort-done
-     - Ignored
+   * - ``CTRL.ABORT_CLEAR`` before ``ABORT_DONE``, including every clear
+       performed before tick ``16F + 34`` of an abort that starts at ``16F``
+     - Ignored, even when every electrode is already at its safe code
+   * - A tick load whose load cycle is one of the six ticks up to a sample
+       point, with a lane staged and granted and TTL events queued
+     - The sample point and every TTL compare from the load cycle on use the
+       new count (section 3.1)
    * - A load into the instruction memory while running
      - Refused with ``DMA_REFUSED``
    * - A command for a split partner or a merge donor in use
