@@ -123,11 +123,12 @@ ticks.
 
 Software can load the timebase while the sequencer is halted. A write of
 ``CTRL.TICK_LOAD`` while ``STATUS.HALTED`` is set loads bits 63:5 of
-``TICK_LOAD_HI:TICK_LOAD_LO``, as they are when the write is performed, six
-cycles after the write. When the write is performed in tick ``X``, the cycle
-that would have shown tick ``X + 6`` shows instead the tick whose bits 63:5
-are the loaded bits and whose bits 4:0 are those of ``X + 6``, and the tick
-counts on from there. This cycle is the load cycle. Tick bits 4:0 never
+``TICK_LOAD_HI:TICK_LOAD_LO``, as they are when the write is performed, seven
+cycles after the write. A register write is performed in the tick before its
+write response is first offered. When the write is performed in tick ``X``,
+the cycle that would have shown tick ``X + 7`` shows instead the tick whose
+bits 63:5 are the loaded bits and whose bits 4:0 are those of ``X + 7``, and
+the tick counts on from there. This cycle is the load cycle. Tick bits 4:0 never
 slip, so the frame phase and the parity of the frame number run on through
 the load, and bits 4:0 of ``TICK_LOAD_LO`` are ignored. A write of
 ``CTRL.TICK_LOAD`` while the sequencer is not halted is ignored, and a write
@@ -164,8 +165,9 @@ buffer is checked for lateness in the tick in which it leaves.
    * - ``WAIT_TIME``
      - The tick of each cycle in which the wait is executed
    * - Cursor set by ``CTRL.RUN`` or by a wait that resolves
-     - The tick shown 12 cycles after the ``CTRL.RUN`` write is performed or
-       the wait resolves, which is the cursor itself
+     - The tick shown 12 cycles after the sequencer starts (the tick after
+       the ``CTRL.RUN`` write is performed) or after the wait resolves, which
+       is the cursor itself
    * - Frame number of a fault record (section 10)
      - The tick in which the fault is queued
    * - ``TICK_LO`` read
@@ -173,7 +175,7 @@ buffer is checked for lateness in the tick in which it leaves.
 
 A ``CTRL.RUN`` can be performed between a load write and its load cycle.
 The sequencer then starts at once, and its cursor is in the new count. A
-``TICK_LO`` read whose address is accepted in tick ``X + 5`` or later shows
+``TICK_LO`` read whose address is accepted in tick ``X + 6`` or later shows
 the new count, and so does the ``TICK_HI`` value latched by that read. An
 earlier read shows the old count. For example, loading
 ``0x0000_0000_FFFF_FFE0`` and reading ``TICK_LO`` at least 32 cycles after
@@ -1632,13 +1634,13 @@ earlier. A ``STATUS`` read whose address is accepted in tick ``16G + 33`` or
 later shows it, and ``IRQ_STATUS.ABORT_DONE`` is set one tick after
 ``ABORT_DONE``.
 
-``CTRL.ABORT_CLEAR`` is accepted only when it is performed in a tick in
-which ``ABORT_DONE`` is set, so the earliest accepted clear is performed in
-tick ``16F + 34``. A clear performed earlier is ignored and is not kept. An
-accepted clear performed in tick ``C`` ends the abort in tick ``C + 1``.
-From that tick ``STATUS.ABORT`` and ``STATUS.ABORT_DONE`` are clear, every
-junction and electrode is released, every lane queue is empty and every lane
-is IDLE. Electrodes then hold their safe codes. The actions of the abort
+A ``CTRL.ABORT_CLEAR`` performed in tick ``C`` (section 3.1) is accepted
+when ``ABORT_DONE`` is set in tick ``C + 1``, so the earliest accepted clear
+is performed in tick ``16F + 33``. A clear performed earlier is ignored and
+is not kept. An accepted clear ends the abort in tick ``C + 2``, from which
+``STATUS.ABORT`` and ``STATUS.ABORT_DONE`` are clear. From tick ``C + 3``
+every junction and electrode is released, every lane queue is empty and
+every lane is IDLE. Electrodes then hold their safe codes. The actions of the abort
 listed above take effect from tick ``16F + 1``, so every unit has finished
 them before a clear can be accepted.
 
@@ -1716,7 +1718,7 @@ the table below.
    * - Lanes that ask for the descriptor read port in one tick
      - Served whole, lowest lane first
    * - ``CTRL.ABORT_CLEAR`` before ``ABORT_DONE``, including every clear
-       performed before tick ``16F + 34`` of an abort that starts at ``16F``
+       performed before tick ``16F + 33`` of an abort that starts at ``16F``
      - Ignored, even when every electrode is already at its safe code
    * - A tick load whose load cycle is one of the six ticks up to a sample
        point, with a lane staged and granted and TTL events queued
