@@ -51,11 +51,42 @@ has its sample point at tick ``16F`` and its fan-out cycle ``c0`` at tick
 ``16F + 1``. Every unit takes the frame number from ``tick[63:4]``.
 
 ``tick_load`` from bcy_regs is a one-cycle pulse, sent only while the
-sequencer is halted. In the next cycle the timebase shows ``tick[63:5]``
-from ``tick_load_value`` and keeps counting ``tick[4:0]``, so the phase and
-the frame parity that bcy_dacout uses for its frame buffers never jump.
-Units that derive a tick from ``tick`` over registers (the lead tick of
-bcy_ttl, the next sample point of bcy_junction) follow two cycles later.
+sequencer is halted. The timebase counts ``TICK_AHEAD + 1`` (6) ticks ahead
+of ``tick`` and passes the count down a delay line of ``TICK_AHEAD``
+registers to ``tick``. A load replaces ``tick[63:5]`` at the head of the line
+in the cycle after the pulse and keeps counting ``tick[4:0]``, so the phase
+and the frame parity that bcy_dacout uses for its frame buffers never jump.
+``tick`` shows the load ``TICK_AHEAD + 1`` cycles after the pulse.
+
+A unit whose compare with the tick is pipelined takes a copy from the line
+instead of adding to ``tick``, so the compare sees a load in the same cycle
+as ``tick`` does. The copies handed out are listed in the table below.
+
+.. list-table:: Tick copies
+   :header-rows: 1
+
+   * - Signal
+     - Value
+     - Taken by
+   * - ``tick``
+     - The tick
+     - Every unit, the late check of bcy_seq_fault and the fault records
+   * - ``tick_next``
+     - ``tick + 1``
+     - The wait-on-time compare of bcy_seq, registered
+   * - ``tick_ahead``
+     - ``tick + TICK_AHEAD``
+     - The cursor of bcy_seq (plus ``ISSUE_LATENCY - TICK_AHEAD``), bcy_junction
+       (one copy register, then the two-stage stamp compare of each lane that
+       is sampled in ``PH_PREP``), and bcy_ttl (three copy registers down to
+       ``tick + 2`` for the due and late compares)
+
+bcy_readout keeps the frame number shown at the sample point for the rest of
+the frame, and its channels compare waiting windows with it, so a load that
+lands after the sample point does not change the frame a window opens in.
+The assertions ``a_tick_ahead`` (bcy_seq_timebase), ``a_sample_tick``
+(bcy_junction) and ``a_lead_tick`` (bcy_ttl) check that each copy equals the
+tick it stands for, through loads.
 
 The fixed frame schedule is given in the table below, in cycles after ``c0``.
 

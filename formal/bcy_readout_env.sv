@@ -53,6 +53,7 @@ module bcy_readout_env
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_time     (time_now),
+      .i_frame    ('0),
       .i_edge     (i_edge),
       .i_zone     (i_zone),
       .i_pos      (i_pos),

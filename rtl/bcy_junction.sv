@@ -9,6 +9,7 @@ module bcy_junction
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  frame_time_t       i_time,
+    input  tick_t             i_tick_ahead,
     input  tbl_wr_t           i_tbl_wr,
     input  logic              i_bank,
     output logic        [1:0] o_bank_ref,
@@ -61,30 +62,42 @@ module bcy_junction
     input  logic   i_fault_ready
 );
 
-  localparam int unsigned HALF_W = 32;
+  // The lanes compare a stamp over two registers from PH_PREP - 2, so the
+  // tick they are handed leads by the distance to the sample point plus two
+  localparam int unsigned SAMPLE_LEAD = FRAME_CYCLES + PH_SAMPLE - PH_PREP + 2;
+  localparam int unsigned SAMPLE_COPIES = TICK_AHEAD - SAMPLE_LEAD;
+
+  if (TICK_AHEAD <= SAMPLE_LEAD) begin : g_sample_lead_check
+    $error(
+        "bcy_junction: the timebase leads by %0d, the lanes need more than %0d",
+        TICK_AHEAD,
+        SAMPLE_LEAD
+    );
+  end
 
   // bcy_locate posts OUTSIDE_GRID itself, so the flag is not needed here.
-  // The phase bits of the tick are carried by i_time.phase.
+  // Only the phase and the flags of the frame time are used.
   logic unused_inputs;
-  assign unused_inputs = ^{i_loc_stage_outside, i_time.tick[PHASE_W-1:0]};
+  assign unused_inputs = ^{i_loc_stage_outside, i_time.tick};
 
   // ==========================================================================
-  // Tick of the next sample point, two-stage add
+  // Tick of the coming sample point
   // ==========================================================================
 
-  logic  [  HALF_W:0] next_lo_r;
-  logic  [HALF_W-1:0] next_hi_r;
-  tick_t              next_sample_r;
+  // A copy of the timebase's lead tick, so that a tick load reaches the
+  // stamp compare of every lane in the same cycle as the tick itself
+  tick_t [SAMPLE_COPIES-1:0] sample_tick_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_lo_r     <= '0;
-      next_hi_r     <= '0;
-      next_sample_r <= '0;
+      for (int k = 0; k < SAMPLE_COPIES; k++) begin
+        sample_tick_r[k] <= {32'd0, 32'(TICK_AHEAD - 1 - k)};
+      end
     end else begin
-      next_lo_r <= {1'b0, i_time.tick[HALF_W-1:PHASE_W], PHASE_W'(0)} + (HALF_W + 1)'(FRAME_CYCLES);
-      next_hi_r <= i_time.tick[63:HALF_W];
-      next_sample_r <= {next_hi_r + HALF_W'(next_lo_r[HALF_W]), next_lo_r[HALF_W-1:0]};
+      sample_tick_r[0] <= i_tick_ahead;
+      for (int k = 1; k < SAMPLE_COPIES; k++) begin
+        sample_tick_r[k] <= sample_tick_r[k-1];
+      end
     end
   end
 
@@ -218,7 +231,7 @@ module bcy_junction
         .i_phase          (i_time.phase),
         .i_sample         (i_time.sample),
         .i_fanout         (i_time.fanout),
-        .i_next_sample    (next_sample_r),
+        .i_sample_tick    (sample_tick_r[SAMPLE_COPIES-1]),
         .i_bank           (i_bank),
         .i_abort          (i_abort),
         .i_abort_clear    (i_abort_clear),
@@ -468,6 +481,27 @@ module bcy_junction
     a_decision_written :
     assert property (p_decision_written);
   end
+
+  localparam int unsigned WARM_W = $clog2(SAMPLE_LEAD + 1);
+
+  logic [WARM_W-1:0] warm_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      warm_r <= '0;
+    end else if (32'(warm_r) < SAMPLE_LEAD) begin
+      warm_r <= warm_r + WARM_W'(1);
+    end
+  end
+
+  // The lanes see the tick that the sample point shows, loaded or counted
+  property p_sample_tick;
+    @(posedge i_clk) i_rst_n && (32'(warm_r) == SAMPLE_LEAD) && i_time.sample |-> ($past(
+        sample_tick_r[SAMPLE_COPIES-1], SAMPLE_LEAD
+    ) == i_time.tick);
+  endproperty
+  a_sample_tick :
+  assert property (p_sample_tick);
 
   property p_fault_held;
     @(posedge i_clk) disable iff (!i_rst_n)

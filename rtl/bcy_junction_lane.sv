@@ -13,7 +13,7 @@ module bcy_junction_lane
     input logic  [PHASE_W-1:0] i_phase,
     input logic                i_sample,
     input logic                i_fanout,
-    input tick_t               i_next_sample,
+    input tick_t               i_sample_tick,
     input logic                i_bank,
     input logic                i_abort,
     input logic                i_abort_clear,
@@ -202,8 +202,12 @@ module bcy_junction_lane
   assign staged = (traj_out_r == '0) && (loc_out_r == '0);
 
   // ==========================================================================
-  // Timestamp compare against the next sample point
+  // Timestamp compare against the coming sample point
   // ==========================================================================
+
+  // i_sample_tick leads the tick by two more than the distance to the sample
+  // point, so ts_ok_r in PH_PREP holds the compare with the sample point's own
+  // tick, a loaded one included
 
   logic             ts_hi_lt_r;
   logic             ts_hi_eq_r;
@@ -213,9 +217,9 @@ module bcy_junction_lane
   logic             ts_due;
 
   always_ff @(posedge i_clk) begin
-    ts_hi_lt_r <= cmd_r.time_stamp[63:HALF_W] < i_next_sample[63:HALF_W];
-    ts_hi_eq_r <= cmd_r.time_stamp[63:HALF_W] == i_next_sample[63:HALF_W];
-    ts_lo_le_r <= cmd_r.time_stamp[HALF_W-1:0] <= i_next_sample[HALF_W-1:0];
+    ts_hi_lt_r <= cmd_r.time_stamp[63:HALF_W] < i_sample_tick[63:HALF_W];
+    ts_hi_eq_r <= cmd_r.time_stamp[63:HALF_W] == i_sample_tick[63:HALF_W];
+    ts_lo_le_r <= cmd_r.time_stamp[HALF_W-1:0] <= i_sample_tick[HALF_W-1:0];
     ts_ok_r    <= ts_hi_lt_r || (ts_hi_eq_r && ts_lo_le_r);
   end
 

@@ -46,6 +46,9 @@ package bcy_pkg;
   localparam int unsigned STROBE_OFFSET = 40;
   localparam int unsigned ISSUE_LATENCY = 12;
   localparam int unsigned DET_LATENCY = 3;
+  // The timebase hands out the tick this many cycles ahead, and a tick load
+  // takes effect one cycle later than that after its write
+  localparam int unsigned TICK_AHEAD = 5;
 
   // ==========================================================================
   // Memories

@@ -25,6 +25,7 @@ module bcy_readout
 );
 
   localparam int unsigned OWED_W = 2;
+  localparam int unsigned FRAME_W = 64 - PHASE_W;
 
   // ==========================================================================
   // Detector edges
@@ -56,6 +57,23 @@ module bcy_readout
   end
 
   // ==========================================================================
+  // Frame number at the sample point
+  // ==========================================================================
+
+  // The windows are compared with the frame that the sample point showed,
+  // which differs from the tick's own frame bits for the rest of a frame in
+  // which a tick load lands
+  logic [FRAME_W-1:0] frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_r <= '0;
+    end else if (i_time.sample) begin
+      frame_r <= i_time.tick[63:PHASE_W];
+    end
+  end
+
+  // ==========================================================================
   // Window commands
   // ==========================================================================
 
@@ -80,6 +98,7 @@ module bcy_readout
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_time     (i_time),
+        .i_frame    (frame_r),
         .i_edge     (edge_r[ch]),
         .i_zone     (i_zone_cfg[ch]),
         .i_pos      (i_pos),

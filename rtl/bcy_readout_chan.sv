@@ -5,30 +5,31 @@
 module bcy_readout_chan
   import bcy_pkg::*;
 #(
-    parameter int unsigned LANES   = N_LANES,
-    parameter int unsigned DELAY_W = GATE_DELAY_W,
-    parameter int unsigned LEN_W   = WIN_LEN_W
+    parameter  int unsigned LANES   = N_LANES,
+    parameter  int unsigned DELAY_W = GATE_DELAY_W,
+    parameter  int unsigned LEN_W   = WIN_LEN_W,
+    localparam int unsigned FRAME_W = 64 - PHASE_W
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  frame_time_t             i_time,
-    input  logic                    i_edge,
-    input  zone_cfg_t               i_zone,
-    input  pos_t        [LANES-1:0] i_pos,
-    input  pos_t        [LANES-1:0] i_vel,
-    input  logic                    i_cmd_valid,
-    input  win_cmd_t                i_cmd,
-    output logic                    o_free,
-    input  logic                    i_abort,
-    output logic                    o_dec_valid,
-    output result_t                 o_dec,
-    output logic                    o_timeout,
-    output logic                    o_count_inc
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  frame_time_t               i_time,
+    input  logic        [FRAME_W-1:0] i_frame,
+    input  logic                      i_edge,
+    input  zone_cfg_t                 i_zone,
+    input  pos_t        [  LANES-1:0] i_pos,
+    input  pos_t        [  LANES-1:0] i_vel,
+    input  logic                      i_cmd_valid,
+    input  win_cmd_t                  i_cmd,
+    output logic                      o_free,
+    input  logic                      i_abort,
+    output logic                      o_dec_valid,
+    output result_t                   o_dec,
+    output logic                      o_timeout,
+    output logic                      o_count_inc
 );
 
   localparam int unsigned N_CTX = 2;
   localparam int unsigned HALF_W = 32;
-  localparam int unsigned FRAME_W = 64 - PHASE_W;
   localparam int unsigned FHALF_W = FRAME_W / 2;
   localparam int unsigned SUM_W = LLR_W + 2;
   localparam int unsigned LANE_SEL_W = $clog2(LANES);
@@ -189,7 +190,7 @@ module bcy_readout_chan
   // The channel field routed the command here, and frames are counted from
   // the tick and phase alone
   logic unused_inputs;
-  assign unused_inputs = ^{i_cmd.channel, i_time.tick[PHASE_W-1:0], i_time.sample, i_time.fanout};
+  assign unused_inputs = ^{i_cmd.channel, i_time.tick, i_time.sample, i_time.fanout};
 
   logic [DELAY_W-1:0] gate_delay;
   assign gate_delay = DELAY_W'(i_zone.gate_delay);
@@ -259,7 +260,7 @@ module bcy_readout_chan
 
   assign cand        = (state_r[old_r] == CTX_WAIT) ? old_r : !old_r;
   assign cand_valid  = (state_r[cand] == CTX_WAIT) && !abort_r[cand];
-  assign frame_now   = i_time.tick[63:PHASE_W];
+  assign frame_now   = i_frame;
   assign frame_stamp = stamp_r[cand_r0][63:PHASE_W];
 
   always_ff @(posedge i_clk) begin

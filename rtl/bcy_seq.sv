@@ -8,6 +8,7 @@ module bcy_seq
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
     output frame_time_t                                 o_time,
+    output tick_t                                       o_tick_ahead,
     input  tbl_wr_t                                     i_tbl_wr,
     input  logic                                        i_run,
     input  pc_t                                         i_start_pc,
@@ -133,6 +134,7 @@ module bcy_seq
   frame_time_t time_now;
   tick_t       tick_now;
   tick_t       tick_next;
+  tick_t       tick_ahead;
 
   bcy_seq_timebase u_timebase (
       .i_clk       (i_clk),
@@ -140,11 +142,13 @@ module bcy_seq
       .i_load      (i_tick_load),
       .i_load_value(i_tick_load_value),
       .o_time      (time_now),
-      .o_tick_next (tick_next)
+      .o_tick_next (tick_next),
+      .o_tick_ahead(tick_ahead)
   );
 
-  assign o_time   = time_now;
-  assign tick_now = time_now.tick;
+  assign o_time       = time_now;
+  assign o_tick_ahead = tick_ahead;
+  assign tick_now     = time_now.tick;
 
   logic trigger_sync;
   logic trigger_prev_r;
@@ -444,6 +448,14 @@ module bcy_seq
   // The cursor is kept as {hi + carry, lo}. DELAY adds each half on its own
   // and leaves the carry out of the low half for the next add, so no add is
   // wider than 32 bits and a DELAY takes one cycle.
+  //
+  // A sync takes the tick ISSUE_LATENCY cycles on from the lead copy rather
+  // than adding to the tick now, so a run started while a tick load is on its
+  // way stamps its commands in the new count.
+  if (ISSUE_LATENCY < TICK_AHEAD) begin : g_issue_lead_check
+    $error("bcy_seq: the issue latency is shorter than the timebase lead");
+  end
+
   logic  [HALF_W-1:0] cursor_lo_r;
   logic  [HALF_W-1:0] cursor_hi_r;
   logic               cursor_carry_r;
@@ -454,7 +466,7 @@ module bcy_seq
   tick_t              cursor_stamp;
 
   assign cursor_sync  = start || (exec_retire && exec_waits);
-  assign issue_sum    = {1'b0, tick_now[HALF_W-1:0]} + (HALF_W + 1)'(ISSUE_LATENCY);
+  assign issue_sum    = {1'b0, tick_ahead[HALF_W-1:0]} + (HALF_W + 1)'(ISSUE_LATENCY - TICK_AHEAD);
   assign delay_lo_sum = {1'b0, cursor_lo_r} + {1'b0, exec_imm_r[HALF_W-1:0]};
   assign delay_hi_sum = cursor_hi_r + exec_imm_r[63:HALF_W] + HALF_W'(cursor_carry_r);
   assign cursor_stamp = {cursor_hi_r + HALF_W'(cursor_carry_r), cursor_lo_r};
@@ -466,7 +478,7 @@ module bcy_seq
       cursor_carry_r <= 1'b0;
     end else if (cursor_sync) begin
       cursor_lo_r    <= issue_sum[HALF_W-1:0];
-      cursor_hi_r    <= tick_now[63:HALF_W];
+      cursor_hi_r    <= tick_ahead[63:HALF_W];
       cursor_carry_r <= issue_sum[HALF_W];
     end else if (exec_retire && exec_kind_r.delay) begin
       cursor_lo_r    <= delay_lo_sum[HALF_W-1:0];

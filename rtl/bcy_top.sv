@@ -67,6 +67,7 @@ module bcy_top
   // ==========================================================================
 
   frame_time_t                                       frame_time;
+  tick_t                                             tick_ahead;
   tbl_wr_t                                           tbl_wr;
   logic                                              bank;
   logic                                              stage_bank;
@@ -270,6 +271,7 @@ module bcy_top
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .o_time           (frame_time),
+      .o_tick_ahead     (tick_ahead),
       .i_tbl_wr         (tbl_wr),
       .i_run            (seq_run),
       .i_start_pc       (seq_start_pc),
@@ -309,6 +311,7 @@ module bcy_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_time             (frame_time),
+      .i_tick_ahead       (tick_ahead),
       .i_tbl_wr           (tbl_wr),
       .i_bank             (stage_bank),
       .o_bank_ref         (bank_ref),
@@ -516,6 +519,7 @@ module bcy_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_time       (frame_time),
+      .i_tick_ahead (tick_ahead),
       .i_evt_valid  (ttl_evt_valid),
       .i_evt        (ttl_evt),
       .o_evt_ready  (ttl_evt_ready),

@@ -7,10 +7,11 @@ module bcy_ttl
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
-    // Only the tick is used
+    // Only the tick is used, by the assertions
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_time_t             i_time,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  tick_t                   i_tick_ahead,
     input  logic                    i_evt_valid,
     input  ttl_evt_t                i_evt,
     output logic                    o_evt_ready,
@@ -30,6 +31,7 @@ module bcy_ttl
   // A due tick is compared with tick + LEAD, one cycle for the compare and
   // one for the output register
   localparam int unsigned LEAD = 2;
+  localparam int unsigned LEAD_COPIES = TICK_AHEAD - LEAD;
   localparam int unsigned FAULT_DEPTH = 8;
   localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1);
   localparam int unsigned LATE_W = 16;
@@ -41,23 +43,25 @@ module bcy_ttl
   // Lead tick
   // ==========================================================================
 
-  // tick + LEAD, added over two stages from the tick two cycles earlier. The
-  // reset values are what those stages hold when the tick restarts at zero.
-  logic  [  HALF_W:0] lead_lo_r;
-  logic  [HALF_W-1:0] lead_hi_r;
-  tick_t              tick_lead_r;
+  // Copies of the timebase's lead tick down to tick + LEAD, so a tick load
+  // reaches the due compare in the cycle that the tick shows it
+  tick_t [LEAD_COPIES-1:0] lead_line_r;
+  tick_t                   tick_lead;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lead_lo_r   <= (HALF_W + 1)'(LEAD + 1);
-      lead_hi_r   <= '0;
-      tick_lead_r <= tick_t'(LEAD);
+      for (int k = 0; k < LEAD_COPIES; k++) begin
+        lead_line_r[k] <= {32'd0, 32'(TICK_AHEAD - 1 - k)};
+      end
     end else begin
-      lead_lo_r   <= {1'b0, i_time.tick[HALF_W-1:0]} + (HALF_W + 1)'(LEAD + 2);
-      lead_hi_r   <= i_time.tick[63:HALF_W];
-      tick_lead_r <= {lead_hi_r + HALF_W'(lead_lo_r[HALF_W]), lead_lo_r[HALF_W-1:0]};
+      lead_line_r[0] <= i_tick_ahead;
+      for (int k = 1; k < LEAD_COPIES; k++) begin
+        lead_line_r[k] <= lead_line_r[k-1];
+      end
     end
   end
+
+  assign tick_lead = lead_line_r[LEAD_COPIES-1];
 
   // ==========================================================================
   // Enqueue pipeline
@@ -133,9 +137,9 @@ module bcy_ttl
     stage3_due_r      <= stage2_due;
 
     stage4_channel_r  <= stage3_channel_r;
-    stage4_hi_lt_r    <= stage3_due_r[63:HALF_W] < tick_lead_r[63:HALF_W];
-    stage4_hi_eq_r    <= stage3_due_r[63:HALF_W] == tick_lead_r[63:HALF_W];
-    stage4_lo_lt_r    <= stage3_due_r[HALF_W-1:0] < tick_lead_r[HALF_W-1:0];
+    stage4_hi_lt_r    <= stage3_due_r[63:HALF_W] < tick_lead[63:HALF_W];
+    stage4_hi_eq_r    <= stage3_due_r[63:HALF_W] == tick_lead[63:HALF_W];
+    stage4_lo_lt_r    <= stage3_due_r[HALF_W-1:0] < tick_lead[HALF_W-1:0];
   end
 
   // The delay is added to the low bits only, and the carry selects the
@@ -266,9 +270,9 @@ module bcy_ttl
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < N_TTL; c++) begin
       for (int s = 0; s < QUEUE_DEPTH; s++) begin
-        hi_lt_r[c][s] <= due_r[c][s][63:HALF_W] < tick_lead_r[63:HALF_W];
-        hi_eq_r[c][s] <= due_r[c][s][63:HALF_W] == tick_lead_r[63:HALF_W];
-        lo_le_r[c][s] <= due_r[c][s][HALF_W-1:0] <= tick_lead_r[HALF_W-1:0];
+        hi_lt_r[c][s] <= due_r[c][s][63:HALF_W] < tick_lead[63:HALF_W];
+        hi_eq_r[c][s] <= due_r[c][s][63:HALF_W] == tick_lead[63:HALF_W];
+        lo_le_r[c][s] <= due_r[c][s][HALF_W-1:0] <= tick_lead[HALF_W-1:0];
       end
     end
   end
@@ -379,27 +383,24 @@ module bcy_ttl
     assert property (p_safe_while_abort);
   end
 
-  // A tick load reaches the lead tick two cycles late, so the check waits
-  // for two steps of one tick
-  tick_t tick_prev_r;
-  logic  stepped_r;
-  logic  stepped;
+  // The lead tick is the tick that shows LEAD cycles later, through a load
+  // as well
+  localparam int unsigned WARM_W = $clog2(LEAD + 1);
 
-  assign stepped = (i_time.tick == tick_prev_r + tick_t'(1));
+  logic [WARM_W-1:0] warm_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tick_prev_r <= '1;
-      stepped_r   <= 1'b1;
-    end else begin
-      tick_prev_r <= i_time.tick;
-      stepped_r   <= stepped;
+      warm_r <= '0;
+    end else if (32'(warm_r) < LEAD) begin
+      warm_r <= warm_r + WARM_W'(1);
     end
   end
 
   property p_lead_tick;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      stepped && stepped_r |-> tick_lead_r == i_time.tick + tick_t'(LEAD);
+    @(posedge i_clk) i_rst_n && (32'(warm_r) == LEAD) |-> ($past(
+        tick_lead, LEAD
+    ) == i_time.tick);
   endproperty
   a_lead_tick :
   assert property (p_lead_tick);

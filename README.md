@@ -140,10 +140,10 @@ The implementation figures and their limits are detailed in syn/README.rst.
   selected primitive 66 to 83 cycles after the decision, over the 64-cycle
   limit. The limit is met only by `LANE_ARM`, which stages both candidates
   before the decision (45 cycles).
-- A tick load that lands within about 5 ticks before a sample point is seen
-  two cycles late by the lane start compare and the TTL issue, so a staged
-  and granted lane can start at once. The specification asks software to
-  load the tick with empty queues, which avoids it. No test covers it.
+- The reference model still applies `CTRL.TICK_LOAD` in the cycle after
+  its write, while the block applies it seven cycles after the write
+  (interface specification, section 3.1), and no case loads the tick near a
+  sample point with a lane staged or a TTL event queued.
 - A gate delay lowered between two back-to-back windows leaves the newer
   window's first intervals blind, and each is closed with a count of zero,
   which moves its SPRT towards DARK. No test covers it.
