@@ -240,9 +240,21 @@ number of grid rows (segments + 1) and ``k`` is the lane's knot index.
 
 ``abort`` from bcy_fb rises on the clock edge at the end of a sample-point
 cycle and stays high until ``abort_clear``. Frames whose fan-out cycle sees
-``abort`` high are ramp frames in bcy_post. ``ramp_done`` is high while every
-electrode's last code equals its safe code. ``abort_clear`` is a one-cycle
-pulse that also ends ``abort``.
+``abort`` high are ramp frames in bcy_post. Each post pipeline sets a settled
+flag per electrode when a ramp record of this abort reaches its safe code
+unclamped, and clears the flags while ``abort`` is low and at a restart.
+``ramp_done`` is the registered AND of the flags, so it rises no earlier
+than ``N_SLOTS + HORNER_LAT + POST_LAT`` (33) cycles after ``abort``, when
+the first ramp frame's last slot has left bcy_post.
+
+bcy_fb counts the cycles since ``abort`` rose and shows ``abort_done`` only
+once the count reaches the same 33, whatever ``ramp_done`` shows, and accepts
+``abort_clear_req`` only with ``abort_done``. ``abort_clear`` is a one-cycle
+pulse that also ends ``abort``. Every unit finishes its abort actions within
+a few cycles of the rise, so none sees ``abort_clear`` while it still acts on
+the abort. ``a_done_after_ramp_frame`` (bcy_post) and
+``a_clear_after_ramp_frame`` (bcy_fb) check that ``abort`` was high in each
+of the 33 cycles before done and before an accepted clear.
 
 ``restart`` from bcy_dacout is a one-cycle pulse after an underrun. bcy_post
 then takes ``applied`` as its last codes and bcy_dacout drops every frame whose

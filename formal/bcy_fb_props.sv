@@ -20,7 +20,11 @@ module bcy_fb_props
     input logic                          i_fault_head_valid,
     input fault_rec_t                    i_fault_head,
     input logic                          i_accepted_valid,
-    input fault_rec_t                    i_accepted
+    input fault_rec_t                    i_accepted,
+    input logic                          i_abort,
+    input logic                          i_abort_done,
+    input logic                          i_abort_clear,
+    input logic        [            5:0] i_abort_age
 );
 
   localparam int unsigned FAULT_DEPTH = 32;
@@ -317,6 +321,39 @@ module bcy_fb_props
 `endif
 
   // ==========================================================================
+  // Abort length
+  // ==========================================================================
+
+  // Cycles in a row that the abort has been high before this one, held at
+  // one more than the first ramp frame needs
+  localparam int unsigned RAMP_AGE = N_SLOTS + HORNER_LAT + POST_LAT;
+  localparam int unsigned RUN_W = $clog2(RAMP_AGE + 2);
+
+  logic [RUN_W-1:0] abort_run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_abort) begin
+      abort_run_r <= '0;
+    end else if (32'(abort_run_r) <= RAMP_AGE) begin
+      abort_run_r <= abort_run_r + RUN_W'(1);
+    end
+  end
+
+  a_abort_done_after_ramp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_abort_done || (32'(abort_run_r) >= RAMP_AGE));
+
+  a_abort_clear_after_ramp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_abort_clear || (32'(abort_run_r) > RAMP_AGE));
+
+`ifdef FORMAL
+  h_abort_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(i_abort_age) == ((32'(abort_run_r) > RAMP_AGE) ? RAMP_AGE : 32'(abort_run_r))));
+`endif
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -388,5 +425,9 @@ bind bcy_fb bcy_fb_props u_fb_props (
     .i_fault_head_valid (o_fault_head_valid),
     .i_fault_head       (o_fault_head),
     .i_accepted_valid   (accepted_valid_r),
-    .i_accepted         (accepted_r)
+    .i_accepted         (accepted_r),
+    .i_abort            (o_abort),
+    .i_abort_done       (o_abort_done),
+    .i_abort_clear      (o_abort_clear),
+    .i_abort_age        (6'(abort_age_r))
 );

@@ -526,13 +526,23 @@ module bcy_fb
   // Abort controller
   // ==========================================================================
 
-  logic abort_req;
-  logic abort_pending_r;
-  logic abort_r;
-  logic abort_clear_r;
-  logic clear_accept;
+  // The first ramp frame's last slot leaves bcy_post N_SLOTS - 1 + HORNER_LAT
+  // + POST_LAT cycles after the abort rises, and its done flag is registered
+  // once more. Done is held off until then, so no clear can overtake the
+  // abort in any unit whatever the ramp flag shows.
+  localparam int unsigned RAMP_AGE = N_SLOTS + HORNER_LAT + POST_LAT;
+  localparam int unsigned AGE_W = $clog2(RAMP_AGE + 1);
+
+  logic             abort_req;
+  logic             abort_pending_r;
+  logic             abort_r;
+  logic             abort_clear_r;
+  logic [AGE_W-1:0] abort_age_r;
+  logic             ramp_ran;
+  logic             clear_accept;
 
   assign abort_req    = i_abort_req_reg || i_abort_req_seq || i_underrun || fault_abort_req;
+  assign ramp_ran     = (abort_age_r == AGE_W'(RAMP_AGE));
   assign clear_accept = i_abort_clear_req && o_abort_done;
 
   // A request made while the abort is high joins that abort
@@ -557,8 +567,17 @@ module bcy_fb
     end
   end
 
+  // Cycles since the abort rose, saturating
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !abort_r) begin
+      abort_age_r <= '0;
+    end else if (!ramp_ran) begin
+      abort_age_r <= abort_age_r + AGE_W'(1);
+    end
+  end
+
   assign o_abort       = abort_r;
-  assign o_abort_done  = abort_r && i_ramp_done;
+  assign o_abort_done  = abort_r && ramp_ran && i_ramp_done;
   assign o_abort_clear = abort_clear_r;
 
   // ==========================================================================
@@ -616,6 +635,38 @@ module bcy_fb
   endproperty
   a_clear_after_done :
   assert property (p_clear_after_done);
+
+  // The abort has been high in each of the RAMP_AGE cycles before a clear
+  logic [RAMP_AGE-1:0] abort_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_history_r <= '0;
+    end else begin
+      abort_history_r <= {abort_history_r[RAMP_AGE-2:0], abort_r};
+    end
+  end
+
+  // The age counts a run of cycles that the history holds
+  logic [RAMP_AGE-1:0] age_mask;
+
+  always_comb begin
+    for (int k = 0; k < RAMP_AGE; k++) begin
+      age_mask[k] = (32'(abort_age_r) > k);
+    end
+  end
+
+  property p_age_in_history;
+    @(posedge i_clk) disable iff (!i_rst_n) (age_mask & ~abort_history_r) == '0;
+  endproperty
+  a_age_in_history :
+  assert property (p_age_in_history);
+
+  property p_clear_after_ramp_frame;
+    @(posedge i_clk) disable iff (!i_rst_n) clear_accept |-> abort_r && (&abort_history_r);
+  endproperty
+  a_clear_after_ramp_frame :
+  assert property (p_clear_after_ramp_frame);
 
   property p_mask_queue_bound;
     @(posedge i_clk) disable iff (!i_rst_n) mask_push |-> (32'(mask_base) < MASK_DEPTH);

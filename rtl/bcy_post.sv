@@ -312,6 +312,27 @@ module bcy_post
     end
   end
 
+  // Done needs a whole ramp frame of this abort: its last slot leaves
+  // FIRST_OUT + N_SLOTS - 1 cycles after the fan-out cycle, and the flag is
+  // registered once more
+  localparam int unsigned RAMP_AGE = HORNER_LAT + POST_LAT + N_SLOTS;
+
+  logic [RAMP_AGE-1:0] abort_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_history_r <= '0;
+    end else begin
+      abort_history_r <= {abort_history_r[RAMP_AGE-2:0], i_abort};
+    end
+  end
+
+  property p_done_after_ramp_frame;
+    @(posedge i_clk) disable iff (!i_rst_n) o_ramp_done |-> &abort_history_r;
+  endproperty
+  a_done_after_ramp_frame :
+  assert property (p_done_after_ramp_frame);
+
   logic              pslot_due;
   logic [SLOT_W-1:0] pslot_due_slot;
 

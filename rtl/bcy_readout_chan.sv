@@ -238,9 +238,9 @@ module bcy_readout_chan
   // number in phase 1 and 2, and opens at PH_OPEN if nothing else is
   // running. Picking it a cycle ahead keeps the stamp select off the compare.
   //
-  // A pick whose context is freed on the way is dropped. A one-cycle abort
-  // can free a waiting context and fill it again with a newer window within
-  // these cycles, which would then open on the old window's stamp.
+  // A pick whose context is freed on the way is dropped, so a window that
+  // fills the context again never opens on the old window's stamp. Only an
+  // abort frees a waiting context.
   logic               cand;
   logic               cand_valid;
   logic               cand_r0;

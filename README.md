@@ -147,9 +147,6 @@ The implementation figures and their limits are detailed in syn/README.rst.
 - A gate delay lowered between two back-to-back windows leaves the newer
   window's first intervals blind, and each is closed with a count of zero,
   which moves its SPRT towards DARK. No test covers it.
-- `CTRL.ABORT_CLEAR` accepted in the first cycle of an abort whose ramp
-  already shows done ends the abort after one cycle, which the
-  specification does not describe. bcy_readout_chan tolerates it.
 - Mutant M32 (the reset value of `dec_cand_r` in bcy_junction_lane)
   survives `lanes8` and `arm`. The register is written at every decision
   before it is read, so it is expected to be equivalent, but both waivers
