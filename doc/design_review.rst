@@ -144,8 +144,8 @@ the same way after they were specified. The findings are listed below.
    * - 21
      - A tick load lands about 4 ticks before a sample point while a lane is staged and granted for that sample point. The lane's start compare uses a copy of the tick that follows the load two cycles late, so the lane starts at once, where section 3.1 says it waits for the new tick.
      - medium
-     - None in this release. Section 3.1 asks software to load the tick while the queues are empty, which avoids the case. Listed in the README known issues.
-     - not covered
+     - The load takes effect seven cycles after its write, and the lane, TTL and cursor compares take copies of the tick that lead it, so every compare sees the load in its own cycle (interface specification, section 3.1).
+     - assertions ``a_tick_ahead``, ``a_sample_tick`` and ``a_lead_tick`` in ``tick_wrap``. No directed case loads the tick near a sample point yet.
    * - 22
      - A gate delay lowered between two back-to-back windows leaves the newer window's first intervals blind, and each of them is closed with a count of zero, which moves the SPRT towards DARK.
      - medium
