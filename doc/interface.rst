@@ -169,7 +169,7 @@ buffer is checked for lateness in the tick in which it leaves.
        the ``CTRL.RUN`` write is performed) or after the wait resolves, which
        is the cursor itself
    * - Frame number of a fault record (section 10)
-     - The tick in which the fault is queued
+     - The tick in which the fault arbiter accepts the fault from its source
    * - ``TICK_LO`` read
      - The tick shown in the cycle after the read address is accepted
 
@@ -1630,9 +1630,10 @@ least one frame. Let the abort start at sample point ``16F``, so that frame
 the first ramp frame ``G`` whose 192 codes all equal their safe codes, and
 stays set until the abort ends. When every electrode is already at its safe
 code, ``G`` is ``F`` and ``ABORT_DONE`` is set in tick ``16F + 34``, never
-earlier. A ``STATUS`` read whose address is accepted in tick ``16G + 33`` or
-later shows it, and ``IRQ_STATUS.ABORT_DONE`` is set one tick after
-``ABORT_DONE``.
+earlier. After an underrun only the ramp frames computed after it count. A
+``STATUS`` read whose address is accepted in tick ``16G + 33`` or later
+shows ``ABORT_DONE``, and ``IRQ_STATUS.ABORT_DONE`` is set one tick after
+it.
 
 A ``CTRL.ABORT_CLEAR`` performed in tick ``C`` (section 3.1) is accepted
 when ``ABORT_DONE`` is set in tick ``C + 1``, so the earliest accepted clear
@@ -1640,9 +1641,9 @@ is performed in tick ``16F + 33``. A clear performed earlier is ignored and
 is not kept. An accepted clear ends the abort in tick ``C + 2``, from which
 ``STATUS.ABORT`` and ``STATUS.ABORT_DONE`` are clear. From tick ``C + 3``
 every junction and electrode is released, every lane queue is empty and
-every lane is IDLE. Electrodes then hold their safe codes. The actions of the abort
-listed above take effect from tick ``16F + 1``, so every unit has finished
-them before a clear can be accepted.
+every lane is IDLE. Electrodes then hold their safe codes. The actions of
+the abort listed above take effect from tick ``16F + 1``, so every unit has
+finished them before a clear can be accepted.
 
 When a stream has not delivered all 8 beats of a frame by the last cycle
 before its strobe, the strobe is withheld, the remaining beats of that frame
