@@ -36,6 +36,7 @@ rtl/bcy_post.sv
 rtl/bcy_dacout.sv
 rtl/bcy_readout_chan.sv
 rtl/bcy_readout.sv
+rtl/bcy_fb_result.sv
 rtl/bcy_fb.sv
 rtl/bcy_ttl.sv
 rtl/bcy_top.sv
