@@ -64,10 +64,10 @@ module bcy_horner_pipe
   // Owner select (issue cycle)
   // ==========================================================================
 
-  owner_t sel_owner_nxt;
-  owner_t sel_owner_r;
-  logic sel_valid_r;
-  logic [SLOT_W-1:0] sel_slot_r;
+  owner_t              sel_owner_nxt;
+  owner_t              sel_owner_r;
+  logic                sel_valid_r;
+  logic   [SLOT_W-1:0] sel_slot_r;
 
   always_comb begin
     sel_owner_nxt = '0;
@@ -111,7 +111,7 @@ module bcy_horner_pipe
   assign rank_sum = {1'b0, lane_ctx.win_lo} + (ELEC_W + 1)'(RANK_OFFSET);
 
   logic unused_ctx;
-  assign unused_ctx = ^{lane_loc.outside, rank_sum[3:0]};
+  assign unused_ctx = ^{lane_loc.outside, rank_sum[PIPE_W-1:0]};
 
   always_comb begin
     ctx_tag_nxt       = '0;
@@ -133,7 +133,7 @@ module bcy_horner_pipe
 
   // Stride N + 1 only matters modulo the row count
   always_ff @(posedge i_clk) begin
-    ctx_rank_base_r <= rank_sum[ELEC_W:4];
+    ctx_rank_base_r <= rank_sum[ELEC_W:PIPE_W];
     ctx_stride_r    <= lane_ctx.stride[ROW_W-1:0];
     ctx_row_base_r  <= lane_ctx.row_base[PIPE];
     ctx_k_r         <= lane_loc.k;
@@ -464,7 +464,7 @@ module bcy_horner_pipe
   a_issue_slot_in_range :
   assert property (p_issue_slot_in_range);
 
-  // The intermediates stay inside their widths
+  // Intermediate sums fit their widths
   property p_sum1_fits;
     @(posedge i_clk) disable iff (!i_rst_n)
       m1p_tag_r.eval |-> (&sum1[SUM1_W-1:SHIFT_D+S3_W-1] || !(|sum1[SUM1_W-1:SHIFT_D+S3_W-1]));
