@@ -4,7 +4,9 @@
 
 module bcy_locate_lane
   import bcy_pkg::*;
-(
+#(
+    localparam int unsigned N_CANDS = 2
+) (
     input  logic        i_clk,
     input  logic        i_rst_n,
     // Only the phase and the sample flag of the frame time are used
@@ -56,29 +58,29 @@ module bcy_locate_lane
   // Grids, staging and issue
   // ==========================================================================
 
-  grid_t       grid_r;
-  grid_t [1:0] cand_grid_r;
-  loc_t  [1:0] cand_loc_r;
-  pos_t  [1:0] stage_pos_r;
-  logic  [1:0] stage_pend_r;
-  logic  [1:0] stage_busy_r;
-  logic        active_r;
-  logic        armed_r;
-  loc_t        nloc_r;
-  logic        nloc_valid_r;
-  loc_t        loc_r;
+  grid_t               grid_r;
+  grid_t [N_CANDS-1:0] cand_grid_r;
+  loc_t  [N_CANDS-1:0] cand_loc_r;
+  pos_t  [N_CANDS-1:0] stage_pos_r;
+  logic  [N_CANDS-1:0] stage_pend_r;
+  logic  [N_CANDS-1:0] stage_busy_r;
+  logic                active_r;
+  logic                armed_r;
+  loc_t                nloc_r;
+  logic                nloc_valid_r;
+  loc_t                loc_r;
 
-  tag_t        issue;
-  tag_t        s0_tag_r;
-  tag_t        s1_tag_r;
-  tag_t        s2_tag_r;
-  tag_t        s3_tag_r;
-  tag_t        s4_tag_r;
-  tag_t        s5_tag_r;
-  tag_t        s6_tag_r;
-  tag_t        s7_tag_r;
-  tag_t        s8_tag_r;
-  tag_t        s9_tag_r;
+  tag_t                issue;
+  tag_t                s0_tag_r;
+  tag_t                s1_tag_r;
+  tag_t                s2_tag_r;
+  tag_t                s3_tag_r;
+  tag_t                s4_tag_r;
+  tag_t                s5_tag_r;
+  tag_t                s6_tag_r;
+  tag_t                s7_tag_r;
+  tag_t                s8_tag_r;
+  tag_t                s9_tag_r;
 
   always_comb begin
     issue.valid  = i_pos_next_valid || (stage_pend_r != '0);
@@ -88,7 +90,7 @@ module bcy_locate_lane
 
   // Grid of the operation held in each stage
   function automatic grid_t grid_of(input logic staged, input logic cand_sel, input grid_t active,
-                                    input grid_t [1:0] cand);
+                                    input grid_t [N_CANDS-1:0] cand);
     return staged ? cand[cand_sel] : active;
   endfunction
 
@@ -105,7 +107,7 @@ module bcy_locate_lane
   end
 
   // ==========================================================================
-  // Stages 1 and 2: dx = x - x0, 65 bits, products of its low half
+  // Stages 1 and 2: dx = x - x0 and its low products
   // ==========================================================================
 
   logic [   HALF_W:0] s1_sub;
@@ -125,7 +127,7 @@ module bcy_locate_lane
     s1_recip_r  <= grid_of(s0_tag_r.staged, s0_tag_r.cand, grid_r, cand_grid_r).recip;
   end
 
-  // Two's complement at one width: the sign extension makes the difference signed
+  // High halves sign-extended, so dx is signed
   logic [   DX_W-1:0]                  s2_dx_r;
   logic [RECIP_W-1:0]                  s2_recip_r;
   logic [   HALF_W:0]                  s2_dx_hi;
@@ -195,9 +197,9 @@ module bcy_locate_lane
 
   always_comb begin
     row_a = {s3_prod_r[3][1], s3_prod_r[2][0], s3_prod_r[0][0]};
-    row_b = {16'd0, s3_prod_r[3][0], s3_prod_r[1][0], 16'd0};
-    row_c = {16'd0, s3_prod_r[2][1], s3_prod_r[0][1], 16'd0};
-    row_d = {32'd0, s3_prod_r[1][1], 32'd0};
+    row_b = {LIMB_W'(0), s3_prod_r[3][0], s3_prod_r[1][0], LIMB_W'(0)};
+    row_c = {LIMB_W'(0), s3_prod_r[2][1], s3_prod_r[0][1], LIMB_W'(0)};
+    row_d = {HALF_W'(0), s3_prod_r[1][1], HALF_W'(0)};
 
     t_lo_sum = (T_SPLIT + 2)'(row_a[T_SPLIT-1:0]) + (T_SPLIT + 2)'(row_b[T_SPLIT-1:0])
              + (T_SPLIT + 2)'(row_c[T_SPLIT-1:0]) + (T_SPLIT + 2)'(row_d[T_SPLIT-1:0]);
@@ -307,7 +309,7 @@ module bcy_locate_lane
     s7_above_r <= s6_above_r;
   end
 
-  // dx - q * P - P, low and high parts; only the sign is kept
+  // Sign of dx - q * P - P, low and high parts
   logic [    R0_W-1:0] qp_row0;
   logic [    R1_W-1:0] qp_row1;
   // The low half only passes its borrow on
@@ -417,15 +419,15 @@ module bcy_locate_lane
   assign done_next   = s9_tag_r.valid && !s9_tag_r.staged;
   assign go_now      = i_time.sample && i_go;
 
-  logic [1:0] stage_pend_nxt;
-  logic [1:0] stage_busy_nxt;
-  logic       active_nxt;
-  logic       armed_nxt;
-  logic       nloc_valid_nxt;
-  loc_t       loc_nxt;
-  logic       outside_post;
-  logic       stage_done_r;
-  logic       stage_outside_r;
+  logic [N_CANDS-1:0] stage_pend_nxt;
+  logic [N_CANDS-1:0] stage_busy_nxt;
+  logic               active_nxt;
+  logic               armed_nxt;
+  logic               nloc_valid_nxt;
+  loc_t               loc_nxt;
+  logic               outside_post;
+  logic               stage_done_r;
+  logic               stage_outside_r;
 
   always_comb begin
     stage_pend_nxt = stage_pend_r;
