@@ -28,7 +28,7 @@ module bcy_traj
     input  logic                      i_fault_ready
 );
 
-  // Readers of a bank: lane prefetches first, then candidate stagings
+  // Bank readers, prefetches below the candidate stagings
   localparam int unsigned N_BANKS = 2;
   localparam int unsigned N_CANDS = 2;
   localparam int unsigned N_READERS = N_LANES + N_LANES * N_CANDS;

@@ -4,39 +4,42 @@
 
 module bcy_traj_lane
   import bcy_pkg::*;
-(
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+#(
+    localparam int unsigned N_CANDS = 2,
+    localparam int unsigned N_BANKS = 2
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // Only the phase and the sample flag of the frame time are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_time_t                        i_time,
+    input  frame_time_t                          i_time,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               i_stage_valid,
-    input  logic                               i_stage_cand,
-    input  traj_start_t                        i_stage,
-    output logic                               o_stage_done,
-    input  logic                               i_go,
-    input  logic                               i_go_cand,
-    input  logic                               i_set_valid,
-    input  pos_t                               i_set_pos,
-    input  logic                               i_abort,
-    output logic                               o_fetch_req,
-    output logic                               o_fetch_bank,
-    output logic        [SEG_W-1:0]            o_fetch_addr,
-    input  logic                               i_fetch_grant,
-    input  logic                               i_fetch_load,
-    output logic        [      1:0]            o_cand_req,
-    output logic        [      1:0]            o_cand_bank,
-    output logic        [      1:0][SEG_W-1:0] o_cand_addr,
-    input  logic        [      1:0]            i_cand_grant,
-    input  logic        [      1:0]            i_cand_load,
-    input  seg_row_t    [      1:0]            i_rdata,
-    output logic                               o_pos_next_valid,
-    output pos_t                               o_pos_next,
-    output pos_t                               o_pos,
-    output pos_t                               o_vel,
-    output logic                               o_done,
-    output logic                               o_miss
+    input  logic                                 i_stage_valid,
+    input  logic                                 i_stage_cand,
+    input  traj_start_t                          i_stage,
+    output logic                                 o_stage_done,
+    input  logic                                 i_go,
+    input  logic                                 i_go_cand,
+    input  logic                                 i_set_valid,
+    input  pos_t                                 i_set_pos,
+    input  logic                                 i_abort,
+    output logic                                 o_fetch_req,
+    output logic                                 o_fetch_bank,
+    output logic        [  SEG_W-1:0]            o_fetch_addr,
+    input  logic                                 i_fetch_grant,
+    input  logic                                 i_fetch_load,
+    output logic        [N_CANDS-1:0]            o_cand_req,
+    output logic        [N_CANDS-1:0]            o_cand_bank,
+    output logic        [N_CANDS-1:0][SEG_W-1:0] o_cand_addr,
+    input  logic        [N_CANDS-1:0]            i_cand_grant,
+    input  logic        [N_CANDS-1:0]            i_cand_load,
+    input  seg_row_t    [N_BANKS-1:0]            i_rdata,
+    output logic                                 o_pos_next_valid,
+    output pos_t                                 o_pos_next,
+    output pos_t                                 o_pos,
+    output pos_t                                 o_vel,
+    output logic                                 o_done,
+    output logic                                 o_miss
 );
 
   localparam int unsigned HALF_W = 32;
@@ -90,12 +93,12 @@ module bcy_traj_lane
   // Candidates and their first segments
   // ==========================================================================
 
-  traj_start_t [           1:0] cand_r;
-  seg_t        [           1:0] cand_seg_r;
-  logic        [           1:0] cand_req_r;
-  logic        [           1:0] cand_req_nxt;
-  logic        [           1:0] cand_busy_r;
-  logic        [           1:0] cand_busy_nxt;
+  traj_start_t [   N_CANDS-1:0] cand_r;
+  seg_t        [   N_CANDS-1:0] cand_seg_r;
+  logic        [   N_CANDS-1:0] cand_req_r;
+  logic        [   N_CANDS-1:0] cand_req_nxt;
+  logic        [   N_CANDS-1:0] cand_busy_r;
+  logic        [   N_CANDS-1:0] cand_busy_nxt;
   logic        [DONE_CNT_W-1:0] done_cnt_r;
   logic        [DONE_CNT_W-1:0] done_cnt_nxt;
   logic                         stage_done_r;
@@ -136,7 +139,7 @@ module bcy_traj_lane
   end
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < N_CANDS; c++) begin
       if (i_stage_valid && i_stage_cand == c[0]) begin
         cand_r[c] <= i_stage;
       end
@@ -147,7 +150,7 @@ module bcy_traj_lane
   end
 
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < N_CANDS; c++) begin
       o_cand_req[c]  = cand_req_r[c];
       o_cand_bank[c] = cand_r[c].bank;
       o_cand_addr[c] = cand_r[c].seg_first;
@@ -260,7 +263,7 @@ module bcy_traj_lane
     done_pend_nxt  = done_pend_r;
     done_nxt       = 1'b0;
 
-    // prefetch buffer
+    // Prefetch buffer
     case (buf_r)
       BUF_REQ: begin
         if (i_fetch_grant) begin
@@ -283,7 +286,7 @@ module bcy_traj_lane
       end
     endcase
 
-    // segment end, taken in the step's commit cycle
+    // Segment end in the commit cycle
     if (step_a_r) begin
       steps_nxt = steps_r - FRAMES_W'(1);
       if (seg_last_r) begin
@@ -455,15 +458,17 @@ module bcy_traj_lane
 
 `ifndef SYNTHESIS
   localparam int unsigned STAGE_WAIT_MAX = 4 * FRAME_CYCLES;
+  localparam int unsigned WAIT_W = 8;
+  localparam int unsigned PH_NEXT_LAST = 3;
 
-  logic [7:0] stage_wait_r[2];
+  logic [WAIT_W-1:0] stage_wait_r[N_CANDS];
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < N_CANDS; c++) begin
       if (!i_rst_n || !cand_req_r[c]) begin
         stage_wait_r[c] <= '0;
       end else if (stage_wait_r[c] != '1) begin
-        stage_wait_r[c] <= stage_wait_r[c] + 8'd1;
+        stage_wait_r[c] <= stage_wait_r[c] + WAIT_W'(1);
       end
     end
   end
@@ -477,7 +482,8 @@ module bcy_traj_lane
   assert property (p_pos_at_sample);
 
   property p_next_by_phase3;
-    @(posedge i_clk) disable iff (!i_rst_n) o_pos_next_valid |-> i_time.phase <= PHASE_W'(3);
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_pos_next_valid |-> i_time.phase <= PHASE_W'(PH_NEXT_LAST);
   endproperty
   a_next_by_phase3 :
   assert property (p_next_by_phase3);
@@ -507,9 +513,9 @@ module bcy_traj_lane
   a_stage_one_at_a_time :
   assert property (p_stage_one_at_a_time);
 
-  for (genvar c = 0; c < 2; c++) begin : g_check
+  for (genvar c = 0; c < N_CANDS; c++) begin : g_check
     property p_stage_read_served;
-      @(posedge i_clk) disable iff (!i_rst_n) stage_wait_r[c] < 8'(STAGE_WAIT_MAX);
+      @(posedge i_clk) disable iff (!i_rst_n) stage_wait_r[c] < WAIT_W'(STAGE_WAIT_MAX);
     endproperty
     a_stage_read_served :
     assert property (p_stage_read_served);
