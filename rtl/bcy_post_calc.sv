@@ -23,13 +23,13 @@ module bcy_post_calc
   // Parameters and types
   // ==========================================================================
 
-  // FIR: h is split in six 6-bit pieces, so each product is an 18x7 array
+  // h is cut into six 6-bit pieces so that each FIR product is an 18x7 array
   localparam int unsigned N_H_PIECES = 6;
   localparam int unsigned H_PIECE_W = HVAL_W / N_H_PIECES;
   localparam int unsigned FP_W = FIR_W + H_PIECE_W + 1;
   localparam int unsigned Y_W = FIR_W + HVAL_W + 1 - FIR_FRAC;
 
-  // Gain: y is split in pieces of 14, 14 and 12 bits
+  // y is cut into pieces of 14, 14 and 12 bits for the gain products
   localparam int unsigned Y_PIECE_W = 14;
   localparam int unsigned Y_TOP_W = Y_W - 2 * Y_PIECE_W;
   localparam int unsigned GP_W = GAIN_W + Y_PIECE_W;
@@ -229,21 +229,23 @@ module bcy_post_calc
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  localparam int unsigned Y_LAT = 3;
+
   // Evaluated records only, since held slots carry whatever the calibration
   // and history memories hold
-  logic [2:0] live_q;
+  logic [Y_LAT-1:0] live_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_q <= '0;
+      live_r <= '0;
     end else begin
-      live_q <= {live_q[1:0], i_live};
+      live_r <= {live_r[Y_LAT-2:0], i_live};
     end
   end
 
   // |f0 * h + f1 * hp| stays below 2^53, so y keeps a spare sign bit
   property p_y_fits;
-    @(posedge i_clk) disable iff (!i_rst_n) live_q[2] |-> (y_r[Y_W-1] == y_r[Y_W-2]);
+    @(posedge i_clk) disable iff (!i_rst_n) live_r[Y_LAT-1] |-> (y_r[Y_W-1] == y_r[Y_W-2]);
   endproperty
   a_y_fits :
   assert property (p_y_fits);
