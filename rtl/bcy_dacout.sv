@@ -9,7 +9,8 @@ module bcy_dacout
     parameter  int unsigned BEATS   = N_BEATS,
     parameter  int unsigned PIPES   = N_PIPES,
     localparam int unsigned ELECS   = 2 * STREAMS * BEATS,
-    localparam int unsigned PAIR_W  = $clog2(BEATS)
+    localparam int unsigned PAIR_W  = $clog2(BEATS),
+    localparam int unsigned DATA_W  = 2 * CODE_W
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -21,7 +22,7 @@ module bcy_dacout
     input  pslot_t      [  PIPES-1:0]             i_pslot,
     output logic        [STREAMS-1:0]             o_dac_valid,
     input  logic        [STREAMS-1:0]             i_dac_ready,
-    output logic        [STREAMS-1:0][      31:0] o_dac_data,
+    output logic        [STREAMS-1:0][DATA_W-1:0] o_dac_data,
     output logic        [STREAMS-1:0][PAIR_W-1:0] o_dac_pair,
     output logic                                  o_dac_update,
     output logic                                  o_underrun,
@@ -70,11 +71,11 @@ module bcy_dacout
   // Frame buffers
   // ==========================================================================
 
-  // Flops, not a RAM: every slot writes 16 codes and every stream reads its
-  // own pair in the same cycle
-  code_t [1:0][ELECS-1:0] buffer_r;
-  logic [PIPES-1:0] write_parity;
-  logic [PHASE_W:0] frame_base;
+  // Flops rather than a RAM, because every slot writes 16 codes and every
+  // stream reads its pair in the same cycle
+  code_t [      1:0][ELECS-1:0] buffer_r;
+  logic  [PIPES-1:0]            write_parity;
+  logic  [PHASE_W:0]            frame_base;
 
   // Frame parity of an arriving slot, from 16F = tick - ARRIVE_TICK - slot
   always_comb begin
@@ -167,12 +168,12 @@ module bcy_dacout
   // ==========================================================================
 
   logic [STREAMS-1:0]                   valid_r;
-  logic [STREAMS-1:0][            31:0] data_r;
+  logic [STREAMS-1:0][      DATA_W-1:0] data_r;
   logic [STREAMS-1:0][      PAIR_W-1:0] pair_r;
   logic [STREAMS-1:0][BEAT_COUNT_W-1:0] beat_count_r;
   logic [STREAMS-1:0]                   load;
   logic [STREAMS-1:0]                   codes_ready;
-  logic [STREAMS-1:0][            31:0] beat_data;
+  logic [STREAMS-1:0][      DATA_W-1:0] beat_data;
 
   // Beat words of the output frame, gathered by pair
   always_comb begin
@@ -277,10 +278,12 @@ module bcy_dacout
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  localparam int unsigned SEQ_W = 32;
+
   // Frame sequence and tags of the beats on the streams
-  logic [       31:0]                   seq_r;
+  logic [  SEQ_W-1:0]                   seq_r;
   logic [STREAMS-1:0]                   leftover_r;
-  logic [STREAMS-1:0][            31:0] tag_r;
+  logic [STREAMS-1:0][       SEQ_W-1:0] tag_r;
   logic [STREAMS-1:0][BEAT_COUNT_W-1:0] accepted_r;
   logic [STREAMS-1:0]                   accept;
   logic [STREAMS-1:0]                   accept_own;
