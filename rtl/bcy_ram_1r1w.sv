@@ -17,6 +17,7 @@ module bcy_ram_1r1w #(
 );
 
   localparam int unsigned SPAN = 2 ** ADDR_W;
+  localparam int unsigned FLOP_LIMIT = 4096;
 
   logic [WIDTH-1:0] mem      [DEPTH];
   logic [WIDTH-1:0] read_view[ SPAN];
@@ -47,7 +48,7 @@ module bcy_ram_1r1w #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (WIDTH * DEPTH <= 4096)
+    assert (WIDTH * DEPTH <= FLOP_LIMIT)
     else $fatal(1, "bcy_ram_1r1w: %0dx%0d exceeds the flop array limit", DEPTH, WIDTH);
   end
 

@@ -18,6 +18,7 @@ module bcy_ram_1rw #(
   localparam int unsigned FLOP_LIMIT = 4096;
   localparam int unsigned MACRO_DEPTH = 256;
   localparam int unsigned MACRO_WIDTH = 256;
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
 
   if (WIDTH * DEPTH <= FLOP_LIMIT) begin : g_flops
 
@@ -45,7 +46,7 @@ module bcy_ram_1rw #(
     assign wdata_wide = MACRO_WIDTH'(i_wdata);
 
     if (N_MACROS > 1) begin : g_sel
-      assign sel = i_addr[ADDR_W-1:8];
+      assign sel = i_addr[ADDR_W-1:MACRO_ADDR_W];
     end else begin : g_nosel
       assign sel = '0;
     end
@@ -62,7 +63,7 @@ module bcy_ram_1rw #(
           .clk    (i_clk),
           .ce_in  (i_en && (sel == SEL_W'(m))),
           .we_in  (i_we),
-          .addr_in(i_addr[7:0]),
+          .addr_in(i_addr[MACRO_ADDR_W-1:0]),
           .wd_in  (wdata_wide),
           .rd_out (macro_rdata[m])
       );

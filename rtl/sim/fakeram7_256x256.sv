@@ -2,18 +2,22 @@
 // fakeram7_256x256.sv : simulation model of the 256x256 SRAM macro
 // ============================================================================
 
-module fakeram7_256x256 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  7:0] addr_in,
-    input  logic [255:0] wd_in,
-    output logic [255:0] rd_out
+module fakeram7_256x256 #(
+    localparam int unsigned WIDTH  = 256,
+    localparam int unsigned DEPTH  = 256,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              ce_in,
+    input  logic              we_in,
+    input  logic [ADDR_W-1:0] addr_in,
+    input  logic [ WIDTH-1:0] wd_in,
+    output logic [ WIDTH-1:0] rd_out
 );
 
-  logic [255:0] mem[256];
+  logic [WIDTH-1:0] mem[DEPTH];
 
-  // Read data changes only on a read; a write leaves it unchanged
+  // Read data holds through a write
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
