@@ -18,18 +18,18 @@ module bcy_junction_arbiter
     input logic                     i_abort_clear,
     input logic [ACQ_TIMEOUT_W-1:0] i_acquire_timeout,
 
-    // requests and the owner maps as they stand at the coming boundary
+    // Requests and owner maps at the coming boundary
     input lane_req_t [NUM_LANES-1:0] i_req,
     input owner_t    [ NUM_ELEC-1:0] i_view,
     input owner_t    [ NUM_JUNC-1:0] i_jview,
 
-    // grants and drops of this frame
+    // Grants and drops of this frame
     output logic   [NUM_LANES-1:0] o_grant,
     output logic   [NUM_LANES-1:0] o_drop,
     output owner_t [ NUM_ELEC-1:0] o_gmap,
     output owner_t [ NUM_JUNC-1:0] o_gjmap,
 
-    // faults
+    // Faults
     output logic [NUM_LANES-1:0] o_timeout_pend,
     input  logic [NUM_LANES-1:0] i_timeout_take,
     output logic                 o_deadlock_pend,
@@ -125,7 +125,7 @@ module bcy_junction_arbiter
       fresh[i] = i_req[i].valid && (!queued_r[i] || (i_req[i].tag != queued_tag_r[i]));
       kept[i]  = i_req[i].valid && !fresh[i];
     end
-    // older_nxt[i][j]: lane j's request is older than lane i's
+    // Set in older_nxt[i][j] when lane j asked before lane i
     for (int unsigned i = 0; i < NUM_LANES; i++) begin
       for (int unsigned j = 0; j < NUM_LANES; j++) begin
         if (fresh[i]) begin

@@ -16,16 +16,16 @@ module bcy_junction_owner
     input logic               i_sample,
     input logic               i_abort_clear,
 
-    // what each lane does at the coming boundary, and the grants landing there
+    // Lane actions and grants at the coming boundary
     input lane_act_t [NUM_LANES-1:0] i_act,
     input owner_t    [ NUM_ELEC-1:0] i_gmap,
     input owner_t    [ NUM_JUNC-1:0] i_gjmap,
 
-    // owner maps of the current frame
+    // Owner maps of the current frame
     output owner_t [NUM_ELEC-1:0] o_owner,
     output owner_t [NUM_JUNC-1:0] o_jowner,
 
-    // owner maps with the settle-frame ends of the coming boundary applied
+    // Owner maps after the coming settle-frame ends
     output owner_t [NUM_ELEC-1:0] o_view,
     output owner_t [NUM_JUNC-1:0] o_jview
 );
