@@ -15,6 +15,8 @@ module bcy_lane_fault
     input  logic                 i_fault_ready
 );
 
+  localparam int unsigned FAULT_INDEX_W = 8;
+
   // A lane posts at most once per primitive, two frames apart, so three
   // waiting faults per lane cover the slowest round-robin service
   localparam int unsigned WAIT_W = 2;
@@ -88,7 +90,7 @@ module bcy_lane_fault
 
   assign o_fault_valid = valid_r;
   assign o_fault.code  = CODE;
-  assign o_fault.index = 8'(lane_r);
+  assign o_fault.index = FAULT_INDEX_W'(lane_r);
 
   // ==========================================================================
   // Assertions
