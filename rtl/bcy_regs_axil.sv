@@ -176,7 +176,7 @@ module bcy_regs_axil
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Master side: valid held until ready with a stable payload
+  // Master holds valid and payload until ready
   property p_aw_held;
     @(posedge i_clk) i_rst_n && i_s_awvalid && !o_s_awready |=> i_s_awvalid && $stable(
         i_s_awaddr
@@ -201,7 +201,7 @@ module bcy_regs_axil
   a_ar_held :
   assert property (p_ar_held);
 
-  // Slave side: responses held until taken
+  // Responses held until taken
   property p_b_held;
     @(posedge i_clk) i_rst_n && o_s_bvalid && !i_s_bready |=> o_s_bvalid && $stable(
         o_s_bresp

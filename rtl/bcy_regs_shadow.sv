@@ -218,7 +218,7 @@ module bcy_regs_shadow
   // Reads
   // ==========================================================================
 
-  // Reads return the shadows. One register stage after the wide selects.
+  // Shadow reads, registered after the wide selects
   logic [     31:0] rd_data_r;
   logic             rd_hit_r;
   logic [DET_W-1:0] rd_zone_ch;
