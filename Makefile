@@ -5,9 +5,12 @@
 include tools/tools.mk
 
 BUILD          ?= build
-PYTHON         ?= python3
 SEED           ?= 1
 JOBS           ?= $(shell nproc)
+
+# Python with NumPy and SciPy, by default the one that make setup installs
+VENV           := $(BUILD)/venv
+PYTHON         ?= $(if $(wildcard $(VENV)/bin/python),$(VENV)/bin/python,python3)
 
 RTL_LIST       := rtl/bcy.f
 SIM_LIST       := rtl/bcy_sim.f
@@ -66,12 +69,24 @@ CASE_FILES     := $(foreach c,$(CASES),$(BUILD)/cases/$(c)/case.txt)
 UNIT_RCS       := $(foreach u,$(UNIT_TESTS),$(BUILD)/test/unit_$(u).rc)
 TOP_RCS        := $(foreach r,$(TOP_RUNS),$(BUILD)/test/top_$(r).rc)
 
-.PHONY: all lint elab test unit top cases verilate coverage formal mutants clean help FORCE
+.PHONY: all setup lint elab test unit top cases verilate coverage formal mutants clean help FORCE
 
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | unit | top | coverage | formal | mutants | synth | pnr | equiv | gl | clean"
+	@echo "make setup | lint | elab | test | unit | top | coverage | formal | mutants | synth | pnr | equiv | gl | clean"
+
+# ============================================================================
+# Set-up
+# ============================================================================
+
+# NumPy and SciPy for the case generator and the model check, in a virtual
+# environment inside the build folder
+setup:
+	python3 -m venv $(VENV)
+	$(VENV)/bin/python -m pip install --quiet --no-cache-dir --disable-pip-version-check numpy scipy
+	@$(VENV)/bin/python -c "import sys, numpy, scipy; \
+	  print('setup: Python', sys.version.split()[0], 'NumPy', numpy.__version__, 'SciPy', scipy.__version__)"
 
 # ============================================================================
 # Lint
