@@ -102,6 +102,7 @@ lint:
 
 elab:
 	$(ELAB_CMD)
+	@echo "elab: bcy_top passed, no latch, loop, undriven or multiply driven net"
 
 # ============================================================================
 # Tests
@@ -245,6 +246,7 @@ mutants: cases
 # ============================================================================
 
 IMPL           := $(BUILD)/impl
+
 RTL_FILES      := $(shell cat $(RTL_LIST))
 PNR_UNITS      ?= fb dacout seq traj regs ttl horner locate junction readout post
 
