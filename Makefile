@@ -247,6 +247,14 @@ mutants: cases
 
 IMPL           := $(BUILD)/impl
 
+# The implementation targets take the ASAP7 platform from the OpenROAD flow
+# scripts, so they stop at once when FLOW_HOME is not set
+ifneq ($(filter synth pnr equiv gl $(IMPL)/%,$(MAKECMDGOALS)),)
+ifeq ($(FLOW_HOME),)
+$(error FLOW_HOME must name the flow folder of OpenROAD-flow-scripts, which holds platforms/asap7)
+endif
+endif
+
 RTL_FILES      := $(shell cat $(RTL_LIST))
 PNR_UNITS      ?= fb dacout seq traj regs ttl horner locate junction readout post
 
