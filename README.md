@@ -46,25 +46,63 @@ SystemVerilog for one clock of 575 MHz on ASAP7.
 
 ## Running
 
-The test command is `make test`. CI runs `bash .ci/run`, which installs
-NumPy and SciPy into `build/venv` and runs `make lint`, `make elab`,
+The flows run inside the clone and keep their results in `build/`. The tools
+below must be on `PATH`:
+
+- the simulator and the synthesis tool of tools/README.rst, for the tests
+  and the elaboration check, and the layout and equivalence tools for the
+  implementation targets,
+- Verilator 5 with a C++ compiler and GNU Make, and slang,
+- SymbiYosys and Yosys with the Yices solver,
+- Python 3.11 or newer with the `venv` module.
+
+The implementation targets also need `FLOW_HOME` set to the `flow` folder
+of OpenROAD-flow-scripts, which holds the ASAP7 platform. Without it they
+stop before running anything.
+
+The case generator needs NumPy and SciPy. `make setup` installs both into
+`build/venv`, and the later targets take their Python from there unless
+`PYTHON` names another interpreter that has them. A first run from a fresh
+clone is:
+
+```
+make setup
+make lint
+make elab
+make test JOBS=3
+make coverage JOBS=3
+make formal JOBS=3
+```
+
+`JOBS` sets how many runs go in parallel, one per core by default. Each
+target ends with a result line, which for `make test`, `make coverage` and
+`make formal` is an `N passed, N failed` line. The logs are kept in
+`build/test`, `build/coverage` and `build/formal`. `make clean` removes
+`build/` and the virtual environment with it, so `make setup` must then be
+run again.
+
+CI runs `bash .ci/run`, which runs `make setup`, `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants`. The
 implementation targets run outside CI. The simulator, synthesis, layout and
 equivalence commands are kept in `tools/tools.mk`, and tools/README.rst says
 which tool runs each step.
 
-| Target | Runs |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped RTL |
-| `make elab` | Elaboration with chip rules (no latch, loop, undriven or multiply driven net) |
-| `make test` | Unit and top-level tests in the simulator, and the testbench built in Verilator |
-| `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) |
-| `make formal` | SymbiYosys proofs of ownership, ordering, single counting and progress (formal/README.rst) |
-| `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test |
-| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units |
-| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners |
-| `make equiv` | Each routed unit netlist proved equal to its RTL |
-| `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports |
+The targets are listed below. The run times are those of a first run from a
+fresh clone with `JOBS=3`, on an 8-core machine shared with other jobs.
+
+| Target | Runs | Run time |
+|---|---|---|
+| `make setup` | NumPy and SciPy installed into `build/venv` | 15 s |
+| `make lint` | Verilator `-Wall` and slang on the shipped RTL | 11 s |
+| `make elab` | Elaboration with chip rules (no latch, loop, undriven or multiply driven net) | 7 s |
+| `make test` | Unit and top-level tests in the simulator, and the testbench built in Verilator | 14 min |
+| `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) | 10 min |
+| `make formal` | SymbiYosys proofs of ownership, ordering, single counting and progress (formal/README.rst) | 3 min |
+| `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test | not measured |
+| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | not measured |
+| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | not measured |
+| `make equiv` | Each routed unit netlist proved equal to its RTL | not measured |
+| `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | not measured |
 
 ## Features
 
