@@ -239,7 +239,8 @@ module bcy_junction_lane
   // ==========================================================================
 
   // A start is late when its timestamp was already due one frame before the
-  // next sample point. The stamp plus one frame is formed in two halves, and
+  // coming sample point. The compare runs on the same lead tick as the start
+  // compare and is taken with it in PH_PREP. The stamp plus one frame is formed in two halves, and
   // the carry out of the top half keeps a stamp in the last frame before
   // 2^64 from wrapping.
   logic [  HALF_W:0] late_lo_r;
@@ -249,14 +250,15 @@ module bcy_junction_lane
   logic              late_hi_eq_r;
   logic              late_lo_le_r;
   logic              late_r;
+  logic              late_base_r;
 
   always_ff @(posedge i_clk) begin
     late_lo_r      <= {1'b0, cmd_r.time_stamp[HALF_W-1:0]} + (HALF_W + 1)'(FRAME_CYCLES);
     late_hi_r      <= {1'b0, cmd_r.time_stamp[63:HALF_W]} + (HALF_W + 1)'(late_lo_r[HALF_W]);
     late_lo_pass_r <= late_lo_r[HALF_W-1:0];
-    late_hi_lt_r   <= late_hi_r < {1'b0, i_next_sample[63:HALF_W]};
-    late_hi_eq_r   <= late_hi_r == {1'b0, i_next_sample[63:HALF_W]};
-    late_lo_le_r   <= late_lo_pass_r <= i_next_sample[HALF_W-1:0];
+    late_hi_lt_r   <= late_hi_r < {1'b0, i_sample_tick[63:HALF_W]};
+    late_hi_eq_r   <= late_hi_r == {1'b0, i_sample_tick[63:HALF_W]};
+    late_lo_le_r   <= late_lo_pass_r <= i_sample_tick[HALF_W-1:0];
     late_r         <= late_hi_lt_r || (late_hi_eq_r && late_lo_le_r);
   end
 
@@ -380,15 +382,17 @@ module bcy_junction_lane
   assign go = sample && go_base_r && (state_r == CMD_STAGE) && (!armed || dec_valid_r);
   assign go_cand = armed && dec_cand_r;
   assign release_now = rel_base_r && (state_r == CMD_RELEASE);
-  assign o_late_start = go && !armed && late_r;
+  assign o_late_start = go && !armed && late_base_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_abort_clear || sample) begin
-      go_base_r  <= 1'b0;
-      rel_base_r <= 1'b0;
+      go_base_r   <= 1'b0;
+      rel_base_r  <= 1'b0;
+      late_base_r <= 1'b0;
     end else if (prep) begin
-      go_base_r  <= go_base_nxt;
-      rel_base_r <= rel_base_nxt;
+      go_base_r   <= go_base_nxt;
+      rel_base_r  <= rel_base_nxt;
+      late_base_r <= late_r;
     end
   end
 
