@@ -1167,16 +1167,19 @@ posts its result, so a window waiting at the head of the sequencer's window
 buffer can leave in that cycle. A window opens in the first frame ``F``
 whose sample point ``16F`` is at or after its timestamp and later than the
 tick in which it left the sequencer, and in which the channel's other
-window is not open. It then lasts its length in frames. A window is open
-from its first frame through its last, or until its result is posted when
-it decides earlier, and a result posted by tick ``16F + 3`` lets the other
-window open in frame ``F``. Windows of one channel open in issue order.
+window is not open. It then lasts its length in frames. Windows of one
+channel open in issue order.
 
-A window keeps its place after its last frame ``L`` until its last interval
-has been counted and decided, which is by tick ``16L + 61 + g`` on a
-channel with gate delay ``g`` (section 8.5). Windows shorter than that can
-hold both places after they have ended, and a third window then leaves the
-buffer only when the first is decided.
+A window is open from its first frame through its last frame ``L``. When
+its result is posted before the end of frame ``L``, it is open only until
+the post, and a result posted by tick ``16F + 3`` lets the other window
+open in frame ``F``. A window is never open after frame ``L``, even when
+it decides in one of its last three frames and its result is posted after
+``L``. It keeps its place after frame ``L`` until its last interval has
+been counted and decided, which is by tick ``16L + 61 + g`` on a channel
+with gate delay ``g`` (section 8.5). Windows shorter than that can hold both
+places after they have ended, and a third window then leaves the buffer
+only when the first is decided.
 For example, with ``g = 0``, one-frame windows issued early and stamped for
 frames ``F``, ``F + 1`` and ``F + 2`` open in frames ``F``, ``F + 1`` and
 ``F + 4``, and the third is late.
@@ -1201,18 +1204,56 @@ A rising edge that falls inside the setup and hold window of the first
 synchronizer flop may be taken by either of the two clock edges around it,
 so such a pulse can be seen one tick later than its phase suggests.
 
-The counting interval of frame ``f`` is ticks ``[16f + 41 + g, 16f + 57 + g)``,
-where ``g`` is the channel's gate delay, latched when the window opens. A
-window's first interval begins no earlier than the end of the channel's
-previous interval, and the ticks before that begin count nothing. A pulse
-seen at tick ``t`` is counted once, in the interval that contains ``t``, and
-only when that interval's gate is open. A pulse seen at ``16f + 41 + g`` is
-the first of frame ``f``, one seen at ``16f + 56 + g`` is the last, and one
-seen at ``16f + 57 + g`` belongs to frame ``f + 1``, where it is not counted
-if the window has no such frame or its gate is closed. Pulses seen outside
-the intervals of an open window, after the window was aborted, or in the
-rest of an interval that was in progress when its window decided are not
-counted.
+A window has one interval for each of its frames. The interval of frame
+``f`` is ticks ``[16f + 41 + g, 16f + 57 + g)``, where ``g`` is the
+channel's gate delay, latched when the window opens, so the intervals of a
+window follow each other without a gap. Each interval is either a counting
+interval or a blind interval, as given below. A pulse seen at tick ``t`` is
+counted once, in the interval that contains ``t``, and only when that
+interval is a counting interval and its gate is open. A pulse seen at
+``16f + 41 + g`` is the first of frame ``f``, one seen at ``16f + 56 + g``
+is the last, and one seen at ``16f + 57 + g`` belongs to frame ``f + 1``,
+where it is not counted if the window has no such frame or its gate is
+closed. Pulses seen outside the counting intervals of a window, after the
+window was aborted, or in the rest of an interval that was in progress when
+its window decided are not counted.
+
+An interval is blind when it begins before the end of the channel's
+previous interval. A blind interval counts no pulse, neither towards its
+window nor in ``ZONE_COUNT``, does not update the SPRT, and its frame does
+not count as an open frame for the UNDECIDED and TIMEOUT results (section
+8.5). The channel's previous interval is the latest counting interval of
+the windows issued to the channel before this one, under the rules below.
+
+- A blind interval is never the channel's previous interval.
+- When a window decides before its last interval, its next interval has
+  begun when the result is posted, because a result is posted 3 or 4 ticks
+  after its interval ends. An interval of the decided window whose first
+  tick is at or before the tick in which the result is posted counts as the
+  channel's previous interval, with its nominal end ``16f + 57 + g``,
+  although none of its pulses seen from the post onwards are counted. The
+  window's later intervals, which would begin after the post, never
+  begin.
+- The intervals of an aborted window are never the channel's previous
+  interval, so a channel has no previous interval after an abort, nor after
+  reset.
+
+Because the intervals of a window are contiguous, its blind intervals are
+its first ones. A window of ``N`` frames that opens in frame ``F`` with gate
+delay ``g``, on a channel whose previous interval ends at tick ``E`` (the
+first tick after the interval), has ``b`` blind intervals, in frames ``F``
+to ``F + b - 1``, and ``N - b`` counting intervals, where::
+
+    b = min(N, max(0, ceil((E - (16F + 41 + g)) / 16)))
+
+A channel without a previous interval gives ``b = 0``. The window keeps all
+``N`` frames whatever ``b`` is, so it still opens in frame ``F`` and is open
+through frame ``F + N - 1``. A window whose intervals are all blind ends
+TIMEOUT after its last interval, as a window with no open frame does. For
+example, a window with ``g = 20`` whose last interval, in frame ``F - 1``,
+is a counting interval gives ``E = 16F + 61``. A window of 4 frames that
+opens in frame ``F`` with ``g = 0`` then has ``b = 2`` and counts in frames
+``F + 2`` and ``F + 3`` only, from tick ``16F + 73``.
 
 Every counted pulse adds one to the channel's ``ZONE_COUNT`` register
 (section 9.2). A pulse seen at tick ``t`` is included in every read of
@@ -1227,19 +1268,21 @@ and later ones are not.
 8.5 SPRT and results
 --------------------
 
-At the end of every interval whose gate was open, with the count ``n``
-saturated at 255::
+At the end of every counting interval whose gate was open, with the count
+``n`` saturated at 255::
 
     LLR = sat24(LLR + n * W1 - W0)
 
 starting from zero at window open. The window decides BRIGHT when
 ``LLR >= A`` and DARK when ``LLR <= B``, checked in that order. A window that
-reaches its last frame undecided ends UNDECIDED when any of its frames was
-open, and TIMEOUT otherwise, which also posts ``READOUT_TIMEOUT``. A decision
-is posted no later than 4 cycles after its interval ends. The thresholds are
-checked only after intervals whose gate was open. A window ends at its
-decision, so its later frames are not counted and the channel's waiting
-window may open at its own time.
+reaches its last frame undecided ends UNDECIDED when the gate of any of its
+counting intervals was open, and TIMEOUT otherwise, which also posts
+``READOUT_TIMEOUT``. A decision is posted no later than 4 cycles after its
+interval ends, and the last interval of a window is decided on that
+schedule whether it is blind or not. The thresholds are checked only after
+counting intervals whose gate was open. A window ends at its decision, so
+its later frames are not counted and the channel's waiting window may open
+at its own time.
 
 The result register file keeps four entries per channel, indexed by the low
 two bits of the window number, each holding the window number and its state.
@@ -1700,6 +1743,14 @@ the table below.
      - The pending window is written, and the decision is broadcast and queued
    * - Several decisions in one cycle
      - All written and broadcast, queued in channel order
+   * - A result posted by tick ``16F + 3`` and the other window of its channel due in frame ``F``
+     - The other window opens in frame ``F`` (section 8.4)
+   * - A window past its last frame, not yet decided, and the other window of its channel due
+     - The other window opens, and the first keeps its place until its result is posted
+   * - An interval that begins before the end of the channel's previous interval, as after a lowered gate delay
+     - The interval is blind and counts nothing (section 8.4)
+   * - An early decision and the interval of its window that has begun
+     - The interval is the channel's previous interval, with its nominal end (section 8.4)
    * - Two faults from different units in one cycle
      - Both queued, in round-robin source order
    * - Two TTL events of one channel due at one tick
