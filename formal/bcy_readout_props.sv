@@ -53,11 +53,15 @@ module bcy_readout_props
     input logic        [ N_TAPS-1:0]              i_gates,
     input logic        [        1:0]              i_aborted,
     input logic        [PHASE_W-1:0]              i_shadow,
-    // Closed intervals in the LLR pipeline: valid, context and last flag of
-    // the capture, the waiting capture, and stages 1 and 2
+    input logic        [        1:0]              i_blind,
+    // Closed intervals in the LLR pipeline: valid, context, last and open
+    // flags of the capture, the waiting capture, and stages 1 and 2
     input logic        [        3:0]              i_pipe_valid,
     input logic        [        3:0]              i_pipe_ctx,
-    input logic        [        3:0]              i_pipe_last
+    input logic        [        3:0]              i_pipe_last,
+    input logic        [        3:0]              i_pipe_open,
+    // LLR written by a closed interval
+    input logic        [        1:0]              i_llr_update
 );
 
   localparam int unsigned N_CTX = 2;
@@ -85,6 +89,8 @@ module bcy_readout_props
   logic [  N_CTX-1:0][GATE_CNT_W-1:0] since_r;
   logic [  N_CTX-1:0][   DELAY_W-1:0] delay_r;
   logic [PHASE_W-1:0]                 block_r;
+  logic [  N_CTX-1:0]                 blind_r;
+  logic [  N_CTX-1:0]                 closed_blind_r;
 
   logic [  N_CTX-1:0]                 scheduled;
   logic [  N_CTX-1:0]                 in_interval;
@@ -93,6 +99,7 @@ module bcy_readout_props
   logic [  N_CTX-1:0]                 counted;
   logic [  N_CTX-1:0]                 gate_push;
   logic [  N_CTX-1:0]                 gate_pop;
+  logic [  N_CTX-1:0]                 blind;
   logic [DELAY_W-1:0]                 delay;
 
   assign delay = DELAY_W'(i_zone.gate_delay);
@@ -121,6 +128,19 @@ module bcy_readout_props
       counted[c]     = i_count_next[c] !== i_count[c];
       gate_push[c]   = run_r[c] && i_push && (pushed_r[c] < length_r[c]);
       gate_pop[c]    = i_closing[c];
+    end
+  end
+
+  // An interval is blind when it starts before the last interval of an
+  // earlier window has ended, the rest of a decided window's interval
+  // included
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) begin
+      if (slot_r[c] == '0) begin
+        blind[c] = (older_r[!c] && scheduled[!c]) || (block_r != '0);
+      end else begin
+        blind[c] = blind_r[c];
+      end
     end
   end
 
@@ -204,6 +224,13 @@ module bcy_readout_props
         end
       end
 
+      if (pending[c]) begin
+        blind_r[c] <= blind[c];
+      end
+      if (i_closing[c]) begin
+        closed_blind_r[c] <= blind[c];
+      end
+
       if (gate_pop[c]) begin
         gates_r[c] <= gates_r[c] >> 1;
       end
@@ -231,6 +258,7 @@ module bcy_readout_props
   logic    older_bad;
   logic    gate_bad;
   logic    shadow_bad;
+  logic    blind_bad;
   offset_t offset;
   offset_t pushes;
   offset_t index;
@@ -310,6 +338,16 @@ module bcy_readout_props
       end
     end
     shadow_bad = block_r != i_shadow;
+    blind_bad  = 1'b0;
+    for (int c = 0; c < N_CTX; c++) begin
+      if (pending[c] && (slot_r[c] != '0) && (i_blind[c] != blind_r[c])) begin
+        blind_bad = 1'b1;
+      end
+      if (pending[c] && (slot_r[c] != '0) && !blind_r[c]
+          && ((older_r[!c] && scheduled[!c]) || (block_r != '0))) begin
+        blind_bad = 1'b1;
+      end
+    end
   end
 
   // Outside an abort, a closed interval in the pipeline belongs to a live
@@ -322,6 +360,9 @@ module bcy_readout_props
       if (i_pipe_valid[k] && !i_abort && !i_aborted[i_pipe_ctx[k]]
           && (!run_r[i_pipe_ctx[k]]
               || (i_pipe_last[k] != (i_ints_left[i_pipe_ctx[k]] == '0)))) begin
+        pipe_bad = 1'b1;
+      end
+      if (i_pipe_valid[k] && closed_blind_r[i_pipe_ctx[k]] && i_pipe_open[k]) begin
         pipe_bad = 1'b1;
       end
       for (int m = k + 1; m < 4; m++) begin
@@ -347,6 +388,9 @@ module bcy_readout_props
 
   h_pipeline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !pipe_bad);
+
+  h_blind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !blind_bad);
 `endif
 
   // ==========================================================================
@@ -360,6 +404,9 @@ module bcy_readout_props
   logic [N_CTX-1:0] wrong_gate;
   logic [N_CTX-1:0] gate_now;
   logic             hit_bad;
+  logic [N_CTX-1:0] blind_counted;
+  logic [N_CTX-1:0] missed;
+  logic [N_CTX-1:0] blind_update;
 
   // A counted edge reaches the photon count when the gate of its own
   // interval's frame, the oldest one kept, is open
@@ -377,7 +424,11 @@ module bcy_readout_props
       overlap[c] = counted[c] && ((older_r[!c] && scheduled[!c]) || (block_r != '0));
       off_schedule[c] = i_closing[c] != last_tick[c];
       wrong_gate[c]   = i_closing[c]
-                        && ((gate_count_r[c] == '0) || (i_closed_open[c] != gates_r[c][0]));
+                        && ((gate_count_r[c] == '0)
+                            || (i_closed_open[c] != (gates_r[c][0] && !blind[c])));
+      blind_counted[c] = counted[c] && blind[c];
+      missed[c] = i_edge && pending[c] && !blind[c] && !counted[c];
+      blind_update[c] = i_llr_update[c] && closed_blind_r[c];
     end
   end
 
@@ -399,6 +450,15 @@ module bcy_readout_props
 
   a_count_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !hit_bad);
+
+  a_blind_no_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blind_counted == '0);
+
+  a_count_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) missed == '0);
+
+  a_blind_no_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) blind_update == '0);
 `else
   a_edge_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -418,7 +478,17 @@ module bcy_readout_props
 
     a_close_gate :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_closing[c] |-> (gate_count_r[c] != '0) && (i_closed_open[c] == gates_r[c][0]));
+      i_closing[c] |-> (gate_count_r[c] != '0) && (i_closed_open[c] == (gates_r[c][0] && !blind[c])));
+
+    a_blind_no_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) blind[c] |-> !counted[c]);
+
+    a_count_all :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_edge && pending[c] && !blind[c] |-> counted[c]);
+
+    a_blind_no_update :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_llr_update[c] |-> !closed_blind_r[c]);
   end
 
   a_count_hit :
@@ -463,7 +533,10 @@ bind bcy_readout_chan bcy_readout_props #(
     .i_gates      (gates_r),
     .i_aborted    (abort_r),
     .i_shadow     (shadow_r),
+    .i_blind      (blind_r),
     .i_pipe_valid ({s2_valid_r, s1_valid_r, cap2_valid_r, cap_valid_r}),
     .i_pipe_ctx   ({s2_ctx_r, s1_ctx_r, 1'b1, cap_r.ctx}),
-    .i_pipe_last  ({s2_last_r, s1_last_r, cap2_r.last, cap_r.last})
+    .i_pipe_last  ({s2_last_r, s1_last_r, cap2_r.last, cap_r.last}),
+    .i_pipe_open  ({s2_open_r, s1_open_r, cap2_r.open, cap_r.open}),
+    .i_llr_update ({s1_valid_r && s1_ctx_r && s1_open_r, s1_valid_r && !s1_ctx_r && s1_open_r})
 );

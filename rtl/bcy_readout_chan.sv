@@ -165,6 +165,7 @@ module bcy_readout_chan
   logic        [   N_CTX-1:0][COUNT_W-1:0] count_r;
   logic signed [   N_CTX-1:0][  LLR_W-1:0] llr_r;
   logic        [   N_CTX-1:0]              any_open_r;
+  logic        [   N_CTX-1:0]              blind_r;
   logic        [   N_CTX-1:0]              abort_r;
   logic        [  N_TAPS-1:0]              gates_r;
   logic        [TAP_SPAN-1:0]              gates_all;
@@ -177,6 +178,7 @@ module bcy_readout_chan
   logic        [   N_CTX-1:0]              running;
   logic                                    run_any;
   logic        [   N_CTX-1:0]              span;
+  logic        [   N_CTX-1:0]              blind;
   logic        [   N_CTX-1:0]              count_en;
   logic        [   N_CTX-1:0]              closing;
   logic        [   N_CTX-1:0][COUNT_W-1:0] count_now;
@@ -203,25 +205,24 @@ module bcy_readout_chan
     end
   end
 
-  // A newer window counts nothing until the older one's last interval has
-  // ended, even where its own intervals come first (a smaller gate delay),
-  // so a channel's counting intervals never overlap. After an early decision
-  // of the older window, the interval it had begun keeps the channel until it
-  // ends (shadow).
+  // An interval that starts while an earlier window still has an interval to
+  // come, or inside the rest of the interval that an early decision cut short
+  // (shadow), is blind for its whole length. It counts nothing and closes with
+  // its gate forced shut, so the SPRT skips it.
   logic older_pending;
+  logic earlier_busy;
 
   assign older_pending = running[old_r] && (ints_left_r[old_r] != '0) && !abort_r[old_r];
+  assign earlier_busy  = older_pending || (shadow_r != '0);
 
   always_comb begin
-    count_en = '0;
-    if (i_edge && (shadow_r == '0)) begin
-      if (span[old_r]) begin
-        count_en[old_r] = 1'b1;
-      end else if (span[!old_r] && !older_pending) begin
-        count_en[!old_r] = 1'b1;
-      end
-    end
     for (int c = 0; c < N_CTX; c++) begin
+      if (slot_r[c] == '0) begin
+        blind[c] = (1'(c) != old_r) ? earlier_busy : (shadow_r != '0);
+      end else begin
+        blind[c] = blind_r[c];
+      end
+      count_en[c] = i_edge && span[c] && !blind[c];
       if (count_en[c] && (count_r[c] != '1)) begin
         count_now[c] = count_r[c] + COUNT_W'(1);
       end else begin
@@ -350,7 +351,7 @@ module bcy_readout_chan
       closed[c] = '{
           ctx: 1'(c),
           count: count_now[c],
-          open: gates_all[tap_r[c]],
+          open: gates_all[tap_r[c]] && !blind[c],
           last: (ints_left_r[c] == LEN_W'(1)),
           llr: llr_r[c]
       };
@@ -600,6 +601,7 @@ module bcy_readout_chan
         count_r[c]       <= '0;
         llr_r[c]         <= '0;
         any_open_r[c]    <= 1'b0;
+        blind_r[c]       <= 1'b0;
       end else begin
         if (push && (state_r[c] == CTX_RUN)) begin
           frames_left_r[c] <= frames_left_r[c] - LEN_W'(1);
@@ -608,7 +610,8 @@ module bcy_readout_chan
           lead_r[c] <= lead_r[c] - LEAD_W'(1);
         end
         if (span[c]) begin
-          slot_r[c] <= slot_r[c] + PHASE_W'(1);
+          slot_r[c]  <= slot_r[c] + PHASE_W'(1);
+          blind_r[c] <= blind[c];
         end
         if (closing[c]) begin
           ints_left_r[c] <= ints_left_r[c] - LEN_W'(1);
