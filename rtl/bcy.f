@@ -34,6 +34,7 @@ rtl/bcy_post_calc.sv
 rtl/bcy_post_pipe.sv
 rtl/bcy_post.sv
 rtl/bcy_dacout.sv
+rtl/bcy_readout_sprt.sv
 rtl/bcy_readout_chan.sv
 rtl/bcy_readout.sv
 rtl/bcy_fb_result.sv

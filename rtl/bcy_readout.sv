@@ -31,8 +31,8 @@ module bcy_readout
   // Detector edges
   // ==========================================================================
 
-  // Synchronizer, previous level and a registered edge: an input first
-  // sampled high at the end of tick n shows as an edge in tick n + 3.
+  // An input first sampled high at the end of tick n shows as an edge in tick
+  // n + 3, after the synchronizer and the edge register.
   logic [N_DET-1:0] det_sync;
   logic [N_DET-1:0] det_prev_r;
   logic [N_DET-1:0] edge_r;

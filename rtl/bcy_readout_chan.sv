@@ -1,5 +1,5 @@
 // ============================================================================
-// bcy_readout_chan.sv : one detector channel, gate, counts and SPRT
+// bcy_readout_chan.sv : one detector channel, gate, windows and counts
 // ============================================================================
 
 module bcy_readout_chan
@@ -31,7 +31,6 @@ module bcy_readout_chan
   localparam int unsigned N_CTX = 2;
   localparam int unsigned HALF_W = 32;
   localparam int unsigned FHALF_W = FRAME_W / 2;
-  localparam int unsigned SUM_W = LLR_W + 2;
   localparam int unsigned LANE_SEL_W = $clog2(LANES);
   localparam int unsigned DELAY_MAX = (1 << DELAY_W) - 1;
 
@@ -53,9 +52,6 @@ module bcy_readout_chan
   localparam int unsigned TAP_SPAN = 1 << TAP_W;
   localparam int unsigned TAP_SUM_W = $clog2(TAP_BASE + DELAY_MAX + 1);
 
-  localparam logic signed [SUM_W-1:0] LLR_MAX = SUM_W'((1 << (LLR_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] LLR_MIN = -SUM_W'(1 << (LLR_W - 1));
-
   typedef enum logic [1:0] {
     CTX_FREE,
     CTX_WAIT,
@@ -64,31 +60,12 @@ module bcy_readout_chan
   } ctx_state_e;
 
   // ==========================================================================
-  // Zone copy
-  // ==========================================================================
-
-  // The zone fields that feed adders and multipliers are registered here, so
-  // those paths start at a flop. The copy trails a commit by one cycle.
-  pos_t                       vmax_r;
-  logic        [WEIGHT_W-1:0] w1_r;
-  logic        [WEIGHT_W-1:0] w0_r;
-  logic signed [   LLR_W-1:0] thr_bright_r;
-  logic signed [   LLR_W-1:0] thr_dark_r;
-
-  always_ff @(posedge i_clk) begin
-    vmax_r       <= i_zone.v_max;
-    w1_r         <= i_zone.w1;
-    w0_r         <= i_zone.w0;
-    thr_bright_r <= i_zone.thr_bright;
-    thr_dark_r   <= i_zone.thr_dark;
-  end
-
-  // ==========================================================================
   // Gate
   // ==========================================================================
 
   // Five stages from the fan-out cycle. The 64-bit compares are split into
-  // 32-bit halves, and -v_max is formed over two cycles from the zone copy.
+  // 32-bit halves, and -v_max is formed over two cycles from a copy of v_max
+  // that starts those paths at a flop.
   pos_t              pos_a_r;
   pos_t              vel_a_r;
   logic [HALF_W-1:0] nvmax_lo_r;
@@ -112,11 +89,13 @@ module bcy_readout_chan
   logic              nv_hi_eq_r;
   logic              nv_lo_gt_r;
   logic              gate_r;
+  pos_t              vmax_r;
   pos_t              vmax;
 
   assign vmax = vmax_r;
 
   always_ff @(posedge i_clk) begin
+    vmax_r <= i_zone.v_max;
     pos_a_r <= i_pos[LANE_SEL_W'(i_zone.lane)];
     vel_a_r <= i_vel[LANE_SEL_W'(i_zone.lane)];
     {nvmax_carry_r, nvmax_lo_r} <= {1'b0, ~vmax[HALF_W-1:0]} + (HALF_W + 1)'(1);
@@ -150,42 +129,44 @@ module bcy_readout_chan
   // Window contexts
   // ==========================================================================
 
-  ctx_state_e  [   N_CTX-1:0]              state_r;
-  ctx_state_e  [   N_CTX-1:0]              state_nxt;
-  logic                                    old_r;
-  win_num_t    [   N_CTX-1:0]              window_r;
-  logic        [   N_CTX-1:0][  LEN_W-1:0] length_r;
-  tick_t       [   N_CTX-1:0]              stamp_r;
-  logic        [   N_CTX-1:0][  LEN_W-1:0] frames_left_r;
-  logic        [   N_CTX-1:0][  LEN_W-1:0] ints_left_r;
-  logic        [   N_CTX-1:0][ LEAD_W-1:0] lead_r;
-  logic        [   N_CTX-1:0][  TAP_W-1:0] tap_r;
-  logic        [   N_CTX-1:0][PHASE_W-1:0] tap_rem_r;
-  logic        [   N_CTX-1:0][PHASE_W-1:0] slot_r;
-  logic        [   N_CTX-1:0][COUNT_W-1:0] count_r;
-  logic signed [   N_CTX-1:0][  LLR_W-1:0] llr_r;
-  logic        [   N_CTX-1:0]              any_open_r;
-  logic        [   N_CTX-1:0]              blind_r;
-  logic        [   N_CTX-1:0]              abort_r;
-  logic        [  N_TAPS-1:0]              gates_r;
-  logic        [TAP_SPAN-1:0]              gates_all;
-  logic        [ PHASE_W-1:0]              shadow_r;
+  ctx_state_e [   N_CTX-1:0]              state_r;
+  ctx_state_e [   N_CTX-1:0]              state_nxt;
+  logic                                   old_r;
+  win_num_t   [   N_CTX-1:0]              window_r;
+  logic       [   N_CTX-1:0][  LEN_W-1:0] length_r;
+  tick_t      [   N_CTX-1:0]              stamp_r;
+  logic       [   N_CTX-1:0][  LEN_W-1:0] frames_left_r;
+  logic       [   N_CTX-1:0][  LEN_W-1:0] ints_left_r;
+  logic       [   N_CTX-1:0][ LEAD_W-1:0] lead_r;
+  logic       [   N_CTX-1:0][  TAP_W-1:0] tap_r;
+  logic       [   N_CTX-1:0][PHASE_W-1:0] tap_rem_r;
+  logic       [   N_CTX-1:0][PHASE_W-1:0] slot_r;
+  logic       [   N_CTX-1:0][COUNT_W-1:0] count_r;
+  logic       [   N_CTX-1:0]              blind_r;
+  logic       [   N_CTX-1:0]              abort_r;
+  logic       [  N_TAPS-1:0]              gates_r;
+  logic       [TAP_SPAN-1:0]              gates_all;
+  logic       [ PHASE_W-1:0]              shadow_r;
 
-  logic                                    acc_ctx;
-  logic                                    open_valid;
-  logic                                    open_ctx;
-  logic                                    push;
-  logic        [   N_CTX-1:0]              running;
-  logic                                    run_any;
-  logic        [   N_CTX-1:0]              span;
-  logic        [   N_CTX-1:0]              blind;
-  logic        [   N_CTX-1:0]              count_en;
-  logic        [   N_CTX-1:0]              closing;
-  logic        [   N_CTX-1:0][COUNT_W-1:0] count_now;
-  logic        [   N_CTX-1:0]              post_free;
+  logic                                   acc_ctx;
+  logic                                   open_valid;
+  logic                                   open_ctx;
+  logic                                   push;
+  logic       [   N_CTX-1:0]              running;
+  logic                                   run_any;
+  logic       [   N_CTX-1:0]              span;
+  logic       [   N_CTX-1:0]              blind;
+  logic       [   N_CTX-1:0]              count_en;
+  logic       [   N_CTX-1:0]              closing;
+  logic       [   N_CTX-1:0][COUNT_W-1:0] count_now;
+  logic       [   N_CTX-1:0]              post_free;
+  logic       [   N_CTX-1:0]              opening;
+  logic       [   N_CTX-1:0]              live;
+  logic       [   N_CTX-1:0]              interval_open;
+  logic       [   N_CTX-1:0]              interval_last;
 
-  assign acc_ctx = (state_r[0] == CTX_FREE) ? 1'b0 : 1'b1;
-  assign o_free  = (state_r[0] == CTX_FREE) || (state_r[1] == CTX_FREE);
+  assign acc_ctx = live[0];
+  assign o_free  = !live[0] || !live[1];
   assign push    = (i_time.phase == PH_PUSH);
   assign run_any = (state_r[0] == CTX_RUN) || (state_r[1] == CTX_RUN);
 
@@ -199,11 +180,17 @@ module bcy_readout_chan
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
+      live[c]    = state_r[c] != CTX_FREE;
       running[c] = (state_r[c] == CTX_RUN) || (state_r[c] == CTX_DRAIN);
+      opening[c] = open_valid && (open_ctx == 1'(c));
       span[c]    = running[c] && (lead_r[c] == '0) && (ints_left_r[c] != '0) && !abort_r[c];
       closing[c] = span[c] && (slot_r[c] == '1);
     end
   end
+
+  // ==========================================================================
+  // Blind intervals
+  // ==========================================================================
 
   // An interval that starts while an earlier window still has an interval to
   // come, or inside the rest of the interval that an early decision cut short
@@ -276,8 +263,8 @@ module bcy_readout_chan
     end
   end
 
-  // 16F >= stamp: the frame exceeds the stamp's frame, or equals it with no
-  // ticks left over
+  // Due when 16F >= stamp, that is when the frame exceeds the stamp's frame
+  // or equals it with no ticks left over
   always_ff @(posedge i_clk) begin
     cand_r0 <= cand;
     cand_r1 <= cand_r0;
@@ -296,156 +283,50 @@ module bcy_readout_chan
   assign open_ctx = cand_r2;
 
   // ==========================================================================
-  // SPRT pipeline
+  // SPRT
   // ==========================================================================
-
-  // A closing interval is captured, and the capture enters the pipeline in
-  // the next cycle: the product over two 8x8 halves beside LLR - W0, then the
-  // saturated sum, then the thresholds. When both contexts close in one
-  // tick, context 1 waits a cycle in the second capture register, and is
-  // dropped there if it was aborted, because the abort can free it and a
-  // new window fill it before the capture moves on.
-  //
-  // The context's LLR is captured with its count, which keeps the context
-  // select off the subtract. It cannot change before the capture is used,
-  // because a context updates it only from its own previous capture.
-  typedef struct packed {
-    logic                    ctx;
-    logic [COUNT_W-1:0]      count;
-    logic                    open;
-    logic                    last;
-    logic signed [LLR_W-1:0] llr;
-  } capture_t;
-
-  capture_t    [    N_CTX-1:0] closed;
-  logic                        cap_valid_r;
-  capture_t                    cap_r;
-  logic                        cap2_valid_r;
-  capture_t                    cap2_r;
-  logic                        s1_take;
-  logic                        s1_valid_r;
-  logic                        s1_ctx_r;
-  logic                        s1_open_r;
-  logic                        s1_last_r;
-  logic        [2*COUNT_W-1:0] s1_prod_lo_r;
-  logic        [2*COUNT_W-1:0] s1_prod_hi_r;
-  logic signed [    SUM_W-1:0] s1_base_r;
-  logic signed [    SUM_W-1:0] s2_sum;
-  logic signed [    LLR_W-1:0] s2_sat;
-  logic                        s2_valid_r;
-  logic                        s2_ctx_r;
-  logic                        s2_open_r;
-  logic                        s2_last_r;
-  logic                        s2_any_r;
-  logic signed [    LLR_W-1:0] s2_llr_r;
-  logic                        s3_live;
-  result_e                     s3_result;
 
   // Taps past the shift register read as closed. A context that is not
   // running can hold any tap, and its read must still be defined.
   assign gates_all = TAP_SPAN'(gates_r);
 
-  // Interval results as they close
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
-      closed[c] = '{
-          ctx: 1'(c),
-          count: count_now[c],
-          open: gates_all[tap_r[c]] && !blind[c],
-          last: (ints_left_r[c] == LEN_W'(1)),
-          llr: llr_r[c]
-      };
+      interval_open[c] = gates_all[tap_r[c]] && !blind[c];
+      interval_last[c] = ints_left_r[c] == LEN_W'(1);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cap_valid_r  <= 1'b0;
-      cap2_valid_r <= 1'b0;
-    end else begin
-      cap_valid_r  <= (closing != '0) || (cap2_valid_r && !abort_r[1]);
-      cap2_valid_r <= (closing == '1);
-    end
-  end
+  result_e sprt_result;
+  logic    sprt_ctx;
+  logic    sprt_last;
 
-  always_ff @(posedge i_clk) begin
-    if (closing[0]) begin
-      cap_r <= closed[0];
-    end else if (closing[1]) begin
-      cap_r <= closed[1];
-    end else begin
-      cap_r <= cap2_r;
-    end
-    cap2_r <= closed[1];
-  end
-
-  assign s1_take = cap_valid_r && !abort_r[cap_r.ctx] && !i_abort;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-      s2_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= s1_take;
-      s2_valid_r <= s1_valid_r && !i_abort;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s1_ctx_r     <= cap_r.ctx;
-    s1_open_r    <= cap_r.open;
-    s1_last_r    <= cap_r.last;
-    s1_prod_lo_r <= cap_r.count * w1_r[COUNT_W-1:0];
-    s1_prod_hi_r <= cap_r.count * w1_r[WEIGHT_W-1:COUNT_W];
-    s1_base_r    <= SUM_W'($signed(cap_r.llr)) - $signed(SUM_W'(w0_r));
-  end
-
-  assign s2_sum = s1_base_r + $signed(
-      {2'b00, s1_prod_hi_r, COUNT_W'(0)}
-  ) + $signed(
-      SUM_W'(s1_prod_lo_r)
+  bcy_readout_sprt u_sprt (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_w1        (i_zone.w1),
+      .i_w0        (i_zone.w0),
+      .i_thr_bright(i_zone.thr_bright),
+      .i_thr_dark  (i_zone.thr_dark),
+      .i_abort     (i_abort),
+      .i_open      (opening),
+      .i_live      (live),
+      .i_aborted   (abort_r),
+      .i_closing   (closing),
+      .i_count     (count_now),
+      .i_gate_open (interval_open),
+      .i_last      (interval_last),
+      .o_result    (sprt_result),
+      .o_ctx       (sprt_ctx),
+      .o_last      (sprt_last)
   );
-
-  always_comb begin
-    if (s2_sum > LLR_MAX) begin
-      s2_sat = LLR_MAX[LLR_W-1:0];
-    end else if (s2_sum < LLR_MIN) begin
-      s2_sat = LLR_MIN[LLR_W-1:0];
-    end else begin
-      s2_sat = s2_sum[LLR_W-1:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s2_ctx_r  <= s1_ctx_r;
-    s2_open_r <= s1_open_r;
-    s2_last_r <= s1_last_r;
-    s2_any_r  <= any_open_r[s1_ctx_r] || s1_open_r;
-    s2_llr_r  <= s1_open_r ? s2_sat : llr_r[s1_ctx_r];
-  end
-
-  // Thresholds are checked only after an update, bright first
-  assign s3_live = s2_valid_r && !i_abort && !abort_r[s2_ctx_r] && (state_r[s2_ctx_r] != CTX_FREE);
-
-  always_comb begin
-    s3_result = RES_NONE;
-    if (s3_live) begin
-      if (s2_open_r && (s2_llr_r >= thr_bright_r)) begin
-        s3_result = RES_BRIGHT;
-      end else if (s2_open_r && (s2_llr_r <= thr_dark_r)) begin
-        s3_result = RES_DARK;
-      end else if (s2_last_r) begin
-        s3_result = s2_any_r ? RES_UNDECIDED : RES_TIMEOUT;
-      end
-    end
-  end
 
   // ==========================================================================
   // Decisions
   // ==========================================================================
 
-  // A pipeline result posts at once. Aborted windows follow, one a cycle,
-  // older first.
+  // An SPRT result posts at once. Aborted windows follow, one a cycle, older
+  // first.
   logic    dec_valid_r;
   result_t dec_r;
   logic    timeout_r;
@@ -456,8 +337,8 @@ module bcy_readout_chan
   logic    timeout_nxt;
   logic    shadow_load;
 
-  assign abort_sel  = (abort_r[old_r] && (state_r[old_r] != CTX_FREE)) ? old_r : !old_r;
-  assign abort_post = abort_r[abort_sel] && (state_r[abort_sel] != CTX_FREE);
+  assign abort_sel  = (abort_r[old_r] && live[old_r]) ? old_r : !old_r;
+  assign abort_post = abort_r[abort_sel] && live[abort_sel];
 
   always_comb begin
     dec_valid_nxt = 1'b0;
@@ -465,12 +346,12 @@ module bcy_readout_chan
     timeout_nxt   = 1'b0;
     post_free     = '0;
     shadow_load   = 1'b0;
-    if (s3_result != RES_NONE) begin
+    if (sprt_result != RES_NONE) begin
       dec_valid_nxt       = 1'b1;
-      dec_nxt             = '{window: window_r[s2_ctx_r], result: s3_result};
-      timeout_nxt         = (s3_result == RES_TIMEOUT);
-      post_free[s2_ctx_r] = 1'b1;
-      shadow_load         = !s2_last_r && (s2_ctx_r == old_r);
+      dec_nxt             = '{window: window_r[sprt_ctx], result: sprt_result};
+      timeout_nxt         = (sprt_result == RES_TIMEOUT);
+      post_free[sprt_ctx] = 1'b1;
+      shadow_load         = !sprt_last && (sprt_ctx == old_r);
     end else if (abort_post) begin
       dec_valid_nxt        = 1'b1;
       dec_nxt              = '{window: window_r[abort_sel], result: RES_ABORTED};
@@ -536,6 +417,9 @@ module bcy_readout_chan
   // Context state
   // ==========================================================================
 
+  // A window stops being open at the gate push of its last frame (CTX_DRAIN),
+  // so the other window can open in the next frame while this one still has
+  // intervals to count and a result to post.
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
       state_nxt[c] = state_r[c];
@@ -543,7 +427,7 @@ module bcy_readout_chan
         state_nxt[c] = CTX_FREE;
       end else if (i_cmd_valid && (acc_ctx == 1'(c))) begin
         state_nxt[c] = CTX_WAIT;
-      end else if (open_valid && (open_ctx == 1'(c))) begin
+      end else if (opening[c]) begin
         state_nxt[c] = CTX_RUN;
       end else if (push && (state_r[c] == CTX_RUN) && (frames_left_r[c] == LEN_W'(1))) begin
         state_nxt[c] = CTX_DRAIN;
@@ -572,7 +456,7 @@ module bcy_readout_chan
       end
       // What is left of the decided window's current interval
       if (shadow_load) begin
-        shadow_r <= '1 - slot_r[s2_ctx_r];
+        shadow_r <= '1 - slot_r[sprt_ctx];
       end else if (shadow_r != '0) begin
         shadow_r <= shadow_r - PHASE_W'(1);
       end
@@ -591,7 +475,7 @@ module bcy_readout_chan
         stamp_r[c]  <= i_cmd.time_stamp;
       end
 
-      if (open_valid && (open_ctx == 1'(c))) begin
+      if (opening[c]) begin
         frames_left_r[c] <= length_r[c];
         ints_left_r[c]   <= length_r[c];
         lead_r[c]        <= LEAD_W'(LEAD_BASE) + LEAD_W'(gate_delay);
@@ -599,8 +483,6 @@ module bcy_readout_chan
         tap_rem_r[c]     <= tap_sum[PHASE_W-1:0];
         slot_r[c]        <= '0;
         count_r[c]       <= '0;
-        llr_r[c]         <= '0;
-        any_open_r[c]    <= 1'b0;
         blind_r[c]       <= 1'b0;
       end else begin
         if (push && (state_r[c] == CTX_RUN)) begin
@@ -618,10 +500,6 @@ module bcy_readout_chan
           count_r[c]     <= '0;
         end else begin
           count_r[c] <= count_now[c];
-        end
-        if (s1_valid_r && (s1_ctx_r == 1'(c)) && s1_open_r) begin
-          llr_r[c]      <= s2_sat;
-          any_open_r[c] <= 1'b1;
         end
       end
     end
@@ -655,16 +533,10 @@ module bcy_readout_chan
   property p_post_live;
     @(posedge i_clk) i_rst_n && dec_valid_nxt |-> ($countones(
         post_free
-    ) == 1) && ((post_free & {state_r[1] != CTX_FREE, state_r[0] != CTX_FREE}) == post_free);
+    ) == 1) && ((post_free & live) == post_free);
   endproperty
   a_post_live :
   assert property (p_post_live);
-
-  property p_capture_taken;
-    @(posedge i_clk) i_rst_n && (closing != '0) |-> !cap2_valid_r;
-  endproperty
-  a_capture_taken :
-  assert property (p_capture_taken);
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_ctx_check
 
