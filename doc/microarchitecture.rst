@@ -510,8 +510,92 @@ its accept cycle, in two halves over that cycle and the next. Late faults of
 one unit are counted rather than queued. Issue to a unit stops while it owes
 248 faults to the fault port, which keeps the count from wrapping.
 
-10 Photon counts
-================
+10 Readout channels
+===================
+
+10.1 Contexts
+-------------
+
+Each of the 32 channels of bcy_readout is one bcy_readout_chan, which holds
+two window contexts and instantiates one bcy_readout_sprt for the LLR
+updates. A window command is written into a free context, and ``old_r``
+names the context that holds the older window. The states of a context are
+listed below.
+
+.. list-table:: Context states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - ``CTX_FREE``
+     - No window. The context is freed in the cycle its result leaves the
+       channel
+   * - ``CTX_WAIT``
+     - Window accepted and not yet open
+   * - ``CTX_RUN``
+     - Window open, from its first frame through its last
+   * - ``CTX_DRAIN``
+     - From the gate push of the window's last frame until its result is
+       posted
+
+The oldest waiting window is picked in phase 0, compared with the frame
+number in phases 1 and 2, and opens in phase 3 when the other context is not
+in ``CTX_RUN``. A context leaves ``CTX_RUN`` at the gate push (phase 6) of
+its last frame, so a window in ``CTX_DRAIN`` no longer holds back the other
+window's open, although it keeps its context until its result is posted. A
+result that leaves the SPRT by phase 2 frees the context in phase 3, in time
+for the other window to open in that frame.
+
+10.2 Intervals
+--------------
+
+At the open, ``lead_r`` is loaded with the ticks to the window's first
+interval, and ``slot_r`` then counts the 16 ticks of each interval. The
+interval closes in slot 15, when its count and the gate of its frame go to
+bcy_readout_sprt. The gates of the last frames are kept in the shift
+register ``gates_r``, and an interval's frame sits at tap ``tap_r`` in its
+last tick.
+
+An interval is marked blind in its slot 0, and ``blind_r`` holds the mark
+for the other 15 slots. The context that is not ``old_r`` marks it when the
+older context still has an interval to close (``older_pending``), and either
+context marks it while ``shadow_r`` is not zero. ``shadow_r`` is loaded when
+the older window decides before its last interval, with the ticks left in
+the interval it has begun, so a later interval that starts inside that
+interval's nominal span is blind as well. A blind interval adds no edge to
+its count, raises no ``count_inc``, and is closed with its gate flag cleared,
+so the SPRT leaves its LLR and its open-frame flag unchanged. Its last
+interval still ends the window with UNDECIDED or TIMEOUT.
+
+10.3 SPRT
+---------
+
+bcy_readout_sprt captures a closing interval and runs it through the stages
+listed below. When both contexts close in one tick, context 1 waits one
+cycle in a second capture register.
+
+.. list-table:: SPRT stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Capture
+     - Count, gate flag, last flag and the context's LLR
+   * - 1
+     - ``count * W1`` as two 8 by 8 products, beside ``LLR - W0``
+   * - 2
+     - Sum saturated to 24 bits, written to the context's LLR when the gate
+       flag is set
+   * - 3
+     - Thresholds, bright first, and the UNDECIDED or TIMEOUT result of a
+       last interval
+
+The result of stage 3 is posted by bcy_readout_chan in the next cycle, 3
+ticks after the interval's end, or 4 when it waited in the second capture
+register. Aborted windows are posted after it, one a cycle, older first.
+
+10.4 Photon counts
+------------------
 
 A context of bcy_readout_chan adds an edge to its interval with
 ``count_en``. The gate of the interval's frame is at the closing tap
