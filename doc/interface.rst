@@ -141,9 +141,11 @@ granted in their lanes, windows waiting to open, TTL events in their queues
 and commands still in the sequencer's command buffers keep their timestamps
 and due ticks and are compared with the new count from the load cycle on.
 A lane command, window or TTL event already in its unit that the new count
-has passed acts at its next compare, without a late count or fault, and the
-rest wait for the new count to reach them. A command still in a command
-buffer is checked for lateness in the tick in which it leaves.
+has passed acts at its next compare, and the rest wait for the new count to
+reach them. Each late check of the table below is made once, in the cycle
+named there, so a load posts no ``LATE_CMD`` for a command that has left its
+buffer and no ``LATE_TTL`` for an event checked before the load cycle. A
+lane start that the new count makes late is a late start (section 8.1).
 
 .. list-table:: Tick used by each compare
    :header-rows: 1
@@ -151,7 +153,8 @@ buffer is checked for lateness in the tick in which it leaves.
 
    * - Compare
      - Tick used
-   * - Lane start or release at a sample point (section 8.1)
+   * - Lane start or release at a sample point, and the late-start check
+       (section 8.1)
      - The tick shown at that sample point
    * - Window open in frame ``F`` (section 8.4)
      - The tick shown at the sample point of ``F``, which is ``16F``
@@ -191,8 +194,9 @@ sequencer, whatever the two ticks are.
 For example, when the load cycle shows ``0x1000_000E`` (loaded bits
 ``0x1000_0000``, counted bits 4:0 of ``0x0E``), the next sample point shows
 ``0x1000_0010``. A lane whose ``LANE_START`` is stamped ``0x1000_0010`` or
-earlier, and which is staged and granted, starts at that sample point. A
-TTL event already queued and due at ``0x1000_000F`` sets its pin in the
+earlier, and which is staged and granted, starts at that sample point, and
+it is a late start when it is stamped ``0x1000_0000`` or earlier. A TTL
+event already queued and due at ``0x1000_000F`` sets its pin in the
 cycle after the load cycle.
 
 3.2 Mapping
@@ -1037,19 +1041,21 @@ and lets the first leave the sequencer by tick ``S - 43``.
 A ``LANE_START``, ``SPLIT`` or ``MERGE`` that starts at a sample point later
 than the first sample point at or after its timestamp is a late start,
 whatever held it back (staging, the grant, the previous primitive, or a
-command ahead of it). The start is judged against the tick in force at the
-sample point, so a command that waits in its lane across a
-``CTRL.TICK_LOAD`` that moves the tick past its timestamp also starts late.
-The start is still carried out. Each late start
-increments ``LATE_START.COUNT`` (section 9.2), which saturates at 65,535 and
-is cleared only by reset, and, while ``LATE_START_ENABLE.FAULT`` is set,
-posts ``LATE_START`` with the lane as its index. The count of a late start
-at sample point ``S`` is included in every read of ``LATE_START`` whose
-address is accepted at tick ``S + 1`` or later, and in no read accepted
-earlier. Several lanes that start late at one sample point are all counted
-at that sample point and each posts its own fault. A late start never
-delays the lane's next command. An arm (``LANE_ARM``) waits for its decision
-by design and is never a late start, and ``LANE_RELEASE`` is not a start.
+command ahead of it). The start is judged by the tick ``S`` shown at the
+sample point at which it starts, so it is late when its timestamp is
+``S - 16`` or earlier. A command that waits in its lane across a
+``CTRL.TICK_LOAD`` is therefore late when the new count at its start is 16 or
+more ticks past its timestamp (section 3.1). The start is still carried out.
+Each late start increments ``LATE_START.COUNT`` (section 9.2), which
+saturates at 65,535 and is cleared only by reset, and, while
+``LATE_START_ENABLE.FAULT`` is set, posts ``LATE_START`` with the lane as its
+index. The count of a late start at sample point ``S`` is included in every
+read of ``LATE_START`` whose address is accepted at tick ``S + 1`` or later,
+and in no read accepted earlier. Several lanes that start late at one sample
+point are all counted at that sample point and each posts its own fault. A
+late start never delays the lane's next command. An arm (``LANE_ARM``) waits
+for its decision by design and is never a late start, and ``LANE_RELEASE`` is
+not a start.
 
 A lane may stage its next command while it plays, but it is granted nothing
 at a boundary where it still evaluates its previous primitive, unless it
@@ -1450,11 +1456,11 @@ shadowed register.
    * - 0x0074
      - LATE_START
      - RO
-     - 15:0 COUNT, late lane starts since reset, saturating at 65,535 (section 8.1)
+     - 15:0 COUNT, late lane starts (section 8.1)
    * - 0x0078
      - LATE_START_ENABLE
      - RW
-     - 0 FAULT, set: every late lane start posts ``LATE_START``
+     - 0 FAULT, posts ``LATE_START`` for every late lane start when set (section 8.1)
    * - 0x0080 + 4l
      - LANE_STATE
      - RO
@@ -1772,10 +1778,11 @@ the table below.
    * - ``CTRL.ABORT_CLEAR`` before ``ABORT_DONE``, including every clear
        performed before tick ``16F + 33`` of an abort that starts at ``16F``
      - Ignored, even when every electrode is already at its safe code
-   * - A tick load whose load cycle is one of the six ticks up to a sample
-       point, with a lane staged and granted and TTL events queued
+   * - A tick load whose load cycle comes before a sample point, with a
+       lane staged and granted and TTL events queued
      - The sample point and every TTL compare from the load cycle on use the
-       new count (section 3.1)
+       new count, and the start is late when that count is 16 or more ticks
+       past its timestamp (section 3.1, 8.1)
    * - A load into the instruction memory while running
      - Refused with ``DMA_REFUSED``
    * - A command for a split partner or a merge donor in use
