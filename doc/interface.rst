@@ -1521,11 +1521,12 @@ shadowed register.
 10 Faults
 =========
 
-Every fault is posted to the fault queue (32 entries) with its code, an
-index and the low 16 bits of the frame number in which it was queued. A full
-queue drops new faults and counts them. A fault starts an abort when its bit
-in ``ABORT_ENABLE`` is set, and ``UNDERRUN`` always does. The codes are listed
-below.
+Every fault is posted to the fault queue (32 entries) with its code, an index
+and the low 16 bits of the frame number in which the fault arbiter accepted
+it from its source (section 3.1). A full queue drops new faults and counts
+them in ``FAULT_INFO``, saturating at 65,535. A fault starts an abort when
+its bit in ``ABORT_ENABLE`` is set, and ``UNDERRUN`` always does. The codes
+are listed below.
 
 .. list-table:: Fault codes
    :header-rows: 1
@@ -1542,7 +1543,8 @@ below.
    * - 2
      - DMA_REFUSED
      - table
-     - A load names the playing bank, or the instruction memory while running
+     - A load names the playing bank, or the instruction memory while the
+       sequencer is not halted (section 7.3)
    * - 3
      - SWAP_CANCELLED
      - 0
@@ -1648,12 +1650,11 @@ therefore posts exactly one clamp fault, and no clamp fault is ever merged
 with another.
 
 When the fault queue is full, a clamp fault is dropped like any other fault
-and the dropped count of ``FAULT_INFO`` is incremented (saturating at
-65,535). The sticky bit stays set and ``CLAMP_COUNT`` is still incremented.
-A dropped fault has left the block, so a later ``CTRL.CLAMP_CLEAR`` clears
-the bit, and software that sees dropped faults finds the electrodes in
-``CLAMP_STICKY``. Clamp faults of different electrodes are posted in no
-specified order.
+and the dropped count of ``FAULT_INFO`` is incremented. The sticky bit stays
+set and ``CLAMP_COUNT`` is still incremented. A dropped fault has left the
+block, so a later ``CTRL.CLAMP_CLEAR`` clears the bit, and software that sees
+dropped faults finds the electrodes in ``CLAMP_STICKY``. Clamp faults of
+different electrodes are posted in no specified order.
 
 11 Abort and underrun
 =====================
@@ -1783,7 +1784,7 @@ the table below.
      - The sample point and every TTL compare from the load cycle on use the
        new count, and the start is late when that count is 16 or more ticks
        past its timestamp (section 3.1, 8.1)
-   * - A load into the instruction memory while running
+   * - A load into the instruction memory while the sequencer is not halted
      - Refused with ``DMA_REFUSED``
    * - A command for a split partner or a merge donor in use
      - Refused with ``ILLEGAL_LANE``
