@@ -186,10 +186,10 @@ the load cycle shows a ``TICK_HI`` of 1.
 
 A rule that counts ticks from an event counts cycles, and a load does not
 change it. This applies to the staging time ``K`` (section 8.1), the issue
-latency, the counting intervals of a window (section 8.4), the 41 ticks from
-a lane start to its strobe and the frame schedule of section 3.3. A window
-opens only at a sample point that comes after the cycle in which it left the
-sequencer, whatever the two ticks are.
+latency, the counting intervals of a window and the rule that it opens only
+at a sample point after the cycle in which it left the sequencer (section
+8.4), the 41 ticks from a lane start to its strobe and the frame schedule of
+section 3.3.
 
 For example, when the load cycle shows ``0x1000_000E`` (loaded bits
 ``0x1000_0000``, counted bits 4:0 of ``0x0E``), the next sample point shows
@@ -601,10 +601,9 @@ each instruction's use of them.
 Writing ``CTRL.RUN`` while the sequencer is halted starts the program at
 ``SEQ_START``, clears the four loop counters and the per-channel counts of
 windows issued (section 6.2), and sets the cursor to the current tick plus
-the issue latency of 12 ticks. The window numbers themselves are not
-cleared. Straight-line code issues one instruction per cycle, and a taken
-branch costs at most three cycles. Lane commands, readout windows and TTL
-events carry the cursor as their timestamp.
+the issue latency of 12 ticks. Straight-line code issues one instruction per
+cycle, and a taken branch costs at most three cycles. Lane commands, readout
+windows and TTL events carry the cursor as their timestamp.
 
 Each of the three kinds of command has its own command buffer in the
 sequencer. The buffer is one FIFO of two entries, shared by every lane,
@@ -681,14 +680,13 @@ wait, branch or arm names a window by channel and by a back-reference
 and so on. The named window number is ``latest - back`` modulo 256,
 resolved when the instruction executes.
 
-Each channel keeps four result entries, indexed by the low two bits of the
-window number. Windows leave the window buffer in issue order, and a window
-takes its entry when it leaves (section 8.5). It keeps the entry until the
-window issued four after it on its channel leaves the buffer and takes the
-entry in turn. Window numbers are only ever compared for equality, so the
-rules below hold whatever the number of windows issued, decided or dropped
-by aborts (section 11) between the named window and the instruction that
-names it.
+Each channel keeps four result entries, and a window takes its entry when it
+leaves the window buffer (section 8.5). Windows leave the buffer in issue
+order. A window keeps the entry until the window issued four after it on its
+channel leaves the buffer and takes the entry in turn. Window numbers are
+only ever compared for equality, so the rules below hold whatever the number
+of windows issued, decided or dropped by aborts (section 11) between the
+named window and the instruction that names it.
 
 Let ``n`` be the number of windows issued on the channel since the last
 ``CTRL.RUN`` when the wait, branch or arm executes, counting those still in
@@ -1171,8 +1169,8 @@ A channel holds two windows. A window takes a place in its channel when it
 leaves the sequencer, and gives it up in the cycle in which the channel
 posts its result, so a window waiting at the head of the sequencer's window
 buffer can leave in that cycle. A window opens in the first frame ``F``
-whose sample point ``16F`` is at or after its timestamp and later than the
-tick in which it left the sequencer, and in which the channel's other
+whose sample point ``16F`` is at or after its timestamp and comes after the
+cycle in which it left the sequencer, and in which the channel's other
 window is not open. It then lasts its length in frames. Windows of one
 channel open in issue order.
 
@@ -1188,7 +1186,8 @@ places after they have ended, and a third window then leaves the buffer
 only when the first is decided.
 For example, with ``g = 0``, one-frame windows issued early and stamped for
 frames ``F``, ``F + 1`` and ``F + 2`` open in frames ``F``, ``F + 1`` and
-``F + 4``, and the third is late.
+``F + 4``. The third leaves the window buffer only when the first posts its
+result, after its timestamp, so it also posts ``LATE_CMD`` (section 6.1).
 
 The gate of frame ``f`` on channel ``ch`` is open while the window is open,
 the zone's lane has its frame-``f`` position inside ``[x_lo, x_hi]`` (both
@@ -1221,8 +1220,8 @@ interval is a counting interval and its gate is open. A pulse seen at
 is the last, and one seen at ``16f + 57 + g`` belongs to frame ``f + 1``,
 where it is not counted if the window has no such frame or its gate is
 closed. Pulses seen outside the counting intervals of a window, after the
-window was aborted, or in the rest of an interval that was in progress when
-its window decided are not counted.
+window was aborted, or from the post of its result onwards in an interval
+that was in progress when the window decided are not counted.
 
 An interval is blind when it begins before the end of the channel's
 previous interval. A blind interval counts no pulse, neither towards its
@@ -1233,13 +1232,13 @@ the windows issued to the channel before this one, under the rules below.
 
 - A blind interval is never the channel's previous interval.
 - When a window decides before its last interval, its next interval has
-  begun when the result is posted, because a result is posted 3 or 4 ticks
-  after its interval ends. An interval of the decided window whose first
-  tick is at or before the tick in which the result is posted counts as the
-  channel's previous interval, with its nominal end ``16f + 57 + g``,
-  although none of its pulses seen from the post onwards are counted. The
-  window's later intervals, which would begin after the post, never
-  begin.
+  begun when the result is posted, because a result is posted at least 3
+  ticks after its interval ends (section 8.5). An interval of the decided
+  window whose first tick is at or before the tick in which the result is
+  posted counts as the channel's previous interval, with its nominal end
+  ``16f + 57 + g``, although none of its pulses seen from the post onwards
+  are counted. The window's later intervals, which would begin after the
+  post, never begin.
 - The intervals of an aborted window are never the channel's previous
   interval, so a channel has no previous interval after an abort, nor after
   reset.
@@ -1280,15 +1279,15 @@ At the end of every counting interval whose gate was open, with the count
     LLR = sat24(LLR + n * W1 - W0)
 
 starting from zero at window open. The window decides BRIGHT when
-``LLR >= A`` and DARK when ``LLR <= B``, checked in that order. A window that
-reaches its last frame undecided ends UNDECIDED when the gate of any of its
-counting intervals was open, and TIMEOUT otherwise, which also posts
-``READOUT_TIMEOUT``. A decision is posted no later than 4 cycles after its
-interval ends, and the last interval of a window is decided on that
-schedule whether it is blind or not. The thresholds are checked only after
-counting intervals whose gate was open. A window ends at its decision, so
-its later frames are not counted and the channel's waiting window may open
-at its own time.
+``LLR >= A`` and DARK when ``LLR <= B``, checked in that order. A frame whose
+interval is a counting interval with its gate open is an open frame. A window
+that reaches its last frame undecided ends UNDECIDED when it had an open
+frame, and TIMEOUT otherwise, which also posts ``READOUT_TIMEOUT``. A
+decision is posted 3 or 4 cycles after its interval ends, and the last
+interval of a window is decided on that schedule whether it is blind or not.
+The thresholds are checked only after counting intervals whose gate was open.
+A window ends at its decision, so its later frames are not counted and the
+channel's waiting window may open at its own time.
 
 The result register file keeps four entries per channel, indexed by the low
 two bits of the window number, each holding the window number and its state.
@@ -1296,7 +1295,7 @@ A window's entry is written as pending when the window leaves the
 sequencer's window buffer, and shows it from the next cycle, which can be
 frames before the window opens (section 8.4). A decision is written into
 its entry, broadcast to the sequencer and the lanes in the next cycle, and
-appended to the result queue, channel order first when several channels
+appended to the result queue, lowest channel first when several channels
 decide in one cycle. The entry still holds the deciding window, because a
 channel holds two windows (section 8.4) and the window issued four after it
 can only leave the buffer once its result has been posted. A full result queue
@@ -1308,7 +1307,8 @@ drops the record and counts it. The result queue holds 32 records.
 Each TTL channel has an event queue of four entries and a delay of ``D`` ticks
 from ``TTL_DELAY``. An event stamped ``T`` sets the channel's pin to its level
 from tick ``T + D`` on. ``T + D`` is computed when the event is queued. An
-event queued in cycle ``A`` lands exactly on its tick when ``T + D >= A + 5``.
+event queued in cycle ``A`` lands exactly on its tick when ``T + D`` is at or
+after the tick shown in cycle ``A + 5`` (section 3.1).
 An event with an earlier due tick cannot land on time, so it is applied at
 once, counted as late and posts ``LATE_TTL``. Each channel applies its events
 in issue order, and events due at one tick apply together in that order.
@@ -1428,7 +1428,7 @@ shadowed register.
    * - 0x0058
      - RESULT_POP
      - RO
-     - A read pops. 31 valid, 28:24 channel, 18:16 result, 7:0 window number, counted per channel from reset modulo 256 (section 6.2)
+     - A read pops. 31 valid, 28:24 channel, 18:16 result, 7:0 window number (section 6.2)
    * - 0x005C
      - RESULT_INFO
      - RO
@@ -1600,7 +1600,7 @@ are listed below.
    * - 16
      - READOUT_TIMEOUT
      - channel
-     - A window ends with no open frame
+     - A window ends with no open frame (section 8.5)
    * - 17
      - LATE_TTL
      - TTL channel
@@ -1749,7 +1749,7 @@ the table below.
    * - A decision and a new pending window on one result entry in one cycle
      - The pending window is written, and the decision is broadcast and queued
    * - Several decisions in one cycle
-     - All written and broadcast, queued in channel order
+     - All written and broadcast, queued lowest channel first
    * - A result posted by tick ``16F + 3`` and the other window of its channel due in frame ``F``
      - The other window opens in frame ``F`` (section 8.4)
    * - A window past its last frame, not yet decided, and the other window of its channel due
