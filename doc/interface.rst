@@ -61,8 +61,7 @@ parameters of ``bcy_pkg``.
    * - ``i_det``
      - in
      - 32
-     - Detector discriminator pulses, asynchronous, active high, at least
-       4 ns high and 4 ns low (section 8.4)
+     - Detector discriminator pulses, asynchronous, active high (section 8.4)
    * - ``i_trigger``
      - in
      - 1
@@ -128,11 +127,11 @@ cycles after the write. A register write is performed in the tick before its
 write response is first offered. When the write is performed in tick ``X``,
 the cycle that would have shown tick ``X + 7`` shows instead the tick whose
 bits 63:5 are the loaded bits and whose bits 4:0 are those of ``X + 7``, and
-the tick counts on from there. This cycle is the load cycle. Tick bits 4:0 never
-slip, so the frame phase and the parity of the frame number run on through
-the load, and bits 4:0 of ``TICK_LOAD_LO`` are ignored. A write of
-``CTRL.TICK_LOAD`` while the sequencer is not halted is ignored, and a write
-that sets both ``TICK_LOAD`` and ``RUN`` loads the tick and ignores ``RUN``.
+the tick counts on from there. This cycle is the load cycle. Tick bits 4:0
+never slip, so the frame phase and the parity of the frame number run on
+through the load. A write of ``CTRL.TICK_LOAD`` while the sequencer is not
+halted is ignored, and a write that sets both ``TICK_LOAD`` and ``RUN`` loads
+the tick and ignores ``RUN``.
 
 Every compare with the tick uses the tick shown in one cycle, as listed in
 the table below, so a compare made in the load cycle or later uses the new
@@ -182,7 +181,7 @@ The sequencer then starts at once, and its cursor is in the new count. A
 the new count, and so does the ``TICK_HI`` value latched by that read. An
 earlier read shows the old count. For example, loading
 ``0x0000_0000_FFFF_FFE0`` and reading ``TICK_LO`` at least 32 cycles after
-the load cycle shows a ``TICK_HI`` of 1.
+the load cycle latches a ``TICK_HI`` of 1.
 
 A rule that counts ticks from an event counts cycles, and a load does not
 change it. This applies to the staging time ``K`` (section 8.1), the issue
@@ -245,14 +244,14 @@ from the dropped frame, if any, has been accepted.
 No beat and no strobe is sent until the calibration-valid flag is set
 (section 7.4). From the first frame whose fan-out cycle follows that, a frame
 is sent every 16 cycles. An electrode that no lane evaluates is sent with its
-last code. After reset every last code is zero.
+last code (section 4.5).
 
 3.4 Lane start latency
 ----------------------
 
 A lane that starts at the sample point of frame ``F`` evaluates its start
-position in frame ``F``, so the first strobe that carries its codes is 41
-cycles after the sample point.
+position in frame ``F``, so its codes are first applied by the update strobe
+of frame ``F`` (section 3.3).
 
 4 Number formats and arithmetic
 ===============================
@@ -370,8 +369,8 @@ Each pipeline evaluates the row's coefficients with 12 guard bits::
 4.5 Post-processing
 -------------------
 
-Calibration is taken from the bank that the owning lane latched. With the
-previous evaluated Horner value ``hp`` of the same electrode::
+Calibration is taken from the bank given in section 7.4. With the previous
+evaluated Horner value ``hp`` of the same electrode::
 
     if history invalid:  hp = h
     y  = (f0 * h + f1 * hp) >>> 15
@@ -387,11 +386,7 @@ zero and every history is invalid after reset. Should ``last`` lie outside the
 window after a calibration change, the step limit wins and the code moves
 toward the window by at most ``step`` per frame.
 
-Every clamp of an evaluated code is flagged. The electrode's sticky clamp bit
-is set, the clamp count is incremented once per clamped code, and a
-``WINDOW_CLAMP`` or ``STEP_CLAMP`` fault (window first when both apply) is
-posted if the sticky bit was clear. ``CTRL.CLAMP_CLEAR`` clears every sticky
-bit.
+Every clamp of an evaluated code is recorded as given in section 10.1.
 
 4.6 Accuracy budget
 -------------------
@@ -485,7 +480,7 @@ knot and holds the spline's value there in ``a``, with ``b``, ``c`` and ``d`` ze
    * - 191:128
      - ``d3``
    * - 223:192
-     - Frame count ``n`` (at least 1)
+     - Frame count ``n`` (section 4.2)
    * - 255:224
      - Reserved, zero
 
@@ -648,7 +643,7 @@ leaves the buffer, not when it is issued, so a command issued on time turns
 late when its target stays full past its timestamp.
 
 A wait resolves in the cycle that the sequencer sees its condition, and sets
-the cursor to that tick plus 12 (the issue latency). A wait until time
+the cursor to that tick plus the issue latency. A wait until time
 therefore resolves at its time, or at once when that time has passed. A
 rising edge of the synchronized trigger sets a pending flag, and one wait for
 the trigger consumes it.
@@ -742,10 +737,10 @@ is still open, the first window of the next run on that channel is window 3.
 In that run a WAIT_RESULT or BRANCH with ``back = 0`` names window 3 and
 waits for its decision, the decision of window 2 is written only into entry
 2, and ``back = 1`` is lost because one window has been issued in the run.
-An arm on window 9 that stays in its lane's queue while windows 10 to 400 of
-its channel are issued and decided is lost once window 13 has left the
-buffer, and is never taken for window 265, which shares its number and its
-entry.
+An arm on window 9 that stays in its lane's queue while the next 391 windows
+of its channel are issued and decided is lost once the fourth of them
+(window 13) has left the buffer, and is never taken for the 256th of them,
+which is again window 9 and uses the same entry.
 
 6.3 Instruction set
 -------------------
@@ -944,10 +939,10 @@ last tick of the reference. That is tick ``16(F + 2) + 1`` after a settle
 frame ``F``, and tick ``16(F + 1) + 1`` after an abort that takes effect at
 ``16F`` or after a command dropped in any tick of frame ``F``.
 
-The calibration-valid flag is cleared by reset. It is set by the first swap
+The calibration-valid flag (``STATUS.CAL_VALID``) is set by the first swap
 whose new playing bank has received a complete calibration load since reset.
-Until it is set, no DAC beat or strobe is sent, no underrun is detected, and
-an abort holds every code.
+Until it is set, no underrun is detected and an abort holds every code. Its
+effect on the DAC streams is given in section 3.3.
 
 8 Lanes, ownership and readout
 ==============================
@@ -1077,16 +1072,14 @@ A lane's resource set is the electrodes of its window plus, for an approach,
 the junction set of the descriptor. A junction pass is refused with
 ``ILLEGAL_LANE`` unless the lane owns every junction of its set from an
 earlier approach. An exit is refused unless the lane's last primitive was a
-pass. The junctions are released at the end of the exit's settle frame.
-An exit releases every junction that its lane owns. ``LANE_RELEASE`` releases
+pass. The junctions are released at the end of the exit's settle frame. An
+exit releases every junction that its lane owns. ``LANE_RELEASE`` releases
 every electrode and junction of a lane and makes it IDLE. It is refused only
-for a reserved split partner or merge donor. Junctions freed at the end of an
-exit's settle frame, and a split's part, can be granted at that same
-boundary. Electrodes freed by a start or a release can be granted from the
-next boundary. A command is also refused when its operation code is
-undefined, when a start or arm names a split or merge descriptor, when a split
-or merge names a descriptor of another kind, or when a partner or donor is
-the lane itself. A refused command is dropped and the lane stays as it was.
+for a reserved split partner or merge donor. A command is also refused when
+its operation code is undefined, when a start or arm names a split or merge
+descriptor, when a split or merge names a descriptor of another kind, or when
+a partner or donor is the lane itself. A refused command is dropped and the
+lane stays as it was.
 
 Requests are granted only as a whole, at frame boundaries. A junction or a
 split's part released at a boundary can be granted at that same boundary,
@@ -1111,7 +1104,7 @@ the arbiter has not yet been posted, it is raised instead in the first later
 frame in which the cycle still stands. A cycle whose lanes were all on a
 cycle in the previous frame is not raised again. Each waiting request also
 counts frames, and in the frame in which its count reaches
-``ACQUIRE_TIMEOUT`` (0 disables) it is dropped with ``ACQUIRE_TIMEOUT``
+``ACQUIRE_TIMEOUT`` (section 9.2) it is dropped with ``ACQUIRE_TIMEOUT``
 instead of being granted. Only frames in which the request is eligible and
 has a wait edge are counted. The owner map stores one lane per electrode and
 junction, so each has at most one owner in every frame.
@@ -1193,12 +1186,12 @@ The gate of frame ``f`` on channel ``ch`` is open while the window is open,
 the zone's lane has its frame-``f`` position inside ``[x_lo, x_hi]`` (both
 ends inclusive) and ``|v| < v_max``.
 
-Detector pulses are active high. A pulse is high for at least 4 ns, and its
-channel stays low for at least 4 ns before the next pulse, so the rising
-edges of one channel are at least 8 ns apart. Both times are longer than two
-clock periods, so every pulse is sampled high and every gap sampled low by
-at least two clock edges, and each pulse gives exactly one synchronized
-edge. Shorter pulses or gaps can be lost or merged.
+A detector pulse is high for at least 4 ns, and its channel stays low for at
+least 4 ns before the next pulse, so the rising edges of one channel are at
+least 8 ns apart. Both times are longer than two clock periods, so every
+pulse is sampled high and every gap sampled low by at least two clock edges,
+and each pulse gives exactly one synchronized edge. Shorter pulses or gaps
+can be lost or merged.
 
 A pulse whose rising edge is first sampled high by the clock edge that ends
 tick ``n`` is seen at tick ``n + 3``, after a two-flop synchronizer and a
@@ -1332,7 +1325,8 @@ a read of an address being written in that cycle returns the old value.
 Shadowed registers are written to a shadow copy and read back from it. A
 write of ``CTRL.COMMIT`` copies every shadow to its active copy at the next
 sample point, all together. A write that lands in the same cycle as that copy
-takes effect at the next commit.
+takes effect at the next commit. ``STATUS.COMMIT_PENDING`` is set while a
+commit waits for its sample point.
 
 9.2 Map
 -------
@@ -1356,7 +1350,7 @@ shadowed register.
    * - 0x0004
      - CTRL
      - WO
-     - 0 RUN, 1 HALT, 2 ABORT, 3 ABORT_CLEAR, 4 COMMIT, 5 CLAMP_CLEAR, 6 TICK_LOAD (ignored unless HALTED, section 3.1)
+     - 0 RUN, 1 HALT, 2 ABORT, 3 ABORT_CLEAR, 4 COMMIT, 5 CLAMP_CLEAR, 6 TICK_LOAD (section 3.1)
    * - 0x0008
      - STATUS
      - RO
@@ -1440,7 +1434,7 @@ shadowed register.
    * - 0x0064
      - CLAMP_COUNT
      - RO
-     - 15:0 clamped codes since reset, saturating at 65,535 (section 10.1)
+     - 15:0 clamped codes (section 10.1)
    * - 0x0068
      - LATE_COUNT
      - RO
@@ -1468,7 +1462,7 @@ shadowed register.
    * - 0x00C0 + 4i
      - CLAMP_STICKY
      - RO
-     - Sticky clamp bits of electrodes ``32i`` to ``32i + 31`` (``i`` 0 to 5)
+     - Bit ``j`` is the sticky clamp bit of electrode ``32i + j``, for ``i`` 0 to 5 (section 10.1)
    * - 0x1000 + 64ch
      - ZONE_LANE
      - RW Sh
@@ -1672,7 +1666,7 @@ is applied there at the latest (section 7.4).
 
 From the first frame whose fan-out cycle follows the abort, every electrode
 moves toward its safe code by at most its step limit per frame, with safe
-codes and step limits from bank ``P``. Ramp steps are not flagged as clamps.
+codes and step limits from bank ``P``.
 
 ``STATUS.ABORT_DONE`` is set only after the abort's own ramp has run for at
 least one frame. Let the abort start at sample point ``16F``, so that frame
