@@ -1738,12 +1738,25 @@ the table below.
      - The read returns the old value
    * - A shadow write in the cycle of a commit copy
      - Applied at the next commit
+   * - A ``CTRL`` write that sets both ``TICK_LOAD`` and ``RUN`` while halted
+     - The tick is loaded and ``RUN`` is ignored (section 3.1)
+   * - ``CTRL.RUN`` performed between a tick-load write and its load cycle
+     - The sequencer starts at once, and its cursor is in the new count
+       (section 3.1)
+   * - ``CTRL.CLAMP_CLEAR`` and a clamp of one electrode in one cycle
+     - The clear acts first and the clamp after it (section 10.1)
+   * - A late start or a counted pulse and a read of ``LATE_START`` or
+       ``ZONE_COUNT`` whose address is accepted in the same tick
+     - The read does not include it (section 8.1, 8.4)
    * - A pop read and a queue push in one cycle
      - Both take effect
    * - A decision and a new pending window on one result entry in one cycle
      - The pending window is written, and the decision is broadcast and queued
    * - Several decisions in one cycle
      - All written and broadcast, queued lowest channel first
+   * - A window at the head of the window buffer and the post of a result
+       that frees a place in its channel
+     - The window leaves in the cycle of the post (section 8.4)
    * - A result posted by tick ``16F + 3`` and the other window of its channel due in frame ``F``
      - The other window opens in frame ``F`` (section 8.4)
    * - A window past its last frame, not yet decided, and the other window of its channel due
@@ -1754,6 +1767,12 @@ the table below.
      - The interval is the channel's previous interval, with its nominal end (section 8.4)
    * - Two faults from different units in one cycle
      - Both queued, in round-robin source order
+   * - A fault enabled in ``ABORT_ENABLE`` and a full fault queue
+     - The fault is dropped and counted, and the abort still starts
+       (section 10)
+   * - An abort and a channel with an open and a waiting window
+     - Both end ABORTED, and their results are posted in consecutive cycles
+       (section 11)
    * - Two TTL events of one channel due at one tick
      - Applied in issue order, so the later level shows
    * - A swap and a lane staging at one sample point
