@@ -958,7 +958,7 @@ release), and when it is refused or dropped. A command for a lane whose
 queue is full waits in the sequencer's lane buffer and holds up the lane
 commands behind it (section 6.1).
 
-A lane that takes a command latches ``P`` as its bank, reads the
+A lane that takes a command latches its bank (section 7.4), reads the
 descriptor, stages the trajectory and the start location, and requests its
 resource set. The command starts at the first sample point that is at or
 after its timestamp, after staging and the grant, and after the lane's
@@ -1009,9 +1009,10 @@ descriptor word is read in tick ``E`` is ready to start at the first sample
 point ``S`` with ``S >= E + 17``. The segment reads of staging and the
 location of the start position end within those 17 ticks whatever the other
 lanes do, and table writes never go to a bank that a lane references
-(section 7.4), so neither adds to the bound. A lane that takes a command
-when it leaves the sequencer in tick ``L`` asks in tick ``L + 2``, so a lane
-alone reads its last word in tick ``L + 2 + w`` and ``K = w + 19``.
+(section 7.4), so neither adds to the bound. A lane with an empty queue and
+nothing staged takes a command that leaves the sequencer in tick ``L`` in
+tick ``L + 1`` and asks in tick ``L + 2``, so a lane alone reads its last
+word in tick ``L + 2 + w`` and ``K = w + 19``.
 
 For ``n`` lanes that each have an empty queue and nothing staged, and whose
 commands leave the sequencer in ticks ``L1 < L2 < ... < Ln`` with ``w1`` to
