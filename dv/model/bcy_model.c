@@ -35,9 +35,11 @@
 #define LLR_MIN        (-(1 << 23))
 
 /* Frame-level timing assumptions of the model, in ticks */
-#define STAGE_START    22   /* command taken to ready to start: start,   */
-#define STAGE_SPLIT    23   /* merge, split and arm (staging time K)     */
-#define STAGE_ARM      25
+#define STAGE_ASK      2    /* staging start to descriptor port request  */
+#define STAGE_READY    17   /* last descriptor word to ready to start    */
+#define WORDS_START    3    /* descriptor words of a start or merge,     */
+#define WORDS_SPLIT    4    /* a split and an arm                        */
+#define WORDS_ARM      6
 #define ARRIVE_TICKS   1    /* sequencer issue to lane or unit queue     */
 #define TTL_LEAD       5    /* TTL queue entry to the earliest due tick  */
 #define DEC_SLACK      4    /* decision after its interval ends          */
@@ -89,7 +91,7 @@ enum {
   FLT_LATE_CMD, FLT_RESULT_LOST, FLT_ILLEGAL_LANE, FLT_ARM_NO_DECISION,
   FLT_ACQUIRE_TIMEOUT, FLT_DEADLOCK, FLT_OUTSIDE_GRID, FLT_ENDPOINT,
   FLT_WINDOW_CLAMP, FLT_STEP_CLAMP, FLT_UNDERRUN, FLT_READOUT_TIMEOUT,
-  FLT_LATE_TTL
+  FLT_LATE_TTL, FLT_LATE_START
 };
 
 enum {
@@ -115,6 +117,7 @@ enum {
 #define REG_ABORT_ENABLE  0x0060
 #define REG_RESULT_WMARK  0x006c
 #define REG_ACQ_TIMEOUT   0x0070
+#define REG_LATE_START_EN 0x0078
 #define REG_ZONE_BASE     0x1000
 #define REG_TTL_BASE      0x2000
 
@@ -422,6 +425,7 @@ typedef struct {
   staged_t  staged;
   int       reserved_by;    /* split partner or merge donor, -1 free */
   int64_t   reserved_until; /* frame after which a split reservation ends */
+  int64_t   take_from;      /* first tick of the next take after a refusal */
 
   /* playing primitive */
   int       playing;
@@ -611,6 +615,13 @@ typedef struct {
   int64_t   clear_frame;     /* frame of the last CTRL.CLAMP_CLEAR */
   int       late_cmds;
   int       late_ttls;
+  int       late_starts;
+  int       late_start_fault;
+
+  /* descriptor read port */
+  int64_t   port_free;       /* tick of the next word it can read */
+  int64_t   port_ask;        /* last request served, for the order check */
+  int       port_lane;
 
   /* readout */
   chan_t    chan[N_DET];
@@ -1293,6 +1304,9 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
       break;
     case REG_ACQ_TIMEOUT:
       M->acq_timeout = (int)(v & 0xffff);
+      break;
+    case REG_LATE_START_EN:
+      M->late_start_fault = (int)(v & 1);
       break;
     default:
       break;
@@ -2172,15 +2186,53 @@ static int arm_decision(const lane_cmd_t *c, int64_t tick, int *result,
   return 0;
 }
 
-/* Takes the next queued command into staging, or refuses it */
+/* Descriptor words that a lane command reads */
+static int stage_words(int op)
+{
+  switch (op) {
+    case LCMD_ARM: return WORDS_ARM;
+    case LCMD_SPLIT: return WORDS_SPLIT;
+    case LCMD_RELEASE: return 0;
+    default: return WORDS_START;
+  }
+}
+
+/* Reads the descriptor words of a lane that starts staging in tick at and
+ * returns the tick of its last word. The port serves whole lanes in the
+ * order they ask, the lower lane first within one tick. The model takes
+ * commands in that order, except for a command that leaves the sequencer
+ * in the tick of a sample point at which another lane takes its next one,
+ * which is counted when the lane order breaks. */
+static int64_t port_read(int l, int64_t at, int words)
+{
+  int64_t ask = at + STAGE_ASK;
+  int64_t first = imax64(ask + 1, M->port_free);
+  if (ask < M->port_ask || (ask == M->port_ask && l < M->port_lane)) {
+    M->ambiguous++;
+  }
+  M->port_ask = ask;
+  M->port_lane = l;
+  M->port_free = first + words;
+  return first + words - 1;
+}
+
+/* Tick in which an idle lane takes its queue head */
+static int64_t take_tick(const lane_t *ln, int64_t tick)
+{
+  return imax64(imax64(ln->queue[0].arrive, tick), ln->take_from);
+}
+
+/* Takes the queue head into staging, or refuses it. A refused or lost
+ * command is dropped once its descriptor words have been read. */
 static void lane_take(int l, int64_t tick)
 {
   lane_t *ln = &M->lane[l];
-  while (!ln->staged.valid && ln->qcount > 0 && !M->aborted) {
+  if (!ln->staged.valid && ln->qcount > 0 && !M->aborted) {
     lane_cmd_t c = ln->queue[0];
     staged_t *s = &ln->staged;
-    int64_t at = imax64(c.arrive, tick);
+    int64_t at = take_tick(ln, tick);
     int64_t frame = at / 16;
+    int64_t last_word = at;
     int refuse = 0;
     int i;
     memmove(&ln->queue[0], &ln->queue[1],
@@ -2196,6 +2248,9 @@ static void lane_take(int l, int64_t tick)
        from before the swap */
     s->bank = at == M->sample_tick ? M->sample_bank : M->bank;
     s->arm_choice = -1;
+    if (c.op != LCMD_RELEASE) {
+      last_word = port_read(l, at, stage_words(c.op));
+    }
     if (!refuse && c.op != LCMD_RELEASE) {
       get_desc(s->bank, c.desc_a, &s->cand[0]);
       s->ncand = 1;
@@ -2244,35 +2299,64 @@ static void lane_take(int l, int64_t tick)
       }
     }
     if (refuse) {
-      post_fault(FLT_ILLEGAL_LANE, l, frame, frame + 2);
+      post_fault(FLT_ILLEGAL_LANE, l, frame,
+                 imax64(frame + 2, (last_word + FAULT_TICKS) / 16 + 1));
       stage_drop(ln);
-      continue;
+      ln->take_from = last_word + 1;
+      return;
     }
 
     /* Arm check once the descriptors are read, before any request. A
        window that takes the entry during staging is found by the check
        or by the lane's wait, in the same frames, unless the entry showed
        the decision before. */
-    if (c.op == LCMD_ARM && arm_lost(&c, at + STAGE_ARM)) {
+    if (c.op == LCMD_ARM && arm_lost(&c, last_word + STAGE_READY)) {
       int result;
       int64_t lo;
       int64_t hi;
       if (arm_lost(&c, at) || !arm_decision(&c, at, &result, &lo, &hi)) {
         post_fault(FLT_RESULT_LOST, c.arm_channel, frame,
-                   (at + STAGE_ARM + FAULT_TICKS) / 16);
+                   (last_word + STAGE_READY + FAULT_TICKS) / 16);
         stage_drop(ln);
-        continue;
+        ln->take_from = last_word + 1;
+        return;
       }
       M->ambiguous++;
     }
     s->valid = 1;
-    s->ready_tick = at + (c.op == LCMD_ARM     ? STAGE_ARM
-                        : c.op == LCMD_SPLIT ? STAGE_SPLIT
-                                             : STAGE_START);
+    s->ready_tick = last_word + STAGE_READY;
     if (c.op == LCMD_SPLIT || c.op == LCMD_MERGE) {
       M->lane[c.partner].reserved_by = l;
       M->lane[c.partner].reserved_until = -1;
     }
+  }
+}
+
+/* Idle lanes take their queue heads in the order of their take ticks,
+ * lower lane first within one tick, so that the port serves them in the
+ * order they ask */
+static void lanes_take(int64_t tick)
+{
+  for (;;) {
+    int best = -1;
+    int64_t best_at = 0;
+    int l;
+    for (l = 0; l < N_LANES; l++) {
+      lane_t *ln = &M->lane[l];
+      int64_t at;
+      if (ln->staged.valid || ln->qcount == 0 || M->aborted) {
+        continue;
+      }
+      at = take_tick(ln, tick);
+      if (best < 0 || at < best_at) {
+        best = l;
+        best_at = at;
+      }
+    }
+    if (best < 0) {
+      return;
+    }
+    lane_take(best, tick);
   }
 }
 
@@ -2527,6 +2611,17 @@ static void lane_go(int l, int cand, int64_t frame)
   if (ln->n_starts < 4096) {
     ln->start_frames[ln->n_starts++] = frame;
   }
+
+  /* late start, whatever held it back; an arm waits by design */
+  if (s->cmd.op != LCMD_ARM && frame > tick_frame_ceil(s->cmd.ts_lo)) {
+    if (frame <= tick_frame_ceil(s->cmd.ts_hi)) {
+      M->ambiguous++;
+    }
+    M->late_starts++;
+    if (M->late_start_fault) {
+      post_fault(FLT_LATE_START, l, frame, frame + 1);
+    }
+  }
   if (s->cmd.op == LCMD_SPLIT) {
     lane_t *p = &M->lane[s->cmd.partner];
     p->reserved_by = l;
@@ -2597,12 +2692,9 @@ static void lanes_settle(int64_t frame)
 /* Buffered lane commands that found room, taken at once by idle lanes */
 static void lanes_drain(int64_t tick)
 {
-  int l;
-  while (cmd_buf_send(UNIT_LANE, tick)) {
-    for (l = 0; l < N_LANES; l++) {
-      lane_take(l, tick);
-    }
-  }
+  do {
+    lanes_take(tick);
+  } while (cmd_buf_send(UNIT_LANE, tick));
 }
 
 /* Grants and starts at the sample point of a frame */
@@ -2628,22 +2720,30 @@ static void lanes_sample(int64_t frame)
       int result = RES_NONE;
       int64_t lo = 0;
       int64_t hi = 0;
-      if (arm_decision(&s->cmd, tick, &result, &lo, &hi)) {
+      int known = arm_decision(&s->cmd, tick + 1, &result, &lo, &hi);
+      int select = result == RES_BRIGHT || result == RES_DARK;
+
+      /* A selection counts from the tick after the broadcast, while a
+         disarm ends the bank reference in the broadcast tick itself, so
+         one broadcast in the tick of the sample point already frees the
+         bank for a swap there. */
+      if (known && select && lo + ARM_TICKS > tick) {
+        known = 0;
+      }
+      if (known && !select) {
+        if (hi + 1 > tick) {
+          M->ambiguous++;
+        }
+        /* the fault may be stamped from the decision's frame on */
+        post_fault(FLT_ARM_NO_DECISION, l, lo / 16, frame + 1);
+        stage_drop(ln);
+        continue;
+      }
+      if (known) {
         if ((lo + ARM_TICKS) / 16 != (hi + ARM_TICKS) / 16) {
           M->ambiguous++;
         }
-        if (result == RES_BRIGHT) {
-          s->arm_choice = 0;
-        } else if (result == RES_DARK) {
-          s->arm_choice = 1;
-        } else {
-          /* the disarm has no sample point of its own, so the fault may
-             be stamped from the decision's frame on */
-          post_fault(FLT_ARM_NO_DECISION, l, lo / 16, frame + 1);
-          stage_drop(ln);
-          lane_take(l, tick);
-          continue;
-        }
+        s->arm_choice = result == RES_BRIGHT ? 0 : 1;
       } else if (arm_lost(&s->cmd, tick)) {
         /* Overwritten by a window that left the buffer in the frame
            before, after the arbiter's snapshot for this sample point,
@@ -2651,7 +2751,6 @@ static void lanes_sample(int64_t frame)
         post_fault(FLT_RESULT_LOST, s->cmd.arm_channel, frame - 1,
                    frame + 1);
         stage_drop(ln);
-        lane_take(l, tick);
         continue;
       }
     }
@@ -2668,7 +2767,6 @@ static void lanes_sample(int64_t frame)
       ln->state = LANE_IDLE;
       ln->has_primitive = 0;
       stage_drop(ln);
-      lane_take(l, tick);
       continue;
     }
     if (!s->granted) {
@@ -2682,7 +2780,6 @@ static void lanes_sample(int64_t frame)
     } else {
       lane_go(l, 0, frame);
     }
-    lane_take(l, tick);
   }
   lanes_drain(tick);
 }
@@ -2997,9 +3094,7 @@ static void run_model(void)
 
     if (!M->aborted) {
       lanes_settle(f);
-      for (l = 0; l < N_LANES; l++) {
-        lane_take(l, 0);
-      }
+      lanes_take(0);
       lanes_drain(tick);
     }
     if (M->commit_pending) {
@@ -3008,12 +3103,15 @@ static void run_model(void)
     if (M->abort_req && M->abort_req_tick < tick) {
       abort_start(f);
     }
+    /* Swaps come after the sample point's grants, starts and drops, so
+       a reference that a drop ends there no longer holds the swap back,
+       while staging at the sample point latches the bank from before. */
     M->sample_bank = M->bank;
     M->sample_tick = tick;
-    dma_service(f, 0, 1);
     if (!M->aborted) {
       lanes_sample(f);
     }
+    dma_service(f, 0, 1);
     for (l = 0; l < N_LANES; l++) {
       if (M->lane[l].reserved_by >= 0 && M->lane[l].reserved_until >= 0 &&
           f > M->lane[l].reserved_until) {
@@ -3331,6 +3429,13 @@ int bcy_model_clamp_sticky(int word)
     v |= (uint32_t)(M->sticky[32 * word + bit] != 0) << bit;
   }
   return (int)v;
+}
+
+/* LATE_START saturates at 65,535 */
+int bcy_model_late_start_count(void)
+{
+  if (!M) return 0;
+  return M->late_starts < 0xffff ? M->late_starts : 0xffff;
 }
 
 int bcy_model_late_count(void)

@@ -100,6 +100,7 @@ int         bcy_model_lane_start_frame(int lane, int index);
 int         bcy_model_clamp_count(void);
 int         bcy_model_clamp_sticky(int word);
 int         bcy_model_late_count(void);
+int         bcy_model_late_start_count(void);
 int         bcy_model_aborted(void);
 
 /* ZONE_COUNT of a channel for a read accepted in tick, from the pulses

@@ -113,6 +113,7 @@ import "DPI-C" function int bcy_model_lane_start_frame(
 import "DPI-C" function int bcy_model_clamp_count();
 import "DPI-C" function int bcy_model_clamp_sticky(input int word);
 import "DPI-C" function int bcy_model_late_count();
+import "DPI-C" function int bcy_model_late_start_count();
 import "DPI-C" function int bcy_model_aborted();
 import "DPI-C" function int bcy_model_fault_kept();
 import "DPI-C" function int bcy_model_fault_dropped();
