@@ -481,6 +481,8 @@ module tb;
   logic [REG_ADDR_W-1:0] REG_LATE_COUNT;
   logic [REG_ADDR_W-1:0] REG_RESULT_WMARK;
   logic [REG_ADDR_W-1:0] REG_ACQ_TIMEOUT;
+  logic [REG_ADDR_W-1:0] REG_LATE_START;
+  logic [REG_ADDR_W-1:0] REG_LATE_START_ENABLE;
   logic [REG_ADDR_W-1:0] REG_LANE_STATE;
   logic [REG_ADDR_W-1:0] REG_CLAMP_STICKY;
   logic [REG_ADDR_W-1:0] REG_ZONE_BASE;
@@ -489,38 +491,40 @@ module tb;
   logic [          31:0] STATUS_RESET;
 
   function automatic void load_register_map();
-    REG_ID           = REG_ADDR_W'(header("BCY_REG_ID"));
-    REG_CTRL         = REG_ADDR_W'(header("BCY_REG_CTRL"));
-    REG_STATUS       = REG_ADDR_W'(header("BCY_REG_STATUS"));
-    REG_IRQ_STATUS   = REG_ADDR_W'(header("BCY_REG_IRQ_STATUS"));
-    REG_IRQ_ENABLE   = REG_ADDR_W'(header("BCY_REG_IRQ_ENABLE"));
-    REG_SEQ_START    = REG_ADDR_W'(header("BCY_REG_SEQ_START"));
-    REG_SEQ_PC       = REG_ADDR_W'(header("BCY_REG_SEQ_PC"));
-    REG_TICK_LO      = REG_ADDR_W'(header("BCY_REG_TICK_LO"));
-    REG_TICK_HI      = REG_ADDR_W'(header("BCY_REG_TICK_HI"));
-    REG_TICK_LOAD_LO = REG_ADDR_W'(header("BCY_REG_TICK_LOAD_LO"));
-    REG_TICK_LOAD_HI = REG_ADDR_W'(header("BCY_REG_TICK_LOAD_HI"));
-    REG_DMA_ADDR_LO  = REG_ADDR_W'(header("BCY_REG_DMA_ADDR_LO"));
-    REG_DMA_ADDR_HI  = REG_ADDR_W'(header("BCY_REG_DMA_ADDR_HI"));
-    REG_DMA_LENGTH   = REG_ADDR_W'(header("BCY_REG_DMA_LENGTH"));
-    REG_DMA_DEST     = REG_ADDR_W'(header("BCY_REG_DMA_DEST"));
-    REG_DMA_PUSH     = REG_ADDR_W'(header("BCY_REG_DMA_PUSH"));
-    REG_DMA_STATUS   = REG_ADDR_W'(header("BCY_REG_DMA_STATUS"));
-    REG_FAULT_POP    = REG_ADDR_W'(header("BCY_REG_FAULT_POP"));
-    REG_FAULT_INFO   = REG_ADDR_W'(header("BCY_REG_FAULT_INFO"));
-    REG_RESULT_POP   = REG_ADDR_W'(header("BCY_REG_RESULT_POP"));
-    REG_RESULT_INFO  = REG_ADDR_W'(header("BCY_REG_RESULT_INFO"));
-    REG_ABORT_ENABLE = REG_ADDR_W'(header("BCY_REG_ABORT_ENABLE"));
-    REG_CLAMP_COUNT  = REG_ADDR_W'(header("BCY_REG_CLAMP_COUNT"));
-    REG_LATE_COUNT   = REG_ADDR_W'(header("BCY_REG_LATE_COUNT"));
-    REG_RESULT_WMARK = REG_ADDR_W'(header("BCY_REG_RESULT_WMARK"));
-    REG_ACQ_TIMEOUT  = REG_ADDR_W'(header("BCY_REG_ACQUIRE_TIMEOUT"));
-    REG_LANE_STATE   = REG_ADDR_W'(header("BCY_REG_LANE_STATE_BASE"));
-    REG_CLAMP_STICKY = REG_ADDR_W'(header("BCY_REG_CLAMP_STICKY_BASE"));
-    REG_ZONE_BASE    = REG_ADDR_W'(header("BCY_REG_ZONE_BASE"));
-    REG_TTL_BASE     = REG_ADDR_W'(header("BCY_REG_TTL_BASE"));
-    ID_VALUE         = 32'(header("BCY_ID_VALUE"));
-    STATUS_RESET     = 32'(header("BCY_STATUS_RESET"));
+    REG_ID                = REG_ADDR_W'(header("BCY_REG_ID"));
+    REG_CTRL              = REG_ADDR_W'(header("BCY_REG_CTRL"));
+    REG_STATUS            = REG_ADDR_W'(header("BCY_REG_STATUS"));
+    REG_IRQ_STATUS        = REG_ADDR_W'(header("BCY_REG_IRQ_STATUS"));
+    REG_IRQ_ENABLE        = REG_ADDR_W'(header("BCY_REG_IRQ_ENABLE"));
+    REG_SEQ_START         = REG_ADDR_W'(header("BCY_REG_SEQ_START"));
+    REG_SEQ_PC            = REG_ADDR_W'(header("BCY_REG_SEQ_PC"));
+    REG_TICK_LO           = REG_ADDR_W'(header("BCY_REG_TICK_LO"));
+    REG_TICK_HI           = REG_ADDR_W'(header("BCY_REG_TICK_HI"));
+    REG_TICK_LOAD_LO      = REG_ADDR_W'(header("BCY_REG_TICK_LOAD_LO"));
+    REG_TICK_LOAD_HI      = REG_ADDR_W'(header("BCY_REG_TICK_LOAD_HI"));
+    REG_DMA_ADDR_LO       = REG_ADDR_W'(header("BCY_REG_DMA_ADDR_LO"));
+    REG_DMA_ADDR_HI       = REG_ADDR_W'(header("BCY_REG_DMA_ADDR_HI"));
+    REG_DMA_LENGTH        = REG_ADDR_W'(header("BCY_REG_DMA_LENGTH"));
+    REG_DMA_DEST          = REG_ADDR_W'(header("BCY_REG_DMA_DEST"));
+    REG_DMA_PUSH          = REG_ADDR_W'(header("BCY_REG_DMA_PUSH"));
+    REG_DMA_STATUS        = REG_ADDR_W'(header("BCY_REG_DMA_STATUS"));
+    REG_FAULT_POP         = REG_ADDR_W'(header("BCY_REG_FAULT_POP"));
+    REG_FAULT_INFO        = REG_ADDR_W'(header("BCY_REG_FAULT_INFO"));
+    REG_RESULT_POP        = REG_ADDR_W'(header("BCY_REG_RESULT_POP"));
+    REG_RESULT_INFO       = REG_ADDR_W'(header("BCY_REG_RESULT_INFO"));
+    REG_ABORT_ENABLE      = REG_ADDR_W'(header("BCY_REG_ABORT_ENABLE"));
+    REG_CLAMP_COUNT       = REG_ADDR_W'(header("BCY_REG_CLAMP_COUNT"));
+    REG_LATE_COUNT        = REG_ADDR_W'(header("BCY_REG_LATE_COUNT"));
+    REG_RESULT_WMARK      = REG_ADDR_W'(header("BCY_REG_RESULT_WMARK"));
+    REG_ACQ_TIMEOUT       = REG_ADDR_W'(header("BCY_REG_ACQUIRE_TIMEOUT"));
+    REG_LATE_START        = REG_ADDR_W'(header("BCY_REG_LATE_START"));
+    REG_LATE_START_ENABLE = REG_ADDR_W'(header("BCY_REG_LATE_START_ENABLE"));
+    REG_LANE_STATE        = REG_ADDR_W'(header("BCY_REG_LANE_STATE_BASE"));
+    REG_CLAMP_STICKY      = REG_ADDR_W'(header("BCY_REG_CLAMP_STICKY_BASE"));
+    REG_ZONE_BASE         = REG_ADDR_W'(header("BCY_REG_ZONE_BASE"));
+    REG_TTL_BASE          = REG_ADDR_W'(header("BCY_REG_TTL_BASE"));
+    ID_VALUE              = 32'(header("BCY_ID_VALUE"));
+    STATUS_RESET          = 32'(header("BCY_STATUS_RESET"));
   endfunction
 
   // ==========================================================================
@@ -911,6 +915,9 @@ module tb;
                    32'hffff_ffff, 32'(bcy_model_clamp_sticky(i)), $sformatf("CLAMP_STICKY %0d", i));
       end
       reg_expect(REG_LATE_COUNT, 32'hffff_ffff, 32'(bcy_model_late_count()), "LATE_COUNT");
+      reg_expect(REG_LATE_START, 32'(header("BCY_LATE_START_COUNT_MASK")),
+                 32'(bcy_model_late_start_count()) << header("BCY_LATE_START_COUNT_SHIFT"),
+                 "LATE_START");
       for (int l = 0; l < N_LANES; l++) begin
         reg_expect(REG_LANE_STATE + REG_ADDR_W'(header("BCY_REG_LANE_STATE_STRIDE") * l), 32'hf,
                    32'(bcy_model_end_state(l)), $sformatf("LANE_STATE %0d", l));

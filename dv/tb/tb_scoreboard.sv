@@ -592,14 +592,18 @@ module tb_scoreboard
     return code == int'(FLT_WINDOW_CLAMP) || code == int'(FLT_STEP_CLAMP);
   endfunction
 
-  // Clamp faults of one frame leave post-processing in an order that the
-  // specification leaves open, so each group of them is matched as a set
+  // Clamp faults of one frame, and the late starts of one sample point, are
+  // posted in an order that the specification leaves open, so each group of
+  // them is matched as a set
   function automatic bit same_group(input int first, input int other);
     model_fault_t a;
     model_fault_t b;
+    int           late_start;
     a = model_fault(first);
     b = model_fault(other);
-    return is_clamp(a.code) && is_clamp(b.code) && a.frame_lo == b.frame_lo;
+    late_start = int'(header("BCY_FAULT_LATE_START"));
+    return ((is_clamp(a.code) && is_clamp(b.code)) ||
+        (a.code == late_start && b.code == late_start)) && a.frame_lo == b.frame_lo;
   endfunction
 
   // Without an underrun the popped faults are the model's first ones, up

@@ -178,6 +178,7 @@ function automatic void build_rw_list();
   add_rw(REG_ABORT_ENABLE, 32'hffff_ffff);
   add_rw(REG_RESULT_WMARK, 32'hff, 32'h1);
   add_rw(REG_ACQ_TIMEOUT, 32'hffff);
+  add_rw(REG_LATE_START_ENABLE, 32'(header("BCY_LATE_START_ENABLE_FAULT_MASK")));
   add_zone(0);
   add_zone(1 + int'(rnd(30)));
   add_zone(31);
@@ -186,8 +187,28 @@ function automatic void build_rw_list();
   add_ttl(63);
 endfunction
 
+// The header's ID value must be made of its own fields, and the register
+// must read that value field by field
+task automatic check_id();
+  logic [31:0] id;
+  logic [31:0] composed;
+  composed = (32'(header("BCY_ID_BLOCK")) << header("BCY_ID_BLOCK_SHIFT")) |
+      (32'(header("BCY_ID_MAJOR")) << header("BCY_ID_MAJOR_SHIFT")) |
+      (32'(header("BCY_ID_MINOR")) << header("BCY_ID_MINOR_SHIFT"));
+  check(composed == ID_VALUE, $sformatf(
+        "header ID value %s, its fields make %s", hex32(ID_VALUE), hex32(composed)));
+  reg_read(REG_ID, id);
+  check(id == ID_VALUE, $sformatf("ID reads %s, header %s", hex32(id), hex32(ID_VALUE)));
+  check(field(id, "BCY_ID_BLOCK") == 32'(header("BCY_ID_BLOCK")), $sformatf(
+        "ID block code %s", hex32(field(id, "BCY_ID_BLOCK"))));
+  check(field(id, "BCY_ID_MAJOR") == 32'(header("BCY_ID_MAJOR")) &&
+          field(id, "BCY_ID_MINOR") == 32'(header("BCY_ID_MINOR")), $sformatf(
+        "ID version %0d.%0d, header %0d.%0d", field(id, "BCY_ID_MAJOR"),
+        field(id, "BCY_ID_MINOR"), header("BCY_ID_MAJOR"), header("BCY_ID_MINOR")));
+endtask
+
 task automatic check_reset_values();
-  reg_expect(REG_ID, 32'hffff_ffff, ID_VALUE, "ID");
+  check_id();
   reg_expect(REG_CTRL, 32'hffff_ffff, 32'h0, "CTRL reads zero");
   reg_expect(REG_STATUS, 32'hff, STATUS_RESET, "STATUS");
   reg_expect(REG_IRQ_STATUS, 32'h7f, 32'h0, "IRQ_STATUS");
@@ -201,6 +222,7 @@ task automatic check_reset_values();
   reg_expect(REG_RESULT_INFO, 32'h00ff_00ff, 32'h0, "RESULT_INFO");
   reg_expect(REG_CLAMP_COUNT, 32'hffff, 32'h0, "CLAMP_COUNT");
   reg_expect(REG_LATE_COUNT, 32'hffff_ffff, 32'h0, "LATE_COUNT");
+  reg_expect(REG_LATE_START, 32'hffff_ffff, 32'(header("BCY_LATE_START_RESET")), "LATE_START");
   for (int l = 0; l < N_LANES; l++) begin
     reg_expect(REG_LANE_STATE + REG_ADDR_W'(4 * l), 32'hf, 32'h0, $sformatf("LANE_STATE %0d", l));
   end
@@ -509,8 +531,6 @@ task automatic test_regs();
       16'h002c,
       16'h0048,
       16'h004c,
-      16'h0074,
-      16'h0078,
       16'h007c,
       16'h00a0,
       16'h00bc,
@@ -541,6 +561,8 @@ task automatic test_regs();
   end
 
   check_zone_count_read_only();
+  reg_write(REG_LATE_START, rnd32() | 32'h1);
+  reg_expect(REG_LATE_START, 32'hffff_ffff, 32'h0, "LATE_START after a write");
   check_same_cycle();
 
   // Tick counter
