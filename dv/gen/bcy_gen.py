@@ -611,7 +611,7 @@ class Case:
             self.action(ts, issue, op, a=lane, b=desc, c=partner)
         steps = d["traj"].steps
         self.starts.append(dict(lane=lane, desc=desc, frame=frame,
-                                steps=steps, op=op, partner=partner))
+                                steps=steps, op=op, partner=partner, ts=ts))
         self.lane_free[lane] = frame + steps + 2
         if op in ("SPLIT", "MERGE"):
             self.lane_free[partner] = max(self.lane_free[partner],
@@ -674,7 +674,7 @@ class Case:
         steps = self.start_desc(dict(desc=chosen))["traj"].steps
         self.starts.append(dict(lane=lane, desc=chosen, frame=start,
                                 steps=steps, op=op, partner=partner,
-                                cal=cal))
+                                cal=cal, ts=ts))
         return start + steps + 2
 
     def start_desc(self, st):
@@ -1128,12 +1128,29 @@ class Case:
                 fp.write("expect state %d %d\n" % (lane, state))
             if self.aborted is not None:
                 fp.write("expect aborted %d\n" % self.aborted)
+            late = self.late_starts()
+            if late is not None:
+                fp.write("expect late_starts %d\n" % late)
         self.wave = self.waveforms(frames)
         self.wave.astype("<f8").tofile(os.path.join(out, "wave.bin"))
         if self.keys.get("line_check"):
             self.line_plan().astype("<f8").tofile(
                 os.path.join(out, "line.bin"))
         self.write_tables(os.path.join(out, "tables"), loads)
+
+    def late_starts(self):
+        """Starts later than the first sample point at or after their
+        timestamp, None when a planned start has no timestamp. An arm waits
+        for its decision and is never late."""
+        late = 0
+        for st in self.starts:
+            if st["op"] == "LANE_ARM":
+                continue
+            if st.get("ts") is None:
+                return None
+            if st["frame"] > -(-st["ts"] // 16):
+                late += 1
+        return late
 
     def write_tables(self, out, loads):
         with open(os.path.join(out, "desc.txt"), "w") as fp:
@@ -1529,7 +1546,7 @@ def build_junction_cross(case):
     # lane 0's approach starts when lane 1's exit settles
     case.starts.append(dict(lane=0, desc=a0, frame=release,
                             steps=steps_of(case, a0), op="LANE_START",
-                            partner=0, cal=None))
+                            partner=0, cal=None, ts=ts0))
     free = release + steps_of(case, a0) + 2
     free = case.lane_cmd(0, "LANE_START", 16 * (free + 13), desc=p0,
                          start=free + 13)
@@ -1566,7 +1583,7 @@ def convoy_lanes(case, g, width, reach, at0, at1):
     return m0, m1, h1
 
 
-def convoy_end(case, m0, h1, free):
+def convoy_end(case, m0, ts0, h1, free):
     """Lane 1 moves on to its hold, which releases what lane 0 waits for."""
     moved = case.lane_cmd(1, "LANE_START", 16 * (free + 13), desc=h1,
                           start=free + 13)
@@ -1575,7 +1592,7 @@ def convoy_end(case, m0, h1, free):
     start0 = free + 14
     case.starts.append(dict(lane=0, desc=m0, frame=start0,
                             steps=steps_of(case, m0), op="LANE_START",
-                            partner=0, cal=None))
+                            partner=0, cal=None, ts=ts0))
     case.emit_issued()
     case.prog.emit("HALT")
     case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD})
@@ -1595,7 +1612,7 @@ def build_convoy(case):
                   desc=m0, start=None)
     free = case.lane_cmd(1, "LANE_START", 16 * (g + 24),
                          issue=16 * (g + 10), desc=m1, start=g + 24)
-    return convoy_end(case, m0, h1, free)
+    return convoy_end(case, m0, 16 * (g + 12), h1, free)
 
 
 def build_convoy_same(case):
@@ -1612,7 +1629,7 @@ def build_convoy_same(case):
                   start=None)
     free = case.lane_cmd(1, "LANE_START", ask + 160, issue=ask, desc=m1,
                          start=(ask + 160 + 15) // 16)
-    return convoy_end(case, m0, h1, free)
+    return convoy_end(case, m0, ask + 160, h1, free)
 
 
 def build_collision(case):
@@ -1919,7 +1936,7 @@ def build_abort_pass(case):
     case.prog.emit("HALT")
     case.starts.append(dict(lane=1, desc=a1, frame=restart + 10,
                             steps=steps_of(case, a1), op="LANE_START",
-                            partner=0, cal=None))
+                            partner=0, cal=None, ts=16 * (restart + 10)))
 
     case.at_tick(16 * abort - 12, "W %04x %08x" % (REG_CTRL, CTRL_ABORT))
     if ramp > 2:

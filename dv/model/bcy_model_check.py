@@ -282,6 +282,10 @@ def check_case(model, checks, case_dir):
             got = model.bcy_model_aborted()
             checks.check(got == v[0], "%s: model aborted %d, planned %d" %
                          (name, got, v[0]))
+        elif kind == "late_starts":
+            got = model.bcy_model_late_start_count()
+            checks.check(got == v[0], "%s: model counts %d late starts, "
+                         "planned %d" % (name, got, v[0]))
         else:
             checks.check(False, "%s: plan line %s %s not understood" %
                          (name, kind, v))
