@@ -1793,6 +1793,404 @@ def build_run_renumber(case):
 
 
 # ============================================================================
+# Eight lanes staging for one sample point
+# ============================================================================
+
+def stage_words(op):
+    return {"LANE_START": G.H["STAGE_WORDS_START"],
+            "MERGE": G.H["STAGE_WORDS_MERGE"],
+            "SPLIT": G.H["STAGE_WORDS_SPLIT"],
+            "LANE_ARM": G.H["STAGE_WORDS_ARM"]}[op]
+
+
+def staged_ready(leaves):
+    """Ready ticks of commands for idle lanes with empty queues, given as
+    (leave tick, opcode) in the order they leave the sequencer. The
+    descriptor port serves each lane whole, one word a tick, in that
+    order."""
+    ready = []
+    last = None
+    for leave, op in leaves:
+        ask = leave + G.H["STAGE_ASK_TICKS"]
+        last = (ask if last is None else max(ask, last)) + stage_words(op)
+        ready.append(last + G.H["STAGE_READY_TICKS"])
+    return ready
+
+
+def eight_starts(case, frame, order, lag, descs):
+    """LANE_STARTs of all eight lanes stamped for one sample point and
+    issued back to back in the given lane order. The first leaves the
+    sequencer lag ticks after the last tick that still starts all eight
+    there. Returns the planned start frame of each lane."""
+    prog = case.prog
+    lead = staged_ready([(k, "LANE_START") for k in range(8)])[-1]
+    first = 16 * frame - lead + lag
+
+    # the DELAY takes one instruction slot between the wait and the starts
+    wait = first - 3
+    prog.wait_time(wait)
+    if prog.cursor > 16 * frame:
+        raise ValueError("lag %d leaves no room for the stamp" % lag)
+    prog.emit("DELAY", imm=16 * frame - prog.cursor)
+    prog.cursor = 16 * frame
+    ready = staged_ready([(first + k, "LANE_START") for k in range(8)])
+    starts = {}
+    for lane, tick in zip(order, ready):
+        prog.emit("LANE_START", a=lane, b=descs[lane])
+        starts[lane] = max(frame, (tick + 15) // 16)
+        case.lane_cmd(lane, "LANE_START", 16 * frame, issue=wait,
+                      desc=descs[lane], start=starts[lane])
+        case.actions.pop()
+    return starts
+
+
+def build_lanes8_rounds(case, rounds):
+    """Two rounds of eight starts for one sample point, each given as
+    (lane order, lag). LATE_START_ENABLE is set, so each late start posts
+    its fault, and LATE_START is read before and after every round."""
+    g = case.f0 + 10
+    x = G.elec_x
+    late_start = G.H["REG_LATE_START"]
+    moves = []
+    for lane in range(8):
+        lo = 24 * lane
+        shp = G.span_shape(case, "lane%d" % lane, lo, lo + 23, lo, lo + 23)
+        moves.append((
+            G.prim(case, shp, "linear", G.glide(x(lo + 6), x(lo + 16), 30)),
+            G.prim(case, shp, "linear", G.glide(x(lo + 16), x(lo + 8), 30))))
+    case.at_tick(16 * g + 2,
+                 write(G.H["REG_LATE_START_ENABLE"],
+                       G.H["LATE_START_ENABLE_FAULT_MASK"]),
+                 read(late_start, 0xFFFF, 0))
+
+    frame = g + 20
+    late = 0
+    faults = []
+    for index, (order, lag) in enumerate(rounds):
+        descs = [m[index] for m in moves]
+        starts = eight_starts(case, frame, order, lag, descs)
+        case.at_tick(16 * frame - 60, read(late_start, 0xFFFF, late))
+        for lane, start in sorted(starts.items()):
+            if start > frame:
+                late += 1
+                faults.append((start, lane))
+        last = max(starts.values())
+        case.at_tick(16 * (last + 1) + 2, read(late_start, 0xFFFF, late))
+        case.notes.append("round %d stamped for frame %d, starts %s" %
+                          (index + 1, frame, [starts[lane]
+                                              for lane in range(8)]))
+        frame = last + max(G.steps_of(case, d) for d in descs) + 12
+
+    # the late starts of one sample point post their faults in lane order
+    for start, lane in sorted(faults):
+        case.expect_fault(G.H["FAULT_LATE_START"], lane, start, start + 2)
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(8)})
+    return frame + 10
+
+
+def build_lanes8_lead(case):
+    """All eight with the specified lead, first in lane order, then in a
+    scrambled order."""
+    return build_lanes8_rounds(case, [(list(range(8)), 0),
+                                      ([5, 2, 7, 0, 3, 6, 1, 4], 0)])
+
+
+def build_lanes8_late(case):
+    """The same with 12 and 28 ticks too little lead. The last four issued
+    of the first round start a frame late. In the second round all eight
+    are late, the last four issued by two frames."""
+    return build_lanes8_rounds(case, [([5, 2, 7, 0, 3, 6, 1, 4], 12),
+                                      (list(range(7, -1, -1)), 28)])
+
+
+# ============================================================================
+# Bank references across an abort
+# ============================================================================
+
+def read_swap_flag(value):
+    return read(REG_IRQ_STATUS, G.H["IRQ_SWAP_MASK"],
+                G.H["IRQ_SWAP_MASK"] if value else 0)
+
+
+def clear_swap_flag():
+    return write(REG_IRQ_STATUS, G.H["IRQ_SWAP_MASK"])
+
+
+def read_dma_queue(count):
+    return read(G.REG_DMA_STATUS, G.H["DMA_STATUS_COUNT_MASK"], count)
+
+
+def two_bank_cals(case, fast, safe_range, step_range):
+    """Bank 0 calibration A and bank 1 calibration P, whose offsets differ.
+    Electrodes outside fast ramp slowly to far safe codes, of opposite
+    sign in the two banks, so each ramp frame shows which bank is P."""
+    rng = case.rng
+    cal_a = case.cal
+    for e, c in enumerate(cal_a):
+        if e in fast:
+            c["safe"] = int(rng.integers(-50, 51))
+        else:
+            c["step"] = int(rng.integers(*step_range))
+            c["safe"] = int(rng.choice([-1, 1]) * rng.integers(*safe_range))
+    cal_p = G.shifted_cal(cal_a, 40)
+    for e, c in enumerate(cal_p):
+        if e not in fast:
+            c["safe"] = -cal_a[e]["safe"]
+    case.bank_sets = [dict(bank=1, cal=cal_p, descs=None),
+                      dict(bank=0, cal=cal_a, descs=None)]
+    return cal_a, cal_p
+
+
+def ramp_done(cals, banks, first):
+    """First frame in which every slow electrode sits on its safe code,
+    for a ramp from code zero starting at frame first. banks(f) gives the
+    calibration that is P in frame f."""
+    codes = [0] * G.N_ELEC
+    f = first
+    while True:
+        cal = cals[banks(f)]
+        for e in range(G.N_ELEC):
+            c = cal[e]
+            codes[e] = min(codes[e] + c["step"], c["safe"]) \
+                if codes[e] < c["safe"] else \
+                max(codes[e] - c["step"], c["safe"])
+        if all(codes[e] == cal[e]["safe"] for e in range(G.N_ELEC)):
+            return f
+        f += 1
+
+
+def setup_loads(case):
+    """Loads of the set-up, which DMA_STATUS counts as completed."""
+    words = []
+    loads = []
+    for i, bset in enumerate(case.bank_sets):
+        case.table_loads(words, loads, bset["bank"], bset["cal"],
+                         bset["descs"], i == 0)
+    return len(loads)
+
+
+def abort_restart(case, done, desc, cal, extra=()):
+    """Clears the abort after its ramp and runs a second program part that
+    starts lane 1 on desc. Returns the frame after its settle."""
+    prog = case.prog
+    restart = done + 20
+    part2 = len(prog.code)
+    prog.wait_time(16 * restart)
+    prog.emit("DELAY", imm=16 * (restart + 10) - prog.cursor)
+    prog.emit("LANE_START", a=1, b=desc)
+    prog.emit("HALT")
+    case.lane_cmd(1, "LANE_START", 16 * (restart + 10), issue=16 * restart,
+                  desc=desc, start=restart + 10, cal=cal)
+    case.actions.pop()
+    case.at_tick(16 * (done + 5) + 2,
+                 read(G.REG_STATUS, 0x0C, 0x0C),
+                 read(lane_state(0), 0xF, LANE_ABORT),
+                 write(G.REG_CTRL, G.CTRL_ABORT_CLEAR),
+                 *extra,
+                 write(G.REG_SEQ_START, part2),
+                 write(G.REG_CTRL, G.CTRL_RUN))
+    return restart + 10 + G.steps_of(case, desc) + 2
+
+
+def build_abort_swap(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    span = G.span_shape
+    fast = set(range(24, 48)) | set(range(48, 72))
+    cal_a, cal_p = two_bank_cals(case, fast, (400, 701), (30, 61))
+    m0 = G.prim(case, span(case, "lane0", 24, 47, 24, 47), "linear",
+                G.glide(x(28), x(44), 150))
+    m1 = G.prim(case, span(case, "lane1", 48, 71, 48, 71), "linear",
+                G.glide(x(52), x(66), 40))
+    r2 = G.prim(case, span(case, "lane2", 96, 119, 96, 119), "linear",
+                G.hold(x(105)))
+    arm3 = span(case, "arm3", 144, 167, 144, 167)
+    b3 = G.prim(case, arm3, "linear", G.glide(x(150), x(160), 30))
+    c3 = G.prim(case, arm3, "linear", G.glide(x(150), x(146), 30))
+
+    # Lane 0 plays bank 0, lane 2 stages a start stamped long after the
+    # abort, and lane 3 arms on a window that is still open at the abort.
+    # All three latch bank 0 before the first swap makes bank 1 playing.
+    move = g + 10
+    abort = move + 40
+    case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move, cal=cal_a)
+    case.lane_cmd(2, "LANE_START", 16 * (abort + 60), issue=16 * (move + 2),
+                  desc=r2, start=None)
+    ch = 8
+    case.zones[ch] = G.parked_zone(case, 3, 150)
+    case.action(16 * (move + 4), 16 * (move + 2), "WINDOW", a=ch, imm=200)
+    case.lane_cmd(3, "LANE_ARM", 16 * (move + 4), issue=16 * (move + 2) + 4,
+                  desc=(b3, c3), arm=(ch, 0, G.RES_BRIGHT))
+    case.expect.append("result %d 1 %d %d" % (ch, G.RES_ABORTED, 16 * abort))
+    case.emit_issued()
+    case.prog.emit("HALT")
+
+    # The second swap waits for the three references to bank 0 until the
+    # abort ends them, and the third, pushed during the abort, is applied
+    # at the next sample point
+    swap3 = abort + 5
+    case.at_tick(16 * (move + 10) + 2, push_swap())
+    case.at_tick(16 * (move + 15) + 2, read_bank(1), clear_swap_flag(),
+                 read_swap_flag(0))
+    case.at_tick(16 * (move + 20) + 2, push_swap())
+    case.at_tick(16 * (abort - 5) + 2, read_bank(1), read_swap_flag(0),
+                 read_dma_queue(1))
+    case.at_tick(16 * abort - 12, write(G.REG_CTRL, G.CTRL_ABORT))
+    case.at_tick(16 * (abort + 1) + 2, read_bank(0), read_swap_flag(1),
+                 read_dma_queue(0), clear_swap_flag(), read_swap_flag(0))
+    case.at_tick(16 * (swap3 - 1) + 2, push_swap())
+    case.at_tick(16 * (swap3 + 2) + 2, read_bank(1), read_swap_flag(1),
+                 read(G.REG_STATUS, 0x0C, 0x04))
+
+    # ramp frames before the third swap head for bank 0's safe codes
+    cals = {0: cal_a, 1: cal_p}
+    done = ramp_done(cals, lambda f: 0 if f < swap3 else 1, abort)
+    if done <= swap3 + 2:
+        raise ValueError("ramp ends at frame %d, before the last swap" % done)
+
+    # lane 1 stages after the clear and latches bank 1
+    end = abort_restart(case, done, m1, cal_p)
+    case.at_tick(16 * (end - 1) + 2, read_bank(1))
+    case.abort_frame = abort
+    case.aborted = 0
+    case.end_pos[0] = case.position(0, abort)[0]
+    case.end_state.update({0: G.LANE_IDLE, 1: G.LANE_HOLD, 2: G.LANE_IDLE,
+                           3: G.LANE_IDLE})
+    case.notes.append("abort at frame %d, swaps applied at frames %d and "
+                      "%d, ramp done at frame %d" % (abort, abort, swap3,
+                                                     done))
+    return end + 20
+
+
+def build_abort_load(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    span = G.span_shape
+    fast = set(range(24, 48)) | set(range(48, 72))
+    cal_a, cal_p = two_bank_cals(case, fast, (600, 701), (10, 21))
+    cal_b = G.shifted_cal(cal_a, -35)
+    m0 = G.prim(case, span(case, "lane0", 24, 47, 24, 47), "linear",
+                G.glide(x(28), x(44), 150))
+    m1 = G.prim(case, span(case, "lane1", 48, 71, 48, 71), "linear",
+                G.glide(x(52), x(66), 40))
+
+    # Lane 0 plays bank 0 across the first swap, and a load of calibration
+    # B into bank 0 waits at the head of the queue for it
+    move = g + 10
+    abort = move + 40
+    case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move, cal=cal_a)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.at_tick(16 * (move + 10) + 2, push_swap())
+    case.at_tick(16 * (move + 15) + 2, read_bank(1))
+    case.at_tick(16 * (move + 20) + 2,
+                 dict(table=G.TBL_CAL, bank=0, first=0,
+                      data=G.cal_words(cal_b)))
+    completed = setup_loads(case)
+    field = G.H["DMA_STATUS_COMPLETED_SHIFT"]
+    mask = G.H["DMA_STATUS_COUNT_MASK"] | G.H["DMA_STATUS_COMPLETED_MASK"]
+
+    def dma_status(count, loads):
+        return read(G.REG_DMA_STATUS, mask, count | (loads << field))
+
+    # The abort ends lane 0's reference at its sample point, and the load
+    # starts in the tick after the next one, then completes during the ramp
+    case.at_tick(16 * (abort - 5) + 2, dma_status(1, completed))
+    case.at_tick(16 * abort - 12, write(G.REG_CTRL, G.CTRL_ABORT))
+    case.at_tick(16 * abort + 2, dma_status(1, completed))
+    words = len(G.cal_words(cal_b))
+    finish = (16 * (abort + 1) + 1 + 12 * 4 + 3 * words + 15) // 16 + 1
+    case.at_tick(16 * finish + 2, dma_status(0, completed + 1),
+                 read(G.REG_STATUS, 0x0C, 0x04))
+    done = ramp_done({1: cal_p}, lambda f: 1, abort)
+    if done <= finish + 1:
+        raise ValueError("ramp ends at frame %d, before the load" % done)
+
+    # a swap after the clear makes bank 0 playing, so lane 1 plays B
+    end = abort_restart(case, done, m1, cal_b,
+                        extra=(push_swap(),
+                               read(G.REG_STATUS, 0x20, 0x00)))
+    case.abort_frame = abort
+    case.aborted = 0
+    case.end_pos[0] = case.position(0, abort)[0]
+    case.end_state.update({0: G.LANE_IDLE, 1: G.LANE_HOLD})
+    case.notes.append("abort at frame %d, load done by frame %d, ramp done "
+                      "at frame %d" % (abort, finish, done))
+    return end + 20
+
+
+def build_arm_drop_swap(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    span = G.span_shape
+    prog = case.prog
+    cal_a = case.cal
+    cal_p = G.shifted_cal(cal_a, 40)
+    case.bank_sets = [dict(bank=1, cal=cal_p, descs=None),
+                      dict(bank=0, cal=cal_a, descs=None)]
+    rest0, r0 = rest_lane(case, 0, 24, 35, 30)
+    b0 = G.prim(case, span(case, "right0", 24, 47, 24, 47), "linear",
+                G.glide(x(30), x(40), 40))
+    c0 = G.prim(case, span(case, "left0", 12, 35, 12, 35), "linear",
+                G.glide(x(30), x(18), 40))
+    m3 = G.prim(case, span(case, "lane3", 144, 167, 144, 167), "linear",
+                G.glide(x(150), x(162), 30))
+    m4 = G.prim(case, span(case, "lane4", 96, 119, 96, 119), "linear",
+                G.glide(x(100), x(114), 30))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+
+    # Lane 0 arms on bank 0 on a window that ends UNDECIDED. With a gate
+    # delay of 2 the last interval ends 11 ticks after a sample point, so
+    # the decision is broadcast by the next sample point S at the latest.
+    ch = 8
+    first = g + 15
+    case.zones[ch] = G.parked_zone(case, 0, 30, w0=0, bright=1000,
+                                   dark=-1000, gate_delay=2)
+    case.photon(ch, 16 * (first + 2) + 50)
+    case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=10)
+    result, tick = case.window(ch, 1, first, 10)
+    assert result == G.RES_UNDECIDED and tick % 16 == 11
+    case.lane_cmd(0, "LANE_ARM", 16 * first, issue=16 * first - 100,
+                  desc=(b0, c0), arm=(ch, 0, G.RES_BRIGHT))
+    drop = (tick + 4 + 1 + 15) // 16
+    case.expect_fault(FLT_ARM_NO_DECISION, 0, tick // 16, drop + 2)
+    case.emit_issued()
+
+    # The first swap makes bank 1 playing, the second waits for the arm's
+    # reference to bank 0 and is applied at S
+    case.at_tick(16 * (first + 1) + 2, push_swap())
+    case.at_tick(16 * (first + 5) + 2, read_bank(1), clear_swap_flag(),
+                 read_swap_flag(0), push_swap())
+    case.at_tick(16 * (drop - 6) + 2, read_bank(1), read_swap_flag(0),
+                 read_dma_queue(1))
+    case.at_tick(16 * (drop + 1) + 2, read_bank(0), read_swap_flag(1),
+                 read_dma_queue(0))
+
+    # Lane 4 leaves the sequencer in the tick of S and latches bank 1,
+    # lane 3 leaves one tick later and latches bank 0
+    wait = 16 * drop - 3
+    prog.wait_time(wait)
+    prog.emit("DELAY", imm=16 * (drop + 2) - prog.cursor)
+    prog.cursor = 16 * (drop + 2)
+    ready = staged_ready([(wait + 3, "LANE_START"),
+                          (wait + 4, "LANE_START")])
+    done = drop
+    for lane, desc, cal, at in ((4, m4, cal_p, ready[0]),
+                                (3, m3, cal_a, ready[1])):
+        prog.emit("LANE_START", a=lane, b=desc)
+        start = max(drop + 2, (at + 15) // 16)
+        done = max(done, case.lane_cmd(lane, "LANE_START", 16 * (drop + 2),
+                                       issue=wait, desc=desc, start=start,
+                                       cal=cal))
+        case.actions.pop()
+    prog.emit("HALT")
+    case.notes.append("arm disarmed before frame %d" % drop)
+    case.end_state.update({0: G.LANE_HOLD, 3: G.LANE_HOLD, 4: G.LANE_HOLD})
+    return done + 20
+
+
+# ============================================================================
 # Registration
 # ============================================================================
 
@@ -1822,6 +2220,11 @@ CASES = {
     "halt_buffers": build_halt_buffers,
     "wait_lost": build_wait_lost,
     "run_renumber": build_run_renumber,
+    "lanes8_lead": build_lanes8_lead,
+    "lanes8_late": build_lanes8_late,
+    "abort_swap": build_abort_swap,
+    "abort_load": build_abort_load,
+    "arm_drop_swap": build_arm_drop_swap,
 }
 
 
