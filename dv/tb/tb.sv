@@ -639,6 +639,9 @@ module tb;
   logic            [31:0] dma_length;
   longint unsigned        dma_words_pushed;
   longint                 run_by;
+  longint                 dma_hold_addr;
+  longint                 dma_hold_tick;
+  longint                 dma_hold_seen;
 
   result_rec_t            popped_results   [$];
   fault_rec_t             popped_faults    [$];
@@ -672,7 +675,21 @@ module tb;
     end
     run_by = bcy_model_param("run_by");
     line_check = bcy_model_param("line_check") > 0;
+    dma_hold_addr = bcy_model_param("dma_hold_addr");
+    dma_hold_tick = bcy_model_param("dma_hold_tick");
   endfunction
+
+  // First read request at the held load's address, which must not come
+  // before its tick
+  always @(posedge clk) begin
+    if (rst_n && case_running && dma_hold_addr >= 0 && dma_hold_seen < 0 && m_arvalid &&
+        m_araddr == 64'(dma_hold_addr)) begin
+      dma_hold_seen = longint'(tick);
+      check(dma_hold_seen >= dma_hold_tick, $sformatf(
+            "load at 0x%016h requested at tick %0d, before tick %0d", dma_hold_addr,
+            dma_hold_seen, dma_hold_tick));
+    end
+  end
 
   // Planned endpoints from the generator's plan, independent of the model
   function automatic void read_plan();
@@ -963,6 +980,9 @@ module tb;
     $display("dma: %0d bursts, %0d beats, at most %0d outstanding", u_host.bursts, u_host.beats,
              u_host.max_outstanding);
 
+    if (dma_hold_addr >= 0) begin
+      check(dma_hold_seen >= 0, $sformatf("load at 0x%016h never requested", dma_hold_addr));
+    end
     check_zone_counts(reset_count, "end of case");
     $write("zone counts: %0d reads, %0d in the tick a pulse is seen, %0d in the tick after, ",
            zone_reads, zone_at_seen, zone_after_seen);
@@ -1241,6 +1261,7 @@ module tb;
     completed        = 1'b0;
     case_running     = 1'b1;
     dma_words_pushed = 0;
+    dma_hold_seen    = -1;
     u_host.restart();
     u_sb.arm(1'b1);
     read_plan();
@@ -1327,6 +1348,9 @@ module tb;
     dac_ready_tick  = -1;
     line_check      = 1'b0;
     run_by          = -1;
+    dma_hold_addr   = -1;
+    dma_hold_tick   = -1;
+    dma_hold_seen   = -1;
     cycle_budget    = 2_000_000;
 
     if (!$value$plusargs("seed=%d", seed)) begin
