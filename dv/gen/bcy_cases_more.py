@@ -2086,7 +2086,7 @@ def build_abort_load(case):
     case.at_tick(16 * (move + 15) + 2, read_bank(1))
     case.at_tick(16 * (move + 20) + 2,
                  dict(table=G.TBL_CAL, bank=0, first=0,
-                      data=G.cal_words(cal_b)))
+                      data=G.cal_words(cal_b), hold=16 * (abort + 1) + 1))
     completed = setup_loads(case)
     field = G.H["DMA_STATUS_COMPLETED_SHIFT"]
     mask = G.H["DMA_STATUS_COUNT_MASK"] | G.H["DMA_STATUS_COMPLETED_MASK"]
@@ -2095,7 +2095,8 @@ def build_abort_load(case):
         return read(G.REG_DMA_STATUS, mask, count | (loads << field))
 
     # The abort ends lane 0's reference at its sample point, and the load
-    # starts in the tick after the next one, then completes during the ramp
+    # reads nothing before the tick after the next one, then completes
+    # during the ramp
     case.at_tick(16 * (abort - 5) + 2, dma_status(1, completed))
     case.at_tick(16 * abort - 12, write(G.REG_CTRL, G.CTRL_ABORT))
     case.at_tick(16 * abort + 2, dma_status(1, completed))
@@ -2108,9 +2109,8 @@ def build_abort_load(case):
         raise ValueError("ramp ends at frame %d, before the load" % done)
 
     # a swap after the clear makes bank 0 playing, so lane 1 plays B
-    end = abort_restart(case, done, m1, cal_b,
-                        extra=(push_swap(),
-                               read(G.REG_STATUS, 0x20, 0x00)))
+    end = abort_restart(case, done, m1, cal_b, extra=(push_swap(),))
+    case.at_tick(16 * (done + 10) + 2, read_bank(0))
     case.abort_frame = abort
     case.aborted = 0
     case.end_pos[0] = case.position(0, abort)[0]

@@ -1055,6 +1055,10 @@ class Case:
                 if item.get("err") is not None:
                     self.keys["dma_err_addr"] = "0x%x" % (
                         HOST_BASE + 32 * (offset + item["err"]))
+                if item.get("hold") is not None:
+                    self.keys["dma_hold_addr"] = "0x%x" % (
+                        HOST_BASE + 32 * offset)
+                    self.keys["dma_hold_tick"] = item["hold"]
                 script += push(item["table"], item["bank"], item["first"],
                                offset, len(item["data"]))
         return words, loads, script
