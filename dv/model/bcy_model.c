@@ -425,7 +425,8 @@ typedef struct {
   staged_t  staged;
   int       reserved_by;    /* split partner or merge donor, -1 free */
   int64_t   reserved_until; /* frame after which a split reservation ends */
-  int64_t   take_from;      /* first tick of the next take after a refusal */
+  int64_t   take_from;      /* first tick of the next take after a drop */
+  int64_t   ask_by;         /* and its latest port request */
 
   /* playing primitive */
   int       playing;
@@ -2250,6 +2251,16 @@ static void lane_take(int l, int64_t tick)
     s->arm_choice = -1;
     if (c.op != LCMD_RELEASE) {
       last_word = port_read(l, at, stage_words(c.op));
+
+      /* After a drop the lane asks once the dropped command's staging
+         ends, which may take the 17 ticks after its last word. The model
+         asks at the earliest and counts the frames that this can move. */
+      if (at == ln->take_from &&
+          tick_frame_ceil(last_word + STAGE_READY) !=
+          tick_frame_ceil(imax64(ln->ask_by + stage_words(c.op),
+                                 last_word) + STAGE_READY)) {
+        M->ambiguous++;
+      }
     }
     if (!refuse && c.op != LCMD_RELEASE) {
       get_desc(s->bank, c.desc_a, &s->cand[0]);
@@ -2303,6 +2314,7 @@ static void lane_take(int l, int64_t tick)
                  imax64(frame + 2, (last_word + FAULT_TICKS) / 16 + 1));
       stage_drop(ln);
       ln->take_from = last_word + 1;
+      ln->ask_by = last_word + STAGE_READY + 1;
       return;
     }
 
@@ -2319,6 +2331,7 @@ static void lane_take(int l, int64_t tick)
                    (last_word + STAGE_READY + FAULT_TICKS) / 16);
         stage_drop(ln);
         ln->take_from = last_word + 1;
+        ln->ask_by = last_word + STAGE_READY + 1;
         return;
       }
       M->ambiguous++;
