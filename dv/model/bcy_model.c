@@ -381,6 +381,7 @@ typedef struct {
   int     arm_marked;
   int64_t ts_lo;
   int64_t ts_hi;
+  int64_t ts_offset;      /* tick offset in force at issue */
   int64_t arrive;
 } lane_cmd_t;
 
@@ -1686,6 +1687,7 @@ static void seq_advance(int64_t limit)
         }
         c.ts_lo = M->cursor_lo;
         c.ts_hi = M->cursor_hi;
+        c.ts_offset = M->tick_offset;
         b.target = l;
         b.lane_cmd = c;
         b.ts_lo = M->cursor_lo;
@@ -2571,6 +2573,13 @@ static void arbitrate(int64_t frame)
   }
 }
 
+/* First frame at or after a lane command's stamp, by the tick in force now,
+ * which a CTRL.TICK_LOAD after the issue moves against the stamp */
+static int64_t due_frame(const lane_cmd_t *c, int64_t ts)
+{
+  return tick_frame_ceil(ts + c->ts_offset - M->tick_offset);
+}
+
 /* Makes a staged candidate the lane's playing primitive */
 static void lane_go(int l, int cand, int64_t frame)
 {
@@ -2626,8 +2635,8 @@ static void lane_go(int l, int cand, int64_t frame)
   }
 
   /* late start, whatever held it back; an arm waits by design */
-  if (s->cmd.op != LCMD_ARM && frame > tick_frame_ceil(s->cmd.ts_lo)) {
-    if (frame <= tick_frame_ceil(s->cmd.ts_hi)) {
+  if (s->cmd.op != LCMD_ARM && frame > due_frame(&s->cmd, s->cmd.ts_lo)) {
+    if (frame <= due_frame(&s->cmd, s->cmd.ts_hi)) {
       M->ambiguous++;
     }
     M->late_starts++;
@@ -2768,8 +2777,8 @@ static void lanes_sample(int64_t frame)
       }
     }
 
-    ts_frame = tick_frame_ceil(s->cmd.ts_lo);
-    if (tick_frame_ceil(s->cmd.ts_hi) != ts_frame && frame == ts_frame) {
+    ts_frame = due_frame(&s->cmd, s->cmd.ts_lo);
+    if (due_frame(&s->cmd, s->cmd.ts_hi) != ts_frame && frame == ts_frame) {
       M->ambiguous++;
     }
     if (frame < ts_frame || ln->playing) {
