@@ -167,6 +167,9 @@ A case can ask for a testbench feature with an optional key of its
      - The first read beat at this host address is answered SLVERR
    * - ``dac_ready_tick``
      - Every DAC stream holds ready low from reset until this tick
+   * - ``dma_hold_addr``, ``dma_hold_tick``
+     - The first read request at this host address must come at this tick
+       or later, and must come
    * - ``run_by``
      - The set-up must write ``CTRL.RUN`` by this tick, or the test fails
 
@@ -246,7 +249,10 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        written with ``RUN``, which is ignored, and is ignored while a
        program waits on a trigger. ``TICK_HI`` holds its latch across the
        carry into bit 32. ``ZONE_COUNT`` of every channel reads zero after
-       reset and stays zero through writes
+       reset and stays zero through writes. ``ID`` holds the header's block
+       code and major and minor version in their fields, and the header's
+       value is made of them. ``LATE_START`` reads zero after reset and
+       after a write, and ``LATE_START_ENABLE`` reads back
      - 3.1, 7.1, 9
      - Passes
    * - ``dma_error``
@@ -454,6 +460,17 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        staging moves a start
      - 8.1
      - Passes
+   * - ``lanes8_lead``, ``lanes8_late``
+     - Eight ``LANE_START`` commands stamped for one sample point and
+       issued back to back in lane order and in scrambled orders, the
+       first leaving exactly the specified lead before it, then 12 and 28
+       ticks later
+     - Start frames from the descriptor port's order of service, so with
+       the lead all eight start in that frame, and each late start counts
+       in ``LATE_START`` and posts ``LATE_START`` with its lane. No start
+       is lost, and every lane ends in HOLD at its endpoint
+     - 8.1, 9.2, 10
+     - Passes
    * - ``swap_after_load``
      - Loads into the fill bank with a swap directly behind them, lanes
        staging at the first sample point after the loads' latest end
@@ -474,6 +491,35 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        tick after the swap's sample point
      - The second lane plays the new bank
      - 7.4
+     - Passes
+   * - ``abort_swap``
+     - A swap waiting for a playing, a staged and an armed lane on the
+       fill bank when an abort takes effect, a swap pushed during the ramp,
+       and a lane started after ``CTRL.ABORT_CLEAR``
+     - Ramp codes towards the safe codes of the bank that is ``P`` in each
+       frame, so each swap is seen in the frame it is applied.
+       ``STATUS.BANK``, ``IRQ_STATUS.SWAP`` and the DMA queue count before
+       and after each swap, the new lane's codes from the bank playing at
+       the clear
+     - 7.4, 11, 13
+     - Passes
+   * - ``abort_load``
+     - A load into the bank of a playing lane, waiting at the head of the
+       queue when an abort takes effect
+     - ``DMA_STATUS`` queue count and completed loads just before and
+       after the abort and once the load must be done, still during the
+       ramp. A lane after the clear and a swap plays the loaded
+       calibration
+     - 7.3, 7.4, 11
+     - Passes
+   * - ``arm_drop_swap``
+     - A swap waiting for an arm on the fill bank whose window ends
+       UNDECIDED just before a sample point, and two lanes leaving the
+       sequencer in that tick and the tick after
+     - The swap applied at that sample point, seen in ``STATUS.BANK``,
+       ``IRQ_STATUS.SWAP`` and in the codes of the two lanes, which play
+       the old and the new bank. ``ARM_NO_DECISION``
+     - 7.4, 8.3, 13
      - Passes
    * - ``cmd_buffers``
      - Five one-frame windows on one channel, four of them with one stamp,
@@ -542,7 +588,7 @@ The checks of every reset are listed below.
        read are offered throughout
      - No port accepts a transfer in reset (2.2)
    * - The write and read offered during reset complete in the first cycle
-       after reset ends, and ``ID`` reads 0x42435931
+       after reset ends, and ``ID`` reads the value of the software header
      - A transfer offered in that cycle is accepted normally (2.2)
    * - ``SEQ_START`` reads back what was written in that cycle, ``STATUS``
        reads 0x02
@@ -586,8 +632,8 @@ The checks of a case run are listed below.
        falls in the model's tick window
      - 8.5
    * - Popped faults equal the model's first 32 faults in order, each frame
-       stamp in the model's frame window. The clamp faults of one frame may
-       come in any order
+       stamp in the model's frame window. The clamp faults of one frame, and
+       the late starts of one sample point, may come in any order
      - 10
    * - TTL edges per channel equal the model's, each in its tick window, and
        the final levels match
@@ -598,8 +644,8 @@ The checks of a case run are listed below.
        from the generator's plan
      - 4.2
    * - End positions, ``LANE_STATE``, ``CLAMP_COUNT``, ``CLAMP_STICKY``,
-       ``LATE_COUNT`` and ``STATUS.ABORT`` equal the model's state at the
-       end of the run
+       ``LATE_COUNT``, ``LATE_START`` and ``STATUS.ABORT`` equal the model's
+       state at the end of the run
      - 8.1, 4.5, 6.1, 8.6, 11
    * - ``FAULT_INFO`` before the queue is popped holds the model's queued and
        dropped counts, and after it an empty queue and the same drops
