@@ -711,6 +711,9 @@ its ``cover:`` line at the end of every test.
    * - Bank swap mid-transport
      - ``c_swap_mid_transport``
      - Bank pointer toggles while a lane moves
+   * - Bank swap during an abort
+     - ``c_swap_in_abort``
+     - Bank pointer toggles while the abort holds
    * - Abort during a junction pass
      - ``c_abort_in_pass``
      - Abort rises while a lane is in PASS
@@ -737,7 +740,8 @@ its ``cover:`` line at the end of every test.
 Every corner case above is hit by at least one test: the locate corners
 by ``knots``, the junction points by ``junction_tie`` and
 ``junction_cross``, the deadlock by ``collision``, the gate points by
-``gate_close``, the swap by ``swap_mid``, the abort in a pass by
-``abort_pass``, backpressure by ``+dac_stress=1`` and ``+dac_stress=2``,
-reset in mid-traffic by ``+reset_mid=1``, and the same-cycle access by
-``regs``.
+``gate_close``, the swap by ``swap_mid``, the swap during an abort by
+``abort_swap``, the abort in a pass by ``abort_pass``, all eight lanes
+starting in one frame by ``lanes8_lead``, backpressure by
+``+dac_stress=1`` and ``+dac_stress=2``, reset in mid-traffic by
+``+reset_mid=1``, and the same-cycle access by ``regs``.

@@ -390,7 +390,7 @@ module tb_cover
       bins timeout = {RES_TIMEOUT};
       bins aborted = {RES_ABORTED};
     }
-    cp_fault: coverpoint record_code iff (record_kind == 1) {bins codes[] = {[1 : 17]};}
+    cp_fault: coverpoint record_code iff (record_kind == 1) {bins codes[] = {[1 : 18]};}
   endgroup
 
   cg_record cov_record = new();
@@ -445,6 +445,9 @@ module tb_cover
 
   c_swap_mid_transport :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $changed(i_bank) && any_moving);
+
+  c_swap_in_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $changed(i_bank) && i_abort);
 
   c_abort_in_pass :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
