@@ -1323,11 +1323,33 @@ and has no effect. A write to a read-only register is answered OKAY and has
 no effect. A read and a write in the same cycle are independent, and
 a read of an address being written in that cycle returns the old value.
 
+A read of ``FAULT_POP`` or ``RESULT_POP`` returns the head of its queue as it
+is in the tick after the read address is accepted, and removes that record
+in the tick after that. A record pushed in the tick of the removal is kept
+even when the queue is full, because the removal makes room for it. A read
+that finds its queue empty returns zero, with the valid bit clear, and
+removes nothing, so a record pushed in that tick is returned by the next
+read.
+
+The bits of one ``CTRL`` write act in the tick after the write is performed,
+each as it would alone, except that ``TICK_LOAD`` cancels ``RUN`` (section
+3.1). ``RUN`` with ``HALT`` therefore starts a halted sequencer and halts a
+running one. ``RUN`` with ``ABORT`` starts a halted sequencer when no abort
+is active, and the abort halts it again when it takes effect. During an
+abort ``RUN`` with ``ABORT_CLEAR`` starts nothing, even when the clear is
+accepted, because the abort is still active when ``RUN`` acts. ``ABORT`` with
+``ABORT_CLEAR`` starts an abort when none is pending or active, and ends an
+abort whose ``ABORT_DONE`` is set without starting another (section 11).
+
 Shadowed registers are written to a shadow copy and read back from it. A
 write of ``CTRL.COMMIT`` copies every shadow to its active copy at the next
 sample point, all together. A write that lands in the same cycle as that copy
-takes effect at the next commit. ``STATUS.COMMIT_PENDING`` is set while a
-commit waits for its sample point.
+takes effect at the next commit. A ``CTRL.COMMIT`` performed in tick ``X``
+sets ``STATUS.COMMIT_PENDING`` from tick ``X + 1``. The copy is made at the
+first sample point ``S`` after ``X``, the active copies show the new values
+from tick ``S + 1``, and ``COMMIT_PENDING`` is clear from tick ``S + 1``
+unless another commit is performed in tick ``S``, which then waits for the
+next sample point.
 
 9.2 Map
 -------
@@ -1359,7 +1381,7 @@ shadowed register.
    * - 0x000C
      - IRQ_STATUS
      - W1C
-     - 0 FAULT (level, queue not empty), 1 RESULT (level, queue at watermark), 2 HALTED, 3 DMA_DONE, 4 SWAP, 5 ABORT_DONE, 6 SEQ
+     - 0 FAULT, 1 RESULT, 2 HALTED, 3 DMA_DONE, 4 SWAP, 5 ABORT_DONE, 6 SEQ (section 9.3)
    * - 0x0010
      - IRQ_ENABLE
      - RW
@@ -1411,7 +1433,7 @@ shadowed register.
    * - 0x0044
      - DMA_STATUS
      - RO
-     - 2:0 queue count, 4 busy, 5 DISCARD, 15:8 completed loads, 23:16 failed or refused loads
+     - 2:0 queue count, 4 busy, 5 DISCARD, 15:8 completed loads, 23:16 failed or refused loads, both counts wrapping modulo 256
    * - 0x0050
      - FAULT_POP
      - RO
@@ -1427,7 +1449,7 @@ shadowed register.
    * - 0x005C
      - RESULT_INFO
      - RO
-     - 7:0 queue count, 23:16 dropped results
+     - 7:0 queue count, 23:16 dropped results, saturating at 255 and cleared only by reset
    * - 0x0060
      - ABORT_ENABLE
      - RW Sh
@@ -1439,11 +1461,11 @@ shadowed register.
    * - 0x0068
      - LATE_COUNT
      - RO
-     - 15:0 late sequencer commands, 31:16 late TTL events
+     - 15:0 late sequencer commands, 31:16 late TTL events, each saturating at 65,535 and cleared only by reset
    * - 0x006C
      - RESULT_WMARK
      - RW
-     - 7:0 watermark (reset 1)
+     - 7:0 watermark (reset 1, section 9.3)
    * - 0x0070
      - ACQUIRE_TIMEOUT
      - RW
@@ -1512,6 +1534,50 @@ shadowed register.
      - TTL_SAFE
      - RW Sh
      - 0 safe level of TTL channel ``ch``
+
+9.3 Interrupts
+--------------
+
+The condition that sets each bit of ``IRQ_STATUS`` is listed in the table
+below. Bits 0 and 1 are levels that follow their queues, and a write of one
+to them has no effect. Bits 2 to 6 stay set until a write of one clears
+them, and an event in the tick in which that write is performed leaves its
+bit set. ``o_irq`` follows an enabled bit one tick later.
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Bit
+     - Name
+     - Set
+   * - 0
+     - FAULT
+     - While the fault queue is not empty
+   * - 1
+     - RESULT
+     - While the result queue holds at least ``RESULT_WMARK`` records and is
+       not empty, so a watermark of 0 acts as 1
+   * - 2
+     - HALTED
+     - In the tick after ``STATUS.HALTED`` rises, whatever halted the
+       sequencer (section 6.1)
+   * - 3
+     - DMA_DONE
+     - In the tick after ``STATUS.DMA_BUSY`` falls, so once each time the
+       descriptor queue drains rather than for every load, whatever its last
+       descriptor was (a completed, refused, failed or discarded load, or a
+       swap applied or cancelled)
+   * - 4
+     - SWAP
+     - In tick ``S + 3`` for a swap applied at sample point ``S``, and never for
+       a cancelled swap
+   * - 5
+     - ABORT_DONE
+     - In the tick after ``STATUS.ABORT_DONE`` rises (section 11)
+   * - 6
+     - SEQ
+     - In the second tick after an ``IRQ`` instruction executes
 
 10 Faults
 =========
@@ -1609,6 +1675,48 @@ A fault starts an abort when it is accepted from its source, so a fault that
 the full queue drops still starts an abort when its bit in ``ABORT_ENABLE``
 is set.
 
+The fault arbiter accepts one fault per tick from nine sources. In each tick
+it accepts the first source that offers a fault, in the order of the table
+below, starting at the source after the one it accepted last and wrapping
+from the last source to the first. After reset it starts at the first. Each
+source offers its own faults one at a time.
+
+.. list-table:: Fault sources in arbiter order
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Order
+     - Source
+     - Codes
+   * - 0
+     - DMA
+     - ``DMA_ERROR``, ``DMA_REFUSED``, ``SWAP_CANCELLED``
+   * - 1
+     - Sequencer
+     - ``ILLEGAL_INSTR``, ``LATE_CMD``, ``RESULT_LOST`` of a wait or branch
+   * - 2
+     - Lane control
+     - ``RESULT_LOST`` of an arm, ``ILLEGAL_LANE``, ``ARM_NO_DECISION``,
+       ``ACQUIRE_TIMEOUT``, ``DEADLOCK``, ``LATE_START``
+   * - 3
+     - Trajectories
+     - ``ENDPOINT``
+   * - 4
+     - Locators
+     - ``OUTSIDE_GRID``
+   * - 5
+     - Post-processing
+     - ``WINDOW_CLAMP``, ``STEP_CLAMP``
+   * - 6
+     - DAC streams
+     - ``UNDERRUN``
+   * - 7
+     - Readout
+     - ``READOUT_TIMEOUT``
+   * - 8
+     - TTL
+     - ``LATE_TTL``
+
 10.1 Clamp records
 ------------------
 
@@ -1655,12 +1763,15 @@ different electrodes are posted in no specified order.
 =====================
 
 An abort is started by ``CTRL.ABORT``, by an ABORT instruction, by an underrun,
-or by a fault enabled in ``ABORT_ENABLE``. At the next sample point every lane
-freezes its trajectory at the position of that frame and enters ABORT, the sequencer halts and its queued
-commands are dropped, every open or waiting window ends ABORTED (a channel
-with an open and a waiting window posts the two results in consecutive
-cycles), the TTL
-queues are flushed and every TTL output goes to its safe level.
+or by a fault enabled in ``ABORT_ENABLE``. A request made while an abort is
+pending or active, up to and including the tick in which a clear is
+accepted, joins that abort and starts no other. At the next sample point
+every lane freezes its trajectory at the position of that frame and enters
+ABORT, the sequencer halts and its queued commands are dropped, every window
+that holds a place in its channel ends ABORTED (a channel with two such
+windows posts the two results in consecutive cycles, the earlier-issued
+window first), the TTL queues are flushed and every TTL output goes to its
+safe level.
 ``STATUS.ABORT`` is set. The abort takes effect at that sample point, which
 also ends the bank reference of every lane, so a swap that waits for a lane
 is applied there at the latest (section 7.4).

@@ -172,7 +172,9 @@
 #define BCY_STATUS_RESET                0x00000002u
 
 /* IRQ_STATUS (write one to clear) and IRQ_ENABLE, one bit per source.
- * FAULT and RESULT are levels.
+ * FAULT and RESULT are levels, and writing one to them has no effect. RESULT
+ * is set while the result queue holds at least RESULT_WMARK records and is
+ * not empty. DMA_DONE is set once each time the descriptor queue drains.
  */
 #define BCY_IRQ_FAULT_SHIFT         0
 #define BCY_IRQ_FAULT_MASK          0x00000001u
@@ -223,13 +225,15 @@
 #define BCY_DMA_ADDR_HI_MASK        0xFFFFFFFFu
 #define BCY_DMA_ADDR_HI_RESET       0x00000000u
 
-/* DMA_LENGTH, words of 256 bits (1 to 8,192) */
+/* DMA_LENGTH, words of 256 bits (1 to 8,192). A length of 0 reads nothing,
+ * and the word address of a load counts modulo 8,192.
+ */
 #define BCY_DMA_LENGTH_WORDS_SHIFT  0
 #define BCY_DMA_LENGTH_WORDS_MASK   0x00003FFFu
 #define BCY_DMA_LENGTH_MAX          8192
 #define BCY_DMA_LENGTH_RESET        0x00000000u
 
-/* DMA_DEST */
+/* DMA_DEST. The bank is ignored for the instruction memory. */
 #define BCY_DMA_DEST_TABLE_SHIFT    0
 #define BCY_DMA_DEST_TABLE_MASK     0x00000007u
 #define BCY_DMA_DEST_BANK_SHIFT     4
@@ -245,7 +249,7 @@
 #define BCY_DMA_PUSH_SWAP           0x00000001u
 #define BCY_DMA_PUSH_RESET          0x00000000u
 
-/* DMA_STATUS */
+/* DMA_STATUS. The completed and failed counts wrap modulo 256. */
 #define BCY_DMA_STATUS_COUNT_SHIFT      0
 #define BCY_DMA_STATUS_COUNT_MASK       0x00000007u
 #define BCY_DMA_STATUS_BUSY_SHIFT       4
@@ -288,11 +292,12 @@
 #define BCY_RESULT_POP_WINDOW_MASK   0x000000FFu
 #define BCY_RESULT_POP_RESET         0x00000000u
 
-/* RESULT_INFO */
+/* RESULT_INFO, dropped results saturating and cleared only by reset */
 #define BCY_RESULT_INFO_COUNT_SHIFT   0
 #define BCY_RESULT_INFO_COUNT_MASK    0x000000FFu
 #define BCY_RESULT_INFO_DROPPED_SHIFT 16
 #define BCY_RESULT_INFO_DROPPED_MASK  0x00FF0000u
+#define BCY_RESULT_INFO_DROPPED_MAX   255
 #define BCY_RESULT_INFO_RESET         0x00000000u
 
 /* ABORT_ENABLE (shadowed): bit n set lets fault code n start an abort */
@@ -308,14 +313,15 @@
 #define BCY_CLAMP_COUNT_MAX         65535
 #define BCY_CLAMP_COUNT_RESET       0x00000000u
 
-/* LATE_COUNT */
+/* LATE_COUNT, each half saturating and cleared only by reset */
 #define BCY_LATE_COUNT_CMD_SHIFT    0
 #define BCY_LATE_COUNT_CMD_MASK     0x0000FFFFu
 #define BCY_LATE_COUNT_TTL_SHIFT    16
 #define BCY_LATE_COUNT_TTL_MASK     0xFFFF0000u
+#define BCY_LATE_COUNT_MAX          65535
 #define BCY_LATE_COUNT_RESET        0x00000000u
 
-/* RESULT_WMARK */
+/* RESULT_WMARK, where a watermark of 0 acts as 1 */
 #define BCY_RESULT_WMARK_SHIFT      0
 #define BCY_RESULT_WMARK_MASK       0x000000FFu
 #define BCY_RESULT_WMARK_RESET      0x00000001u
@@ -347,7 +353,9 @@
 #define BCY_CLAMP_STICKY_MASK       0xFFFFFFFFu
 #define BCY_CLAMP_STICKY_RESET      0x00000000u
 
-/* Zone registers */
+/* Zone registers. v_max is signed Q16.48 per frame, and a v_max of zero or
+ * below keeps the gate closed.
+ */
 #define BCY_ZONE_LANE_SHIFT         0
 #define BCY_ZONE_LANE_MASK          0x00000007u
 #define BCY_ZONE_W1_SHIFT           0
@@ -431,6 +439,7 @@
  * ============================================================================
  */
 
+/* Codes 5 to 7 name no table, and a load with one writes nothing */
 #define BCY_TABLE_IMEM              0
 #define BCY_TABLE_COEF              1
 #define BCY_TABLE_SEG               2
