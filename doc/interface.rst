@@ -268,10 +268,13 @@ truncation named in this section is a floor.
 
    * - Quantity
      - Format
-   * - Position, grid origin, pitch, grid length, endpoint
+   * - Position, grid origin, pitch, grid length, endpoint, zone limits
+       ``x_lo``, ``x_hi``
      - Q16.48 signed, 64 bits, micrometers
    * - Forward differences ``d1``, ``d2``, ``d3``
      - Q16.48 signed per frame (squared, cubed), 64 bits
+   * - Velocity ``v`` and zone velocity limit ``v_max``
+     - Q16.48 signed per frame, 64 bits
    * - Reciprocal pitch ``recip``
      - 32-bit unsigned, top bit set, with a 7-bit shift ``sh``
    * - Knot index ``k``, fraction ``u``
@@ -596,9 +599,12 @@ each instruction's use of them.
 Writing ``CTRL.RUN`` while the sequencer is halted starts the program at
 ``SEQ_START``, clears the four loop counters and the per-channel counts of
 windows issued (section 6.2), and sets the cursor to the current tick plus
-the issue latency of 12 ticks. Straight-line code issues one instruction per
-cycle, and a taken branch costs at most three cycles. Lane commands, readout
-windows and TTL events carry the cursor as their timestamp.
+the issue latency of 12 ticks. Straight-line code executes one instruction
+per cycle. A taken ``JUMP``, ``LOOP`` or ``BRANCH`` costs exactly three
+cycles, because its target executes in the third cycle after the one in
+which it executes or resolves. A ``LOOP`` or ``BRANCH`` that is not taken
+costs one cycle. Lane commands, readout windows and TTL events carry the
+cursor as their timestamp.
 
 Each of the three kinds of command has its own command buffer in the
 sequencer. The buffer is one FIFO of two entries, shared by every lane,
@@ -644,21 +650,43 @@ late when its target stays full past its timestamp.
 
 A wait resolves in the cycle that the sequencer sees its condition, and sets
 the cursor to that tick plus the issue latency. A wait until time
-therefore resolves at its time, or at once when that time has passed. A
-rising edge of the synchronized trigger sets a pending flag, and one wait for
-the trigger consumes it.
+therefore resolves at its time, or at once when that time has passed.
+
+The trigger is synchronized like a detector input and must keep to the same
+pulse and gap times (section 8.4), so that each rising edge is seen exactly
+once. A rising edge first sampled high by the clock edge that ends tick
+``n`` sets a pending flag in tick ``n + 3``, and a ``WAIT_TRIG`` that is
+waiting resolves in that tick. Edges seen while the flag is set are merged
+into it. One wait for the trigger consumes the flag, and only that wait or
+a reset clears it, so a pending trigger survives ``CTRL.HALT``,
+``CTRL.RUN`` and aborts.
 
 Writing ``CTRL.HALT`` stops the sequencer after the instruction in progress.
 An instruction that is blocked on a wait or a full command buffer is
-abandoned, and ``SEQ_PC`` then shows it. ``SEQ_PC`` shows the instruction
-being executed. After a halt on a fault (``RESULT_LOST``, ``ILLEGAL_INSTR``)
-it shows the faulting instruction. A halt drops no command. Commands already issued stay in
-the command buffers and in the queues of their units, leave the buffers as
-their targets make room, and are checked for lateness when they leave. Only
-an abort empties the buffers, and their commands are then dropped without a
+abandoned. ``SEQ_PC`` shows the instruction being executed, or the next one
+while none is. After every halt it shows the first instruction that did not
+complete, which is one of the following:
+
+* after ``CTRL.HALT``, the instruction that follows the last one completed,
+  or the target of a taken jump,
+* an instruction that was abandoned, or that was in execution when an abort
+  took effect,
+* the ``HALT`` or ``ABORT`` instruction itself,
+* the faulting instruction after a halt on a fault (``RESULT_LOST``,
+  ``ILLEGAL_INSTR``).
+
+``STATUS.HALTED`` is set in the tick after the sequencer stops. That is the
+second tick after a ``CTRL.HALT`` write is performed, and the tick after the
+one in which a ``HALT`` or ``ABORT`` instruction executes or a fault halts
+the sequencer. ``IRQ_STATUS.HALTED`` follows it (section 9.3).
+
+A halt drops no command. Commands already issued stay in the command
+buffers and in the queues of their units, leave the buffers as their
+targets make room, and are checked for lateness when they leave. Only an
+abort empties the buffers, and their commands are then dropped without a
 late check (section 11). ``CTRL.RUN`` is ignored while the sequencer runs or
-an abort is active. A pending trigger survives ``CTRL.RUN``. LOOP on a
-counter that is already zero wraps it to ``2^32 - 1`` and jumps.
+an abort is active. LOOP on a counter that is already zero wraps it to
+``2^32 - 1`` and jumps.
 
 6.2 Windows and results
 -----------------------
@@ -834,6 +862,14 @@ aligned) into the table, bank and word address of ``DMA_DEST``. A push with
 bit 0 set is a bank swap. The queue holds four descriptors, and a push to a
 full queue is answered with SLVERR and dropped. Descriptors run in order.
 
+The bank bit of ``DMA_DEST`` is ignored for the instruction memory. A load
+with a table code of 5 to 7 is checked and run like a load of a banked
+table, and counts as completed, but writes no word. A load of length 0
+reads nothing and completes at once. No load is checked against the size
+of its table. Words whose address lies past the end of the table are
+dropped, and the word address counts modulo 8,192, so a load that passes
+word 8,191 continues at word 0 of the same table and bank.
+
 7.2 Read master
 ---------------
 
@@ -856,7 +892,8 @@ the head until the reference ends.
 After a refused or failed load, the DMA discards every following load until
 the next swap. That swap is cancelled with ``SWAP_CANCELLED`` and the bank
 pointer is left unchanged, so a partly loaded bank never plays.
-``DMA_STATUS.DISCARD`` shows this state.
+``DMA_STATUS.DISCARD`` shows this state. A discarded load reads nothing,
+posts no fault and is not counted in ``DMA_STATUS``.
 
 7.4 Bank swap and calibration valid
 -----------------------------------
@@ -876,10 +913,10 @@ which no lane references the fill bank and no table write is in flight,
 after every earlier descriptor has completed. A swap that directly follows a
 load is therefore applied at the earliest at a sample point 6 cycles after
 the load's last read beat is accepted. ``P`` then toggles, ``IRQ_STATUS.SWAP``
-is set, and lanes that stage afterwards use the new bank, while lanes
-already playing finish on the old one.
+is set, and lanes that take a command afterwards use the new bank, while
+lanes already playing finish on the old one.
 
-A lane latches ``P`` as its bank when it starts staging a command, and
+A lane latches its bank when it takes a command (section 8.1), and
 references that bank until the reference ends. The last tick of a reference
 is given in the table below.
 
@@ -910,7 +947,7 @@ Loads and swaps go on during an abort under the rules of this section. No
 lane references a bank while the abort lasts, so a swap that is at the head
 of the queue during the abort is applied at the first sample point at which
 no write is in flight and every earlier descriptor has completed. Lanes that
-start staging after ``CTRL.ABORT_CLEAR`` latch the bank that is ``P`` then.
+take a command after ``CTRL.ABORT_CLEAR`` latch the bank that is ``P`` then.
 
 Coefficients, segments, descriptors and calibration are all read from the
 bank that the lane latched. Calibration is kept per electrode, and an
@@ -924,13 +961,16 @@ point.
 A lane starts to reference only the playing bank, and table writes in flight
 only go to the fill bank. The fill bank becomes playing only through a swap,
 which waits until no write is in flight, so no lane ever reads a word that is
-still on its way. A lane starts staging at a sample point when its command
-leaves the sequencer in that tick, or when its previous command starts or
-takes effect there. A lane that starts staging at the sample point at which a
-swap is applied latches the bank before the swap, and a lane that starts
-staging one tick later latches the new bank. The first lane then references
-the new fill bank, and the next load into that bank waits at the head of the
-queue until the reference ends.
+still on its way. A swap applied at sample point ``S`` reaches the lanes in
+tick ``S + 2``. A lane that takes a command in tick ``S + 1`` or earlier
+latches the bank that played before the swap, and a lane that takes one in
+tick ``S + 2`` or later latches the new playing bank. A command that leaves
+the sequencer at ``S`` for a lane with an empty queue and nothing staged is
+taken in tick ``S + 1``, and so is a queued command whose predecessor starts
+or takes effect at ``S``. Both are staged on the old bank, which is now the
+fill bank, and the next load into that bank waits at the head of the queue
+until their references end. A command that leaves the sequencer at
+``S + 1`` is staged on the new bank.
 
 A load that waits for a reference to end also waits until no code of the
 lane's last frame is still being computed from that bank. It starts at the
@@ -940,7 +980,11 @@ frame ``F``, and tick ``16(F + 1) + 1`` after an abort that takes effect at
 ``16F`` or after a command dropped in any tick of frame ``F``.
 
 The calibration-valid flag (``STATUS.CAL_VALID``) is set by the first swap
-whose new playing bank has received a complete calibration load since reset.
+whose new playing bank has received a calibration load since reset that
+completed without an error. The length and first word of that load are not
+checked, so software must load all 96 words of a bank before its swap. A
+failed calibration load into a bank withdraws the earlier ones into that
+bank.
 Until it is set, no underrun is detected and an abort holds every code. Its
 effect on the DAC streams is given in section 3.3.
 
@@ -970,9 +1014,11 @@ staged. The command is then ready to start at the first sample point ``S`` with
 ``S >= L + K``, so it starts at the first sample point that is at or after both
 its timestamp and ``L + K``, once it is granted and the previous primitive has
 passed its settle frame. A command that leaves one tick later than ``S - K``
-misses the arbiter's request snapshot in phase 2 of the frame before ``S`` and
-starts 16 ticks later at the earliest. ``K`` is 19 ticks plus the number of
-descriptor words ``w`` read, as listed in the table below.
+starts 16 ticks later at the earliest, because it misses the arbiter's
+request snapshot in phase 2 of the frame before ``S``, or for a release the
+lane's timestamp compare in phase 14. ``K`` is listed in the table below. For
+a command that reads a descriptor it is 19 ticks plus the number of
+descriptor words ``w`` read.
 
 .. list-table:: Staging time of one lane
    :header-rows: 1
@@ -989,6 +1035,9 @@ descriptor words ``w`` read, as listed in the table below.
    * - ``LANE_ARM``
      - 6 (two candidates)
      - 25
+   * - ``LANE_RELEASE``
+     - None
+     - 6
 
 For example, a ``LANE_START`` that directly follows a ``WAIT_TIME`` resolving
 at tick ``W`` leaves the sequencer at ``W + 2`` with timestamp ``W + 12``, and
@@ -1051,13 +1100,15 @@ late start never delays the lane's next command. An arm (``LANE_ARM``) waits
 for its decision by design and is never a late start, and ``LANE_RELEASE`` is
 not a start.
 
-A lane may stage its next command while it plays, but it is granted nothing
-at a boundary where it still evaluates its previous primitive, unless it
-starts there, because new electrodes would otherwise be evaluated with the
-old primitive's rows.
+A lane may stage its next command while it plays. Its request is eligible,
+and so can be granted, counted or dropped (section 8.2), only at a boundary
+after which its previous primitive evaluates nothing, which is the sample
+point that ends the settle frame or a later one. New electrodes would
+otherwise be evaluated with the old primitive's rows. Until then the request
+still takes part in the age order and the wait-for relation.
 ``LANE_RELEASE`` is timestamped like a start and takes effect at the first
-sample point at or after its timestamp once the previous primitive has passed
-its settle frame.
+sample point at or after both its timestamp and ``L + K``, once the previous
+primitive has passed its settle frame. It needs no grant.
 
 At a start, the lane's owned electrodes become the new window. Electrodes it
 owned outside the new window are released at the same frame boundary and
@@ -1078,8 +1129,9 @@ exit releases every junction that its lane owns. ``LANE_RELEASE`` releases
 every electrode and junction of a lane and makes it IDLE. It is refused only
 for a reserved split partner or merge donor. A command is also refused when
 its operation code is undefined, when a start or arm names a split or merge
-descriptor, when a split or merge names a descriptor of another kind, or when
-a partner or donor is the lane itself. A refused command is dropped and the
+descriptor, when a split or merge names a descriptor of another kind, when
+a partner or donor is the lane itself, or when a split's partner or a
+merge's donor is not free (section 8.3). A refused command is dropped and the
 lane stays as it was.
 
 Requests are granted only as a whole, at frame boundaries. A junction or a
@@ -1118,8 +1170,11 @@ resource sets. When the named window's decision is BRIGHT it starts
 candidate ``b``, and when it is DARK candidate ``c``, at the first sample point
 after both the decision and the grant. The start releases what only the
 other candidate needed. Any other result disarms the lane, posts
-``ARM_NO_DECISION``, and the lane keeps what it holds. A decision broadcast
-in the last cycle of a frame still starts the lane at the next sample point.
+``ARM_NO_DECISION``, and the lane keeps what it holds. The lane starts at
+the earliest at the first sample point after the tick in which the decision
+is broadcast (section 8.5). A decision broadcast in the last tick of a frame
+therefore still starts the lane at the next sample point, and one broadcast
+at a sample point starts it 16 ticks later.
 
 The decision is lost when the arm names a lost window (section 6.2), or when
 the window issued four after the named one on its channel leaves the window
@@ -1146,27 +1201,36 @@ An arm held in its lane's queue while four or more later windows of its
 channel leave the buffer is therefore lost at its check, however many have
 left.
 
-A split names a partner lane, which must be IDLE with an empty queue.
-Commands to the partner are refused with ``ILLEGAL_LANE`` until the split's
-settle frame ends. At the next frame boundary the partner takes the part of
-the window named in the descriptor, with the descriptor's partner end
-position and zero velocity, and enters HOLD. A merge names a donor that must
-be in HOLD with nothing queued. The survivor's request treats the donor's
-electrodes as its own, the grant moves them to the survivor, the donor
-becomes IDLE, and the survivor plays the merge. The donor's junctions move
-to the survivor with its electrodes.
+A split names a partner lane and a merge names a donor lane. The lane
+checks them in the tick after its last descriptor word is read (tick
+``E + 1``, section 8.1). A split is refused with ``ILLEGAL_LANE`` unless its
+partner is then IDLE, and a merge unless its donor is then in HOLD, in both
+cases with an empty queue, nothing staged and no reservation by another
+split or merge. Once the check has passed, every command that the partner
+or donor takes from tick ``E + 2`` on is refused with ``ILLEGAL_LANE``, up to
+and including the boundary at which the split or merge hands over the
+electrodes.
+
+The partner's boundary is the sample point that ends the split's settle
+frame. There the partner takes the part of the window named in the
+descriptor, with the descriptor's partner end position and zero velocity,
+and enters HOLD. The survivor's request treats the donor's electrodes as its
+own, and the donor's boundary is the one at which that request is granted.
+There the grant moves the donor's electrodes and junctions to the survivor
+and the donor becomes IDLE, and the survivor then plays the merge.
 
 8.4 Readout windows and gating
 ------------------------------
 
 A channel holds two windows. A window takes a place in its channel when it
-leaves the sequencer, and gives it up in the cycle in which the channel
-posts its result, so a window waiting at the head of the sequencer's window
-buffer can leave in that cycle. A window opens in the first frame ``F``
-whose sample point ``16F`` is at or after its timestamp and comes after the
-cycle in which it left the sequencer, and in which the channel's other
-window is not open. It then lasts its length in frames. Windows of one
-channel open in issue order.
+leaves the sequencer, the first of the two places when that place is free
+and the second otherwise. It gives the place up in the cycle in which the
+channel posts its result (section 8.5), so a window waiting at the head of
+the sequencer's window buffer can leave in that cycle. A window opens in the
+first frame ``F`` whose sample point ``16F`` is at or after its timestamp
+and comes after the cycle in which it left the sequencer, and in which the
+channel's other window is not open. It then lasts its length in frames.
+Windows of one channel open in issue order.
 
 A window is open from its first frame through its last frame ``L``. When
 its result is posted before the end of frame ``L``, it is open only until
@@ -1185,7 +1249,11 @@ result, after its timestamp, so it also posts ``LATE_CMD`` (section 6.1).
 
 The gate of frame ``f`` on channel ``ch`` is open while the window is open,
 the zone's lane has its frame-``f`` position inside ``[x_lo, x_hi]`` (both
-ends inclusive) and ``|v| < v_max``.
+ends inclusive) and ``|v| < v_max``. Here ``v`` is the lane's velocity of
+frame ``f`` (section 4.2), which is zero in the endpoint and settle frames
+and while the lane is not moving (IDLE, HOLD or ABORT). The velocity test is
+``-v_max < v < v_max`` with ``v_max`` signed, so a ``v_max`` of zero or
+below keeps the gate closed.
 
 A detector pulse is high for at least 4 ns, and its channel stays low for at
 least 4 ns before the next pulse, so the rising edges of one channel are at
@@ -1277,8 +1345,11 @@ starting from zero at window open. The window decides BRIGHT when
 interval is a counting interval with its gate open is an open frame. A window
 that reaches its last frame undecided ends UNDECIDED when it had an open
 frame, and TIMEOUT otherwise, which also posts ``READOUT_TIMEOUT``. A
-decision is posted 3 or 4 cycles after its interval ends, and the last
-interval of a window is decided on that schedule whether it is blind or not.
+result is posted 3 ticks after the end of the interval it follows. When both
+windows of a channel end an interval in the same tick, which needs a gate
+delay lowered by a multiple of 16 between them (section 8.4), the window in
+the second place posts 4 ticks after instead. The last interval of a window
+is decided on that schedule whether it is blind or not.
 The thresholds are checked only after counting intervals whose gate was open.
 A window ends at its decision, so its later frames are not counted and the
 channel's waiting window may open at its own time.
@@ -1287,13 +1358,25 @@ The result register file keeps four entries per channel, indexed by the low
 two bits of the window number, each holding the window number and its state.
 A window's entry is written as pending when the window leaves the
 sequencer's window buffer, and shows it from the next cycle, which can be
-frames before the window opens (section 8.4). A decision is written into
-its entry, broadcast to the sequencer and the lanes in the next cycle, and
-appended to the result queue, lowest channel first when several channels
-decide in one cycle. The entry still holds the deciding window, because a
-channel holds two windows (section 8.4) and the window issued four after it
-can only leave the buffer once its result has been posted. A full result queue
-drops the record and counts it. The result queue holds 32 records.
+frames before the window opens (section 8.4).
+
+A result is posted in the tick in which its channel hands it to the result
+file, and the window gives up its place in that tick (section 8.4). The
+result is written into its entry at the end of that tick, so the entry shows
+it from the next tick, in which the result is also broadcast to the
+sequencer and the lanes. It is appended to the result queue, lowest channel
+first when several channels post in one tick. A full result queue drops the
+record and counts it. The result queue holds 32 records.
+
+A result is written only into an entry that still holds its window. While
+the results of a channel are posted in issue order, the window issued four
+after can leave the buffer only after the result has been posted, because
+the channel holds two windows, so the entry still holds the deciding window.
+Later windows of a channel can post first only after a lowered gate delay
+(section 8.4), and the window issued four after can then take the entry in
+or before the tick of the post. The result is then broadcast and queued but
+not written, and an arm waiting for it takes it from the broadcast only when
+that window left the buffer in the tick of the post (section 8.3).
 
 8.6 TTL
 -------
@@ -1303,11 +1386,18 @@ from ``TTL_DELAY``. An event stamped ``T`` sets the channel's pin to its level
 from tick ``T + D`` on. ``T + D`` is computed when the event is queued. An
 event queued in cycle ``A`` lands exactly on its tick when ``T + D`` is at or
 after the tick shown in cycle ``A + 5`` (section 3.1).
-An event with an earlier due tick cannot land on time, so it is applied at
-once, counted as late and posts ``LATE_TTL``. Each channel applies its events
-in issue order, and events due at one tick apply together in that order.
-The TTL unit may hold its queue input not ready while its late faults wait
-to be posted. Events offered during an abort are taken and discarded.
+An event with an earlier due tick cannot land on time, so it is counted as
+late, posts ``LATE_TTL`` and is applied in cycle ``A + 5``. Each channel
+applies its events in issue order, and events due at one tick apply together
+in that order. An event due before an earlier event of its channel, late or
+not, therefore waits and is applied with that event.
+
+The TTL unit takes the event offered for channel ``c`` unless ``c`` holds
+four events, or its late faults not yet accepted by the fault arbiter and
+the events it took in the previous four cycles number eight or more. An
+event is held by its channel from the cycle after it is taken to the cycle
+before its level first shows on the pin. Events offered during an abort are
+taken and discarded.
 
 9 Registers
 ===========
