@@ -1942,6 +1942,17 @@ the table below.
      - Applied at the next commit
    * - A ``CTRL`` write that sets both ``TICK_LOAD`` and ``RUN`` while halted
      - The tick is loaded and ``RUN`` is ignored (section 3.1)
+   * - A ``CTRL`` write that sets both ``RUN`` and ``HALT``
+     - A halted sequencer starts and a running one halts (section 9.1)
+   * - A ``CTRL`` write that sets both ``ABORT`` and ``ABORT_CLEAR``
+     - An abort starts when none is pending or active, and an abort whose
+       ``ABORT_DONE`` is set ends without another starting (section 9.1)
+   * - An abort request, such as a fault enabled in ``ABORT_ENABLE``, in the
+       tick in which ``CTRL.ABORT_CLEAR`` is accepted
+     - The request joins the abort that ends, and no new abort starts
+       (section 11)
+   * - A trigger edge and ``CTRL.HALT``, ``CTRL.RUN`` or an abort
+     - The pending trigger is kept (section 6.1)
    * - ``CTRL.RUN`` performed between a tick-load write and its load cycle
      - The sequencer starts at once, and its cursor is in the new count
        (section 3.1)
@@ -1950,10 +1961,18 @@ the table below.
    * - A late start or a counted pulse and a read of ``LATE_START`` or
        ``ZONE_COUNT`` whose address is accepted in the same tick
      - The read does not include it (section 8.1, 8.4)
-   * - A pop read and a queue push in one cycle
-     - Both take effect
-   * - A decision and a new pending window on one result entry in one cycle
-     - The pending window is written, and the decision is broadcast and queued
+   * - A pop read and a push on the fault or result queue in the tick of the
+       removal
+     - Both take effect, also on a full queue, and a read that finds the
+       queue empty removes nothing (section 9.1)
+   * - A result posted and the window issued four after it leaving the window
+       buffer in one tick, after a lowered gate delay
+     - The pending window is written, the result is broadcast and queued,
+       and an arm waiting for the result takes it from the broadcast
+       (section 8.5)
+   * - Both windows of a channel ending an interval in one tick
+     - The window in the second place posts its result one tick later
+       (section 8.5)
    * - Several decisions in one cycle
      - All written and broadcast, queued lowest channel first
    * - A window at the head of the window buffer and the post of a result
@@ -1968,25 +1987,31 @@ the table below.
    * - An early decision and the interval of its window that has begun
      - The interval is the channel's previous interval, with its nominal end (section 8.4)
    * - Two faults from different units in one cycle
-     - Both queued, in round-robin source order
+     - Both queued, in the arbiter's round-robin order (section 10)
    * - A fault enabled in ``ABORT_ENABLE`` and a full fault queue
      - The fault is dropped and counted, and the abort still starts
        (section 10)
-   * - An abort and a channel with an open and a waiting window
-     - Both end ABORTED, and their results are posted in consecutive cycles
-       (section 11)
+   * - An abort and a channel with two windows
+     - Both end ABORTED, and their results are posted in consecutive cycles,
+       the earlier-issued window first (section 11)
    * - Two TTL events of one channel due at one tick
      - Applied in issue order, so the later level shows
-   * - A swap and a lane staging at one sample point
-     - The lane latches the bank before the swap
+   * - A TTL event due before an earlier event of its channel that is not
+       yet due, late or not
+     - Waits and is applied with the earlier event (section 8.6)
+   * - A swap applied at sample point ``S`` and a command that leaves the
+       sequencer at ``S`` for a lane with an empty queue and nothing staged
+     - The lane takes it in tick ``S + 1`` and latches the bank before the
+       swap, and a command that leaves at ``S + 1`` is staged on the new bank
+       (section 7.4)
    * - A swap and the end of a settle frame on the fill bank at one sample point
-     - The swap is applied, and a lane that starts staging in the next tick latches the new bank
+     - The swap is applied at that sample point (section 7.4)
    * - A swap and an arm disarmed, or a staged command dropped, on the fill bank in the tick of one sample point
      - The swap is applied at that sample point
    * - A swap and an abort that takes effect at one sample point
      - The frozen lanes reference no bank, so the swap is applied there unless a write is in flight
    * - A swap at the head of the queue during an abort
-     - Applied during the abort, and lanes that stage after ``CTRL.ABORT_CLEAR`` latch the new bank
+     - Applied during the abort, and lanes that take a command after ``CTRL.ABORT_CLEAR`` latch the new bank
    * - A load into the bank of a lane frozen by an abort that takes effect at ``16F``
      - Starts at tick ``16(F + 1) + 1`` at the earliest
    * - Lanes that ask for the descriptor read port in one tick
@@ -2002,4 +2027,8 @@ the table below.
    * - A load into the instruction memory while the sequencer is not halted
      - Refused with ``DMA_REFUSED``
    * - A command for a split partner or a merge donor in use
-     - Refused with ``ILLEGAL_LANE``
+     - Refused with ``ILLEGAL_LANE`` (section 8.3)
+   * - A ``SPLIT`` whose partner is not IDLE, or a ``MERGE`` whose donor is
+       not in HOLD, or either with a queued or staged command, at the check
+     - The ``SPLIT`` or ``MERGE`` is refused with ``ILLEGAL_LANE``
+       (section 8.3)
