@@ -9,9 +9,12 @@ Boracay-ISS Microarchitecture
 1 Units and clocking
 ====================
 
+1.1 Units
+---------
+
 The block runs on one clock (``i_clk``) with one synchronous active-low reset
 (``i_rst_n``). The units below are instantiated once each in ``bcy_top`` and
-share the types of ``bcy_pkg``.
+share the parameters and types of ``bcy_pkg``.
 
 .. list-table:: Units
    :header-rows: 1
@@ -19,11 +22,13 @@ share the types of ``bcy_pkg``.
    * - Unit
      - Holds
    * - bcy_regs
-     - AXI4-Lite slave, register file and shadows, DMA, bank pointer, interrupt
+     - AXI4-Lite slave, register file and shadows, DMA queue and read master,
+       bank pointer, interrupt
    * - bcy_seq
-     - Timebase, instruction memory, program counter, loop counters, cursor
+     - Timebase, instruction memory, fetch and execute, loop counters,
+       cursor, window numbers and references, command buffers, late checks
    * - bcy_junction
-     - Lane state machines, descriptor table, owner map, arbiter
+     - Lane queues and state machines, descriptor table, arbiter, owner maps
    * - bcy_traj
      - Lane positions and forward differences, segment table
    * - bcy_locate
@@ -33,13 +38,168 @@ share the types of ``bcy_pkg``.
    * - bcy_post
      - Calibration, pre-emphasis history, clamps, last codes, abort ramp
    * - bcy_dacout
-     - Frame buffers, applied codes, stream skid buffers, update strobe
+     - Frame buffers, applied codes, stream registers, update strobe
    * - bcy_readout
-     - Detector synchronizers, edge counters, gates, SPRT
+     - Detector synchronizers, edge detection, gates, window contexts, SPRT,
+       photon counters
    * - bcy_fb
-     - Result register file, result and fault queues, abort controller
+     - Result register file and broadcast, result queue, fault arbiter and
+       queue, abort controller
    * - bcy_ttl
-     - TTL event queues, delays and outputs
+     - TTL event pipeline, queues, outputs and late faults
+
+1.2 Modules
+-----------
+
+Each module is in a file of its own name in ``rtl/``, and ``rtl/bcy.f``
+lists the files in compile order. The package ``bcy_regs_pkg`` holds the
+register fields and address decode, and ``bcy_junction_pkg`` the lane control
+phases and types. The modules below the units are listed in the table below,
+with the number of instances where there is more than one.
+
+.. list-table:: Modules below the units
+   :header-rows: 1
+
+   * - Module
+     - Placed in
+     - Function
+   * - bcy_regs_axil
+     - bcy_regs
+     - AXI4-Lite channels
+   * - bcy_regs_shadow
+     - bcy_regs
+     - Shadowed zone, TTL and abort-enable registers and their commit
+   * - bcy_regs_dma
+     - bcy_regs
+     - Descriptor queue, bank pointer and swaps
+   * - bcy_regs_dma_rd
+     - bcy_regs_dma
+     - Read master, bus register and bus output stage
+   * - bcy_regs_read
+     - bcy_regs
+     - Read mux and queue pops
+   * - bcy_seq_timebase
+     - bcy_seq
+     - Lead counter, delay line and frame time
+   * - bcy_seq_fetch
+     - bcy_seq
+     - Instruction memory, fetch and read stages
+   * - bcy_seq_window
+     - bcy_seq
+     - Window numbers, references and result waits
+   * - bcy_seq_cmdq
+     - bcy_seq (3)
+     - Two-entry command buffer
+   * - bcy_seq_fault
+     - bcy_seq
+     - Late-command checks and fault port
+   * - bcy_junction_lane
+     - bcy_junction (8)
+     - Command queue, staging, stamp and late compares, arm decision and
+       start control of one lane
+   * - bcy_junction_fetch
+     - bcy_junction
+     - Descriptor table, descriptor reads and stage requests
+   * - bcy_junction_arbiter
+     - bcy_junction
+     - Wait-for relation, grants, timeouts and deadlocks
+   * - bcy_junction_owner
+     - bcy_junction
+     - Electrode and junction owner maps
+   * - bcy_lane_fault
+     - bcy_junction, bcy_traj, bcy_locate
+     - Per-lane fault counts onto one fault port
+   * - bcy_traj_lane
+     - bcy_traj (8)
+     - Stepping and segment prefetch of one lane
+   * - bcy_locate_lane
+     - bcy_locate (8)
+     - Locator pipeline and grids of one lane
+   * - bcy_horner_pipe
+     - bcy_horner (16)
+     - One Horner pipeline and its coefficient banks
+   * - bcy_post_pipe
+     - bcy_post (16)
+     - Calibration, limits, last codes and clamp state of one pipeline
+   * - bcy_post_calc
+     - bcy_post_pipe
+     - Pre-emphasis, gain, offset and rounding
+   * - bcy_readout_chan
+     - bcy_readout (32)
+     - Gate, window contexts and counts of one channel
+   * - bcy_readout_sprt
+     - bcy_readout_chan
+     - LLR updates and thresholds
+   * - bcy_fb_result
+     - bcy_fb
+     - Decision serializer and result queue
+   * - bcy_tbl_stage
+     - bcy_regs_dma_rd, bcy_seq_fetch, bcy_junction_fetch, bcy_traj
+     - One register stage of the table write bus
+   * - bcy_ram_1rw
+     - bcy_seq_fetch, bcy_junction_fetch, bcy_traj, bcy_horner_pipe
+     - One-port RAM wrapper, macros or flops
+   * - bcy_ram_1r1w
+     - bcy_post_pipe, bcy_fifo
+     - One-read one-write flop array wrapper
+   * - bcy_fifo
+     - bcy_fb, bcy_fb_result, bcy_ttl
+     - Show-ahead FIFO
+   * - bcy_sync
+     - bcy_seq, bcy_readout
+     - Two-flop synchronizer
+
+1.3 Memories
+------------
+
+Every memory sits behind a wrapper. ``bcy_ram_1rw`` builds a memory of more
+than 4,096 bits from 256-word by 256-bit SRAM macros (``fakeram7_256x256``)
+and a smaller one from flops. ``bcy_ram_1r1w`` is a flop array of at most
+4,096 bits. The memories are listed in the table below.
+
+.. list-table:: Memories
+   :header-rows: 1
+
+   * - Memory
+     - Placed in
+     - Organization
+     - Macros
+   * - Instructions
+     - bcy_seq_fetch
+     - 4 groups of 2,048 words of 256 bits, two instructions a word
+     - 32
+   * - Descriptors
+     - bcy_junction_fetch
+     - 2 banks of 1,024 words of 256 bits, four words a descriptor
+     - 8
+   * - Segments
+     - bcy_traj
+     - 2 banks of 1,024 words of 256 bits
+     - 8
+   * - Coefficients
+     - bcy_horner_pipe
+     - 2 banks of 512 words of 192 bits per pipeline, two rows a word
+     - 64
+   * - Calibration
+     - bcy_post_pipe
+     - Filter and limit arrays of 24 entries per pipeline (12 slots, 2 banks)
+     - Flops
+   * - Pre-emphasis history
+     - bcy_post_pipe
+     - 12 values per pipeline
+     - Flops
+   * - Result queue
+     - bcy_fb_result
+     - 2 banks of 16 records
+     - Flops
+   * - Fault queue
+     - bcy_fb
+     - 32 records
+     - Flops
+   * - TTL late faults
+     - bcy_ttl
+     - 8 faults
+     - Flops
 
 2 Frame time
 ============
