@@ -236,10 +236,11 @@ as ``tick`` does. The copies handed out are listed in the table below.
      - The wait-on-time compare of bcy_seq, registered
    * - ``tick_ahead``
      - ``tick + TICK_AHEAD``
-     - The cursor of bcy_seq (plus ``ISSUE_LATENCY - TICK_AHEAD``), bcy_junction
-       (one copy register, then the two-stage stamp compare of each lane that
-       is sampled in ``PH_PREP``), and bcy_ttl (three copy registers down to
-       ``tick + 2`` for the due and late compares)
+     - The cursor of bcy_seq (plus ``ISSUE_LATENCY - TICK_AHEAD``),
+       bcy_junction (one copy register down to ``tick + 4``, then the stamp
+       and late compares of each lane, both taken in ``PH_PREP``), and
+       bcy_ttl (three copy registers down to ``tick + 2`` for the due and
+       late compares)
 
 bcy_readout keeps the frame number shown at the sample point for the rest of
 the frame, and its channels compare waiting windows with it, so a load that
@@ -256,7 +257,8 @@ The fixed frame schedule is given in the table below, in cycles after ``c0``.
    * - Cycle
      - Event
    * - c0 - 1
-     - Sample point. Lane starts and releases for frame F are decided
+     - Sample point. Lane starts and releases decided in the frame before
+       take effect
    * - c0
      - Owner map, lane contexts, locations and positions of frame F are valid
    * - c0 + s
@@ -274,8 +276,8 @@ The fixed frame schedule is given in the table below, in cycles after ``c0``.
 =====================
 
 The signals in the table below change only on the clock edge at the end of a
-sample-point cycle. They are valid from the fan-out cycle of frame F until
-the fan-out cycle of frame F + 1.
+sample-point cycle, or at the clear that ends an abort. They are valid from
+the fan-out cycle of frame F until the fan-out cycle of frame F + 1.
 
 .. list-table:: Per-frame signals
    :header-rows: 1
@@ -294,7 +296,8 @@ the fan-out cycle of frame F + 1.
      - Knot ``k``, fraction ``u`` and outside flag of lane ``l``'s frame-F position
    * - ``pos[l]``, ``vel[l]``
      - bcy_traj
-     - Position of frame F and the step to frame F + 1 (zero when not moving)
+     - Position of frame F and the step to frame F + 1 (zero when not moving
+       and while ``abort`` is high)
 
 An electrode is evaluated in frame F when it has an owner whose ``eval`` flag
 is set. Every other electrode holds its last code.
@@ -308,13 +311,14 @@ is set. Every other electrode holds its last code.
 bcy_junction stages a candidate (0 or 1) of lane ``l`` in two requests that
 may run side by side. Each request is a one-cycle valid pulse answered by a
 one-cycle done pulse. A new request for the same lane and candidate is never
-sent before the previous one is done. An arm stages both candidates at once,
-and the done pulses carry no candidate, so bcy_junction counts them per lane
-and their order does not matter.
+sent before the previous one is done. An arm stages both candidates in one
+descriptor read, and the done pulses carry no candidate, so bcy_junction
+counts them per lane and their order does not matter.
 
 * ``traj_stage``: trajectory start, endpoint, first segment, segment count
   and bank. bcy_traj reads the first segment into the candidate's staging
-  registers and pulses ``traj_stage_done``.
+  registers and pulses ``traj_stage_done``. A candidate without segments is
+  done without a read.
 * ``loc_stage``: the candidate's grid and start position. bcy_locate locates
   the start position on its idle cycles, keeps the grid and the result in the
   candidate's staging registers and pulses ``loc_stage_done`` with the outside
@@ -322,23 +326,74 @@ and their order does not matter.
 
 bcy_junction_fetch reads the descriptor words of one lane at a time, one
 word per cycle, and picks the next lane in the cycle of the last word, so
-lanes that wait are served back to back. It serves the lane that has asked
-longest. An age matrix (``older_r``) records for every pair of asking lanes
-which asked first, and lanes that ask in the same cycle are ordered by lane
-number. A lane asks in the cycle after it pops a command from its queue,
-unless stagings of a command it dropped are still out. The stage requests
-fire when word 1 of a candidate comes back. After the last word of a lane
-is read in cycle ``E``, its request reaches the arbiter in cycle ``E + 3``,
-which is in time for the snapshot in phase 2 when ``E`` is at least 17
-cycles before the sample point. bcy_locate reports the staged location
-14 cycles after the last word, one cycle before the lane decides its start
-in phase 14. A staged segment read in bcy_traj gives way to prefetches of
-moving lanes, but at most seven prefetches and two earlier stagings can go
-ahead of it, so it also ends at least one cycle before that decision.
-``a_take_oldest`` checks the service order against a count of the cycles
-that each lane has waited.
+lanes that wait are served back to back. A table write to the bank being
+read takes the port for its cycle and holds the read back by one cycle. A
+candidate takes words 0 to 2, and candidate 0 of a split takes word 3 as
+well, so a start reads three words, a split four and an arm six.
 
-4.2 Go
+The lane that has asked longest is served first. An age matrix
+(``older_r``) records for every pair of asking lanes which asked first, and
+lanes that ask in the same cycle are ordered by lane number. A lane asks in
+the cycle after it pops a command from its queue, unless stagings of a
+command it dropped are still out. Both stage requests are sent in the cycle
+after word 1 of a candidate comes back. ``a_take_oldest`` checks the service
+order against a count of the cycles that each lane has waited.
+
+After the last word of a lane is read in cycle ``E``, its request reaches
+the arbiter in cycle ``E + 3``, which is in time for the snapshot in phase 2
+when ``E`` is at least 17 cycles before the sample point at which the lane
+starts. bcy_locate reports the staged location at most 14 cycles after the
+last word, one cycle before the lane decides its start in phase 14. A staged
+segment read in bcy_traj gives way to prefetches of moving lanes, but at
+most seven prefetches and two earlier stagings can go ahead of it, so it
+also ends at least one cycle before that decision.
+
+4.2 Arbitration and decision
+----------------------------
+
+A lane with a staged command asks the arbiter for the electrodes of its
+candidates' windows and the junctions that an approach brings in. The
+arbiter takes a snapshot of every request and of the owner maps as they will
+be after the coming boundary (``PH_SNAP``) and runs one register stage per
+cycle from there. A lane that still evaluates its last primitive in the
+coming frame is not granted. A request counts the frames in which it could
+have been granted but was not, and a nonzero ``ACQ_TIMEOUT`` drops it when
+the count reaches it. The steps of the frame before the sample point at
+which a lane starts are listed in the table below, by phase.
+
+.. list-table:: Lane control schedule
+   :header-rows: 1
+
+   * - Phase
+     - Step
+   * - 2
+     - The arbiter samples the requests and owner maps (``PH_SNAP``)
+   * - 3 to 10
+     - Electrode masks, hold and share relations, reach over three
+       squarings, wait-for relation, grant candidates and timeouts
+   * - 11
+     - Grants and timeout drops leave the arbiter
+   * - 12
+     - Grant map valid until the sample point, deadlock check
+   * - 14
+     - Each lane decides its start or release and latches its late flag
+       (``PH_PREP``)
+   * - 15
+     - Owner map of the next frame formed, all but the start trims
+       (``PH_PRE``)
+   * - 0
+     - Sample point. ``go``, releases, owner map and lane contexts take
+       effect
+
+In phase 14 a lane decides to start when its command is staged and granted,
+its stamp is due at the coming sample point and its last primitive has
+reached its settle frame or ended. An arm starts only when it has also taken
+its decision before the sample-point cycle. A release is decided in the same
+phase on its stamp and the settle of the last primitive. The stamp compare
+takes two register stages from the copy of the lead tick, so the result in
+phase 14 compares the stamp with the tick that the sample point shows.
+
+4.3 Go
 ------
 
 ``go[l]`` is a one-cycle pulse in the sample-point cycle of frame F, with
@@ -347,13 +402,18 @@ start position. bcy_traj makes the candidate's trajectory active and presents
 the start position as ``pos`` of frame F. bcy_locate presents the staged
 location as ``loc`` of frame F and makes the candidate's grid active.
 
-4.3 Late starts
+4.4 Late starts
 ---------------
 
 Each lane compares its command's timestamp plus one frame with the tick of
-the next sample point, over five pipelined cycles after the command is
-loaded. A start whose timestamp was due by the sample point before is late.
-The lane raises ``o_late_start`` with ``go``, except for an arm.
+the coming sample point. The sum is formed in two halves over two register
+stages after the command is loaded, and the compare takes two more stages
+on the same copy of the lead tick as the stamp compare. The result is valid
+five cycles after the pop and is latched with the start decision in phase
+14 (``late_base_r``). A start whose timestamp was due by the sample point
+before is late. The lane raises ``o_late_start`` with ``go``, except for an
+arm.
+
 bcy_junction registers the late starts of all lanes, adds their number to
 the saturating 16-bit count in the next cycle, and, while the enable from
 bcy_regs is set, posts them through its own bcy_lane_fault. That serializer
@@ -362,14 +422,14 @@ in two frames, so no late-start fault is lost. It is separate from the
 lane's own fault slot, so a late start never holds up the lane's next
 command.
 
-4.4 Stepping and done
+4.5 Stepping and done
 ---------------------
 
 While a lane has steps left, bcy_traj computes the position of frame F + 1
-during frame F and pulses ``pos_next_valid[l]`` with ``pos_next[l]`` no later
-than phase 3. bcy_locate accepts it up to phase 5. bcy_locate locates it during frame F and presents the result as
-``loc`` of frame F + 1. A lane without a ``pos_next_valid`` pulse in frame F
-keeps its ``loc``.
+during frame F and pulses ``pos_next_valid[l]`` with ``pos_next[l]`` in
+phase 3. bcy_locate accepts it up to phase 5, locates it during frame F and
+presents the result as ``loc`` of frame F + 1. A lane without a
+``pos_next_valid`` pulse in frame F keeps its ``loc``.
 
 When the step that produced frame F's position was the trajectory's last,
 bcy_traj pulses ``done[l]`` in the fan-out cycle of frame F and compares the
