@@ -458,6 +458,9 @@ number of grid rows (segments + 1) and ``k`` is the lane's knot index.
 6 Abort, restart and faults
 ===========================
 
+6.1 Abort
+---------
+
 ``abort`` from bcy_fb rises on the clock edge at the end of a sample-point
 cycle and stays high until ``abort_clear``. Frames whose fan-out cycle sees
 ``abort`` high are ramp frames in bcy_post. Each post pipeline sets a settled
@@ -467,23 +470,31 @@ unclamped, and clears the flags while ``abort`` is low and at a restart.
 than ``N_SLOTS + HORNER_LAT + POST_LAT`` (33) cycles after ``abort``, when
 the first ramp frame's last slot has left bcy_post.
 
-bcy_fb counts the cycles since ``abort`` rose and shows ``abort_done`` only
-once the count reaches the same 33, whatever ``ramp_done`` shows, and accepts
-``abort_clear_req`` only with ``abort_done``. ``abort_clear`` is a one-cycle
-pulse that also ends ``abort``. Every unit finishes its abort actions within
-a few cycles of the rise, so none sees ``abort_clear`` while it still acts on
-the abort. ``a_done_after_ramp_frame`` (bcy_post) and
-``a_clear_after_ramp_frame`` (bcy_fb) check that ``abort`` was high in each
-of the 33 cycles before done and before an accepted clear.
+bcy_fb counts the cycles since ``abort`` rose, and ``abort_done`` is set
+only while that count has reached the same 33 and ``ramp_done`` is set. A
+``ramp_done`` that rose early therefore cannot let a clear through. bcy_fb
+accepts ``abort_clear_req`` only with ``abort_done``. ``abort_clear`` is a
+one-cycle pulse in the cycle after the accept, in which ``abort`` is already
+low. Every unit finishes its abort actions within a few cycles of the rise,
+so none sees ``abort_clear`` while it still acts on the abort.
+``a_done_after_ramp_frame`` (bcy_post) and ``a_clear_after_ramp_frame``
+(bcy_fb) check that ``abort`` was high in each of the 33 cycles before done
+and before an accepted clear.
 
-``restart`` from bcy_dacout is a one-cycle pulse after an underrun. bcy_post
-then takes ``applied`` as its last codes and bcy_dacout drops every frame whose
-fan-out cycle came before the pulse.
+``restart`` from bcy_dacout is the one-cycle underrun pulse, in the cycle
+that the withheld strobe would have used. bcy_post then takes ``applied`` as
+its last codes and bcy_dacout drops every frame whose fan-out cycle came
+before the pulse.
+
+6.2 Faults
+----------
 
 Every unit posts faults on a valid/ready port that carries ``fault_t`` (code
 and index). A fault is held until accepted. bcy_fb accepts at most one fault
-per cycle in source order, round robin, and stamps it with the frame number
-of the cycle it was accepted.
+per cycle, round robin over the sources from the one after the last
+accepted, and stamps it with the frame number of the cycle in which it was
+accepted. The record enters the 32-entry fault queue in the next cycle, and
+a record that finds the queue full is dropped and counted.
 
 Each lane of bcy_junction holds at most one fault, with its code and index,
 and takes no command while it waits. The index is the lane, except for
@@ -500,6 +511,9 @@ clear, an electrode has at most one clamp fault waiting in bcy_post.
 
 7 Result entries
 ================
+
+7.1 Window references
+---------------------
 
 bcy_seq marks a window pending with ``pend_valid`` in the cycle bcy_readout
 accepts its window command, which is the cycle the window leaves the window
@@ -539,19 +553,19 @@ holders are listed in the table below.
      - Those of the queue head, with the mark of the pop cycle
 
 Each holder follows a registered copy of the mark (``mark_r``, one in
-bcy_seq_window and one in bcy_junction), so a reference takes a mark in the cycle
-in which the registered entry lookup first shows it. Both lag the accept by
-two cycles, and a reference with ``seen`` set always agrees with the entry
-it reads. A reference that moves between holders takes the mark of that
-cycle on its way, so no mark is missed. Until ``seen`` is set the entry is
-not read. With ``seen`` set and ``lost`` clear, the entry holds the named
-window, pending or decided, and a different number there means the window
-is lost.
+bcy_seq_window and one in bcy_junction), so a reference takes a mark in the
+cycle in which the registered entry lookup first shows it. Both lag the
+accept by two cycles, and a reference with ``seen`` set always agrees with
+the entry it reads. A reference that moves between holders takes the mark
+of that cycle on its way, so no mark is missed. Until ``seen`` is set the
+entry is not read. With ``seen`` set and ``lost`` clear, the entry holds the
+named window, pending or decided, and a different number there means the
+window is lost.
 
-A wait or branch resolves with the entry lookup of bcy_seq_window. The lane reads
-the broadcast as well as its registered lookup, so it takes a decision one
-cycle after it is made, and it accepts the broadcast only while ``seen`` is
-set and ``lost`` clear. A decision is made only after its window was
+A wait or branch resolves with the entry lookup of bcy_seq_window. The lane
+reads the broadcast as well as its registered lookup, so it takes a decision
+one cycle after it is made, and it accepts the broadcast only while ``seen``
+is set and ``lost`` clear. A decision is made only after its window was
 accepted, so its mark has always reached the holder by then.
 
 The assertions listed below check the rule in simulation.
@@ -577,6 +591,23 @@ The assertions listed below check the rule in simulation.
      - bcy_junction
      - Every broadcast decision is in its entry, so the entry still held the
        deciding window and no mark landed on it in the same cycle
+
+7.2 Result queue
+----------------
+
+bcy_fb shows a decision in the result file and the broadcast register in
+the cycle after ``dec_valid``, and bcy_fb_result queues it for
+``RESULT_POP``. Each channel keeps its records in two hold entries, because
+an abort can end a channel's two windows in consecutive cycles. The channels
+that decide in one cycle enter a queue of up to 32 channel masks as one
+mask, oldest first. Two records leave per cycle, across the first two masks
+and lowest channel first within a mask, so every record leaves within 32
+cycles. A decision that finds the mask queue empty is in the result queue
+three cycles after ``dec_valid``.
+
+The result queue holds 32 records in two interleaved FIFOs of 16, which take
+two records per cycle in order. A record that finds the queue full is
+dropped and counted in the saturating 8-bit drop count.
 
 8 Table write bus
 =================
