@@ -702,9 +702,9 @@ frame by it. The two bank signals that leave bcy_regs are listed below.
 
 A lane that takes its command in the fan-out cycle started staging at the
 sample point, so it latches the bank from before the swap (interface
-datasheet, section 7.4). ``a_swap_on_time`` checks that a swap is not applied later than this,
-and ``a_stage_bank_stable`` that ``stage_bank`` holds through the sample
-point and the fan-out cycle.
+specification, section 7.4). ``a_swap_on_time`` checks that a swap is not
+applied later than this, and ``a_stage_bank_stable`` that ``stage_bank``
+holds through the sample point and the fan-out cycle.
 
 A lane's settle frame is still in the post pipelines until 14 cycles after
 the sample point that ends its reference, and its last calibration reads
@@ -722,7 +722,7 @@ like one that waits for a settle frame. ``ref_hold_r`` was set by the
 references of the sample point, so a load into a frozen lane's bank still
 waits for the next sample point. The Horner pipelines still read the frozen
 lanes' coefficients for the first ramp frame, whose values bcy_post drops,
-and those reads end 12 cycles after the sample point, before any load can
+and those reads end 15 cycles after the sample point, before any load can
 start. A refused, disarmed or dropped command leaves ``CMD_CHECK`` or
 ``CMD_STAGE`` at the end of the cycle that drops it, so its reference is
 gone in the next cycle, which is the fan-out cycle when it is dropped at a
@@ -753,13 +753,13 @@ listed in the table below, so one full target holds up its whole buffer.
      - The named channel of bcy_readout_chan has a free context and no abort
        is active. A context is freed in the cycle its result leaves the channel
    * - ``ttl_evt``
-     - The named channel of bcy_ttl holds fewer than four events and its
-       late-fault FIFO has room, or an abort is active
+     - The named channel of bcy_ttl holds fewer than four events and the
+       late-fault FIFO of bcy_ttl has room, or an abort is active
 
 bcy_seq_fault compares each accepted command's timestamp with the tick of
 its accept cycle, in two halves over that cycle and the next. Late faults of
 one unit are counted rather than queued. Issue to a unit stops while it owes
-248 faults to the fault port, which keeps the count from wrapping.
+248 faults or more to the fault port, which keeps the count from wrapping.
 
 10 Readout channels
 ===================
@@ -855,8 +855,44 @@ lower before it. ``tap_rem_r`` holds the low four bits of ``TAP_BASE + g``,
 so slot ``s`` reads the closing tap when ``s + tap_rem_r`` is at least 15.
 An edge counted under an open gate raises ``count_inc`` in the next cycle,
 and bcy_readout adds it to the channel's 32-bit counter one cycle later.
-bcy_regs selects one of the 32 counters by ``rd_addr[10:6]`` in the cycle
-after the address handshake, in the same stage as the other read-only
-registers. A pulse seen at tick ``t`` is therefore in the counter from tick
-``t + 2`` and in every read whose address is accepted at tick ``t + 1`` or
-later.
+bcy_regs_read selects one of the 32 counters by ``rd_addr[10:6]`` in the
+cycle after the address handshake, in the same stage as the other read-only
+registers (section 12). A pulse seen at tick ``t`` is therefore in the
+counter from tick ``t + 2`` and in every read whose address is accepted at
+tick ``t + 1`` or later.
+
+11 TTL events
+=============
+
+bcy_ttl takes an event in cycle ``A`` and passes it through four register
+stages. Stage 1 registers the event with its channel's delay. Stage 2 adds
+the delay to the low 16 bits of the stamp and uses the carry to select the
+incremented middle bits, so no add is wider than 32 bits, and the due tick is
+written into the channel's queue at the end of ``A + 2``. Stages 3 and 4
+compare the due tick with the tick of cycle ``A + 5``, and a late event is
+counted and pushed into the late-fault FIFO at the end of ``A + 4``.
+
+Each channel queue holds four entries in flops. Every entry is compared with
+``tick + 2`` in every cycle, the run of due entries from the head is popped
+in the next cycle, and the pin register takes the level of the last entry of
+the run. The pin therefore shows an event from the first cycle whose tick is
+at or after its due tick. An event is taken only while the late-fault FIFO
+has room for a fault from it and from every event in the four stages. An
+abort empties the queues and the stages, drives every pin to its safe level
+and takes and drops every event offered while it is high.
+
+12 Register access
+==================
+
+bcy_regs_axil holds one write address and one write data transfer and
+performs the write when it holds both and no write response is waiting.
+bcy_regs and bcy_regs_shadow decode the write in that cycle, and the
+``CTRL`` actions leave bcy_regs as one-cycle pulses in the next cycle. A
+run in the same write as a tick load is dropped.
+
+A read address accepted in cycle ``A`` is sampled in ``A + 1`` by
+bcy_regs_read and bcy_regs_shadow. Each registers its word and hit flag, the
+two words are ORed, and the read data is offered in ``A + 3``. A read of
+``FAULT_POP`` or ``RESULT_POP`` pops its queue in ``A + 2``, after the head
+has been registered, and a ``TICK_LO`` read latches the upper half of the
+tick for ``TICK_HI``. The address decode is shared from bcy_regs_pkg.
