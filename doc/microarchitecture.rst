@@ -95,8 +95,16 @@ with the number of instances where there is more than one.
      - Late-command checks and fault port
    * - bcy_junction_lane
      - bcy_junction (8)
-     - Command queue, staging, stamp and late compares, arm decision and
-       start control of one lane
+     - Staging, legality checks, start control and frame context of one lane
+   * - bcy_junction_queue
+     - bcy_junction_lane
+     - Two-entry command queue of one lane
+   * - bcy_junction_stamp
+     - bcy_junction_lane
+     - Start and late compares of the staged command
+   * - bcy_junction_arm
+     - bcy_junction_lane
+     - Arm decision from the named window
    * - bcy_junction_fetch
      - bcy_junction
      - Descriptor table, descriptor reads and stage requests
@@ -390,8 +398,9 @@ its stamp is due at the coming sample point and its last primitive has
 reached its settle frame or ended. An arm starts only when it has also taken
 its decision before the sample-point cycle. A release is decided in the same
 phase on its stamp and the settle of the last primitive. The stamp compare
-takes two register stages from the copy of the lead tick, so the result in
-phase 14 compares the stamp with the tick that the sample point shows.
+in bcy_junction_stamp takes two register stages from the copy of the lead
+tick, so the result in phase 14 compares the stamp with the tick that the
+sample point shows.
 
 4.3 Go
 ------
@@ -405,14 +414,14 @@ location as ``loc`` of frame F and makes the candidate's grid active.
 4.4 Late starts
 ---------------
 
-Each lane compares its command's timestamp plus one frame with the tick of
-the coming sample point. The sum is formed in two halves over two register
-stages after the command is loaded, and the compare takes two more stages
-on the same copy of the lead tick as the stamp compare. The result is valid
-five cycles after the pop and is latched with the start decision in phase
-14 (``late_base_r``). A start whose timestamp was due by the sample point
-before is late. The lane raises ``o_late_start`` with ``go``, except for an
-arm.
+bcy_junction_stamp also compares the staged command's timestamp plus one
+frame with the tick of the coming sample point. The sum is formed in two
+halves over two register stages after the command is loaded, and the
+compare takes two more stages on the same copy of the lead tick as the
+stamp compare. The result is valid five cycles after the pop and is latched
+with the start decision in phase 14 (``late_base_r``). A start whose
+timestamp was due by the sample point before is late. The lane raises
+``o_late_start`` with ``go``, except for an arm.
 
 bcy_junction registers the late starts of all lanes, adds their number to
 the saturating 16-bit count in the next cycle, and, while the enable from
@@ -546,7 +555,7 @@ holders are listed in the table below.
      - bcy_seq (``u_lane_q``), updated by bcy_seq_window
      - Those of the instruction, with the mark of its issue cycle
    * - Lane queue entries
-     - bcy_junction_lane (``queue_r``)
+     - bcy_junction_queue (``queue_r``)
      - Those of the buffer head, with the mark of the accept cycle
    * - Staged command
      - bcy_junction_lane (``cmd_r``)
@@ -581,7 +590,7 @@ The assertions listed below check the rule in simulation.
      - ``seen`` is clear exactly while the window is in the window buffer or
        its mark is in ``mark_r``
    * - ``a_seen_entry_held``
-     - bcy_seq_window, bcy_junction_lane
+     - bcy_seq_window, bcy_junction_arm
      - A reference with ``seen`` set and ``lost`` clear finds its window in
        its entry
    * - ``a_wait_kept``
@@ -748,7 +757,7 @@ listed in the table below, so one full target holds up its whole buffer.
    * - Port
      - Ready while
    * - ``lane_cmd``
-     - The named lane's queue in bcy_junction_lane holds fewer than two commands
+     - The named lane's queue in bcy_junction_queue holds fewer than two commands
    * - ``win_cmd``
      - The named channel of bcy_readout_chan has a free context and no abort
        is active. A context is freed in the cycle its result leaves the channel
