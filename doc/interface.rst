@@ -684,9 +684,27 @@ A halt drops no command. Commands already issued stay in the command
 buffers and in the queues of their units, leave the buffers as their
 targets make room, and are checked for lateness when they leave. Only an
 abort empties the buffers, and their commands are then dropped without a
-late check (section 11). ``CTRL.RUN`` is ignored while the sequencer runs or
-an abort is active. LOOP on a counter that is already zero wraps it to
+late check (section 11). ``CTRL.RUN`` is ignored while the sequencer runs,
+while an abort is active, and while a load into the instruction memory is
+queued or in progress. LOOP on a counter that is already zero wraps it to
 ``2^32 - 1`` and jumps.
+
+A load into the instruction memory holds off ``CTRL.RUN`` from its
+``DMA_PUSH`` write until it leaves the descriptor queue, so a program never
+starts while its words are still being written. Every ``CTRL`` write
+performed after that ``DMA_PUSH`` write has its ``RUN`` ignored until then.
+Let ``C`` be the tick in which the load leaves the queue. For a load that
+completes, ``C`` is the tick of its completion, 5 cycles after its last read
+beat is accepted (section 7.4), when every word is already in the memory. A
+failed, refused or discarded load holds off ``RUN`` in the same way until it
+leaves the queue. The ``CTRL`` write performed in tick ``C`` is the last whose
+``RUN`` is ignored, and ``RUN`` in a write performed in tick ``C + 1`` or
+later is accepted. Tick ``C + 1`` is also the first in which ``DMA_STATUS``
+counts a completed load, and in which ``STATUS.DMA_BUSY`` is clear when the
+load was the last descriptor. While several such loads are queued, ``RUN`` is
+ignored until the last of them has left. The other bits of an ignored write
+act as usual, and loads of the other tables and swaps never hold off
+``RUN``.
 
 6.2 Windows and results
 -----------------------
@@ -885,8 +903,9 @@ with ``DMA_ERROR``. The data of bursts still outstanding is taken and dropped.
 
 A load is checked when it reaches the head of the queue. A load into the
 playing bank ``P`` is refused with ``DMA_REFUSED``. A load into the instruction
-memory while the sequencer is not halted is refused with ``DMA_REFUSED``. A
-load into the fill bank while a lane still references that bank waits at
+memory while the sequencer is not halted is refused with ``DMA_REFUSED``.
+``CTRL.RUN`` is ignored while such a load is queued (section 6.1). A load
+into the fill bank while a lane still references that bank waits at
 the head until the reference ends.
 
 After a refused or failed load, the DMA discards every following load until
@@ -2026,6 +2045,11 @@ the table below.
        past its timestamp (section 3.1, 8.1)
    * - A load into the instruction memory while the sequencer is not halted
      - Refused with ``DMA_REFUSED``
+   * - ``CTRL.RUN`` performed while a load into the instruction memory is
+       queued or in progress, with the sequencer halted
+     - ``RUN`` is ignored in every ``CTRL`` write up to the tick ``C`` in
+       which the load leaves the queue, and accepted from tick ``C + 1``
+       (section 6.1)
    * - A command for a split partner or a merge donor in use
      - Refused with ``ILLEGAL_LANE`` (section 8.3)
    * - A ``SPLIT`` whose partner is not IDLE, or a ``MERGE`` whose donor is
