@@ -686,6 +686,16 @@ writes to drain. The assertion ``a_flight_fill_bank`` in bcy_regs_dma checks
 at every stage that a banked write in flight goes to the fill bank and that
 no lane references that bank.
 
+The instruction memory has one bank, and the fetch stage gives its ports to
+the DMA only while the sequencer is halted. bcy_regs_dma counts the
+instruction loads in its queue from the push to the pop, and bcy_regs drops
+``CTRL.RUN`` while the count is not zero. A load checked while the sequencer
+is halted therefore keeps it halted until its last word is written.
+``a_imem_load_halted`` and ``a_imem_write_halted`` in bcy_regs_dma check that
+no instruction load is in progress and no instruction word is in flight while
+the sequencer runs, and ``a_write_halted`` in bcy_seq_fetch checks the same at
+the macros.
+
 8.3 Bank swap
 -------------
 

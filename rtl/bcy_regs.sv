@@ -207,6 +207,7 @@ module bcy_regs
   logic   [           7:0] dma_done_count;
   logic   [           7:0] dma_fail_count;
   logic                    dma_swap;
+  logic                    dma_imem_busy;
 
   assign dma_push = wr_valid && is_reg(wr_addr, REG_DMA_PUSH) && !dma_full;
 
@@ -230,6 +231,7 @@ module bcy_regs
       .o_done_count (dma_done_count),
       .o_fail_count (dma_fail_count),
       .o_swap       (dma_swap),
+      .o_imem_busy  (dma_imem_busy),
       .o_m_arvalid  (o_m_arvalid),
       .i_m_arready  (i_m_arready),
       .o_m_araddr   (o_m_araddr),
@@ -347,9 +349,13 @@ module bcy_regs
   logic abort_clear_req_r;
   logic clamp_clear_r;
   logic tick_load_r;
+  logic run_allowed;
 
   // A run in the write of a tick load is dropped, because the sequencer
-  // would set its cursor from the old tick
+  // would set its cursor from the old tick. A run while an instruction load
+  // is queued is dropped too, so a half-loaded program never starts.
+  assign run_allowed = !wr_data[CTRL_TICK_LOAD] && !dma_imem_busy;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seq_run_r         <= 1'b0;
@@ -359,7 +365,7 @@ module bcy_regs
       clamp_clear_r     <= 1'b0;
       tick_load_r       <= 1'b0;
     end else begin
-      seq_run_r         <= wr_ctrl && wr_data[CTRL_RUN] && !wr_data[CTRL_TICK_LOAD];
+      seq_run_r         <= wr_ctrl && wr_data[CTRL_RUN] && run_allowed;
       tick_load_r       <= wr_ctrl && wr_data[CTRL_TICK_LOAD] && i_seq_halted;
       seq_halt_r        <= wr_ctrl && wr_data[CTRL_HALT];
       abort_req_r       <= wr_ctrl && wr_data[CTRL_ABORT];

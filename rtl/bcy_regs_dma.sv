@@ -29,6 +29,7 @@ module bcy_regs_dma
     output logic [7:0] o_done_count,
     output logic [7:0] o_fail_count,
     output logic       o_swap,
+    output logic       o_imem_busy,
 
     // AXI4 read master
     output logic                o_m_arvalid,
@@ -128,6 +129,29 @@ module bcy_regs_dma
   assign head_table  = q_table_r[q_head_r];
   assign head_bank   = q_bank_r[q_head_r];
   assign head_first  = q_first_r[q_head_r];
+
+  // ==========================================================================
+  // Instruction loads in the queue
+  // ==========================================================================
+
+  // An instruction load leaves the queue only after its last word is in the
+  // memory, so the count covers the whole write pipeline
+  logic [Q_COUNT_W-1:0] imem_count_r;
+  logic                 imem_push;
+  logic                 imem_pop;
+
+  assign imem_push = i_push_valid && !i_push_swap && (i_push_table == TBL_IMEM);
+  assign imem_pop  = pop && !head_swap && (head_table == TBL_IMEM);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      imem_count_r <= '0;
+    end else begin
+      imem_count_r <= imem_count_r + Q_COUNT_W'(imem_push) - Q_COUNT_W'(imem_pop);
+    end
+  end
+
+  assign o_imem_busy = (imem_count_r != '0);
 
   // ==========================================================================
   // Head of the queue
@@ -478,6 +502,28 @@ module bcy_regs_dma
   endproperty
   a_swap_drained :
   assert property (p_swap_drained);
+
+  property p_imem_count_bound;
+    @(posedge i_clk) i_rst_n |-> (imem_count_r <= q_count_r);
+  endproperty
+  a_imem_count_bound :
+  assert property (p_imem_count_bound);
+
+  // No instruction word is read or written while the sequencer runs
+  property p_imem_load_halted;
+    @(posedge i_clk) disable iff (!i_rst_n) (head_state_r == HEAD_LOAD) && !head_swap
+      && (head_table == TBL_IMEM) |-> i_seq_halted;
+  endproperty
+  a_imem_load_halted :
+  assert property (p_imem_load_halted);
+
+  for (genvar k = 0; k <= TBL_WR_STAGES; k++) begin : g_imem_flight
+    property p_imem_write_halted;
+      @(posedge i_clk) disable iff (!i_rst_n) flight_valid[k] && !flight_banked[k] |-> i_seq_halted;
+    endproperty
+    a_imem_write_halted :
+    assert property (p_imem_write_halted);
+  end
 
   property p_flight_follows_bus;
     @(posedge i_clk) disable iff (!i_rst_n) flight_r[0] == o_tbl_wr.valid;
