@@ -1100,6 +1100,37 @@ ready at the first sample point at or after ``L + 67``. To start eight
 ``LANE_START`` commands at sample point ``S``, a program stamps them for ``S``
 and lets the first leave the sequencer by tick ``S - 43``.
 
+A lane takes its next queued command in the tick after its staged command
+leaves it. A queued command whose predecessor starts or takes effect at
+sample point ``S`` is therefore taken in tick ``S + 1`` and asks for the port
+in tick ``S + 2``, like a command that leaves the sequencer at ``S`` for a
+lane with an empty queue, and the rules above hold for it with ``L = S``.
+
+A lane that drops a command with a fault of its own (``ILLEGAL_LANE``,
+``RESULT_LOST`` of an arm or ``ARM_NO_DECISION``) holds the fault from the
+tick after the drop until lane control takes it, and takes no command
+meanwhile. It takes its next command in the tick in which lane control first
+offers that fault to the fault arbiter (section 10), which is two ticks after
+the drop when no other lane control fault is waiting. A command dropped with
+``ACQUIRE_TIMEOUT`` leaves no fault in its lane, and the next command is
+taken in the tick after the drop.
+
+A command for a lane that is a reserved split partner or merge donor
+(section 8.3) is refused in the tick in which it is taken. It reads no
+descriptor word and never asks for the port. Every other refusal (section
+8.2, 8.3), and an arm found lost when its descriptor words have been read,
+is made in tick ``E + 2``, where ``E`` is the tick of the command's last
+descriptor word. Such a command has taken the port for all of its words, and
+so delays the lanes served after it exactly as a command that goes on to
+start. Its staging requests have been sent as well, and the next command of
+the lane waits for them before it asks for the port. The trajectory is
+staged first, and the start location is staged in tick ``E + 13`` (``E + 12``
+for a ``SPLIT``, whose last word is its fourth) unless segment prefetches of
+moving lanes or the lane's own playing primitive delay the staging reads.
+After a refusal at ``E + 2`` with no other lane control fault waiting, the
+next command is therefore taken in tick ``E + 4`` and asks in tick ``E + 14``
+(``E + 13`` after a ``SPLIT``).
+
 A ``LANE_START``, ``SPLIT`` or ``MERGE`` that starts at a sample point later
 than the first sample point at or after its timestamp is a late start,
 whatever held it back (staging, the grant, the previous primitive, or a
@@ -1118,6 +1149,20 @@ point are all counted at that sample point and each posts its own fault. A
 late start never delays the lane's next command. An arm (``LANE_ARM``) waits
 for its decision by design and is never a late start, and ``LANE_RELEASE`` is
 not a start.
+
+The ``LATE_START`` faults of several lanes are posted in lane order, starting
+at the lane after the one whose ``LATE_START`` was posted last (after reset,
+as if lane 0 had posted last) and wrapping from lane 7 to lane 0. For
+example, lanes 1, 3, 4 and 6 that start late at the first such sample point
+after reset post in that order, and lanes 4 to 7 that start late at a later
+sample point then post in the order 7, 4, 5, 6. Lane control offers the first of them to the fault
+arbiter in tick ``S + 4`` for a start at sample point ``S``, and each next one
+in the tick after the arbiter accepts the one before, so the ``m``-th is
+offered in tick ``S + 3 + m`` when the arbiter accepts each at once and no
+other lane control fault is waiting (section 10). The fault record carries
+the frame of the tick in which the arbiter accepts it, which for a start at
+``S = 16F`` is frame ``F``, the frame of the start, when it is accepted by
+tick ``16F + 15``, and a later frame otherwise.
 
 A lane may stage its next command while it plays. Its request is eligible,
 and so can be granted, counted or dropped (section 8.2), only at a boundary
@@ -1826,6 +1871,14 @@ source offers its own faults one at a time.
      - TTL
      - ``LATE_TTL``
 
+Lane control holds one fault for the arbiter and loads the next in the tick
+in which that one is accepted, or at once when it holds none. The fault is
+offered from the tick after it is loaded. Among the faults waiting, it loads
+a ``DEADLOCK`` first, then ``ACQUIRE_TIMEOUT`` faults lowest lane first, then
+the faults that the lanes hold themselves (``RESULT_LOST`` of an arm,
+``ILLEGAL_LANE`` and ``ARM_NO_DECISION``) lowest lane first, and then
+``LATE_START`` faults in the order of section 8.1.
+
 10.1 Clamp records
 ------------------
 
@@ -2035,6 +2088,9 @@ the table below.
      - Starts at tick ``16(F + 1) + 1`` at the earliest
    * - Lanes that ask for the descriptor read port in one tick
      - Served whole, lowest lane first
+   * - Several lanes that start late at one sample point
+     - Each posts ``LATE_START``, in lane order from the lane after the one
+       whose ``LATE_START`` was posted last (section 8.1)
    * - ``CTRL.ABORT_CLEAR`` before ``ABORT_DONE``, including every clear
        performed before tick ``16F + 33`` of an abort that starts at ``16F``
      - Ignored, even when every electrode is already at its safe code
