@@ -1976,6 +1976,15 @@ computed before the underrun is dropped.
 The feedback latencies are listed below, measured with every DAC ready high,
 zero TTL delay, and a lane that holds its grant before the decision.
 
+The 64-cycle limit on a decision-selected primitive is met by the armed
+start. A ``LANE_ARM`` stages both candidates and is granted their union
+before the decision, so only the wait for the next sample point remains
+(section 8.3). A ``LANE_START`` issued after a ``BRANCH`` on the decision
+must first stage its primitive (``K`` of section 8.1), so that path has a
+bound of its own, which holds for a lane that already owns the primitive's
+resource set and has an empty queue, with no other lane reading a
+descriptor. Software that needs the 64-cycle limit must use ``LANE_ARM``.
+
 .. list-table:: Latencies
    :header-rows: 1
 
@@ -1983,8 +1992,10 @@ zero TTL delay, and a lane that holds its grant before the decision.
      - Limit
    * - Decision to result register and broadcast
      - 1 cycle
-   * - Decision to the strobe of the first frame of the branch-selected primitive
+   * - Decision to the strobe of the first frame of the primitive selected by ``LANE_ARM``
      - 64 cycles
+   * - Decision to the strobe of the first frame of a primitive started by a ``LANE_START`` directly after a ``BRANCH`` on the decision
+     - 84 cycles
    * - Decision to a TTL edge issued after a wait on it
      - 16 cycles
    * - Lane start sample point to first strobe
