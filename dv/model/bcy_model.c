@@ -50,7 +50,7 @@
 #define ARM_TICKS      2    /* decision to armed lane selection          */
 #define RESULT_ENTRIES 4    /* result entries per channel                */
 #define FAULT_TICKS    4    /* lane fault raised to queued               */
-#define BRANCH_TICKS   3    /* taken branch or jump                      */
+#define BRANCH_TICKS   3    /* taken branch or jump, at most             */
 #define WAIT_SLACK     2    /* frames around a request's first wait      */
 #define DMA_TICKS      3    /* DMA word, bound for fault windows         */
 #define SCRIPT_TICKS   12   /* register operation, same bound            */
@@ -350,6 +350,7 @@ typedef struct {
 typedef struct {
   int     channel;
   int     window;
+  int64_t number;    /* window number counted from reset, unbounded */
   int     result;
   int64_t tick_lo;
   int64_t tick_hi;
@@ -367,6 +368,7 @@ typedef struct {
   int     index;
   int64_t frame_lo;
   int64_t frame_hi;
+  int64_t shift;     /* the block's frame number minus the model's */
   int64_t order;
 } fault_rec_t;
 
@@ -377,19 +379,19 @@ typedef struct {
   int     desc_b;
   int     partner;
   int     arm_channel;
-  int     arm_window;
+  int64_t arm_window;
   int     arm_marked;
   int64_t ts_lo;
   int64_t ts_hi;
-  int64_t ts_offset;      /* tick offset in force at issue */
   int64_t arrive;
+  int64_t arrive_hi;
 } lane_cmd_t;
 
 /* Command in the sequencer's buffer of its unit */
 typedef struct {
   int        target;        /* lane, detector channel or TTL channel */
   lane_cmd_t lane_cmd;
-  int        number;
+  int64_t    number;
   int        length;
   int        level;
   int64_t    ts_lo;
@@ -408,6 +410,7 @@ typedef struct {
   desc_t    cand[2];
   int       ncand;
   int64_t   ready_tick;     /* request ready for arbitration */
+  int64_t   ready_hi;       /* latest tick it may be ready */
   int       requesting;
   int64_t   age_frame;
   int64_t   wait_frames;
@@ -457,13 +460,14 @@ typedef struct {
   int       loc_outside;
 
   int64_t   start_frames[4096];
+  int64_t   start_late[4096]; /* latest frame the block may start it in */
   int       n_starts;
 } lane_t;
 
 /* Window of a readout channel, from the tick it leaves the sequencer until
  * it neither holds a place nor stays open */
 typedef struct {
-  int     number;
+  int64_t number;
   int     length;
   int64_t ts_lo;
   int64_t ts_hi;
@@ -498,13 +502,13 @@ typedef struct {
 typedef struct {
   int     channel;
   int64_t seen;
-  int     window;          /* -1 when counted for certain */
+  int64_t window;          /* -1 when counted for certain */
   int64_t post_lo;
   int64_t post_hi;
 } counted_t;
 
 typedef struct {
-  int     window;
+  int64_t window;
   int     state;
   int64_t tick_lo;          /* decision known from this tick (lo/hi) */
   int64_t tick_hi;
@@ -585,13 +589,16 @@ typedef struct {
   int       seq_running;
   uint64_t  tick_load;
   int64_t   tick_offset;     /* block's tick minus the model's tick */
+  int       load_pending;
+  int64_t   load_cycle;      /* cycle that shows the loaded tick */
+  uint64_t  load_value;
   int       pc;
   int64_t   exec_t;
   int64_t   exec_slack;      /* exec_t may be this many ticks later */
   int64_t   cursor_lo;
   int64_t   cursor_hi;
   uint32_t  loops[N_LOOPS];
-  int       win_num[N_DET];    /* latest issued since reset */
+  int64_t   win_num[N_DET];    /* latest issued since reset, unbounded */
   int       win_issued[N_DET]; /* since CTRL.RUN, up to RESULT_ENTRIES */
   int       trig_next;
   int64_t   trig_pending_lo;
@@ -664,6 +671,7 @@ typedef struct {
   int       cap_faults;
   int64_t   fault_order;
   int       ambiguous;
+  int       start_ranges;    /* starts whose frame is known only as a range */
   int       warnings;
   int64_t   cur_frame;
 } model_t;
@@ -704,6 +712,7 @@ static void post_fault(int code, int index, int64_t frame_lo,
   f->index = index & 0xff;
   f->frame_lo = frame_lo;
   f->frame_hi = frame_hi;
+  f->shift = M->tick_offset / 16;
   f->order = M->fault_order++;
   if (code == FLT_UNDERRUN || (M->abort_en >> code) & 1u) {
     if (!M->abort_req && !M->aborted) {
@@ -713,7 +722,7 @@ static void post_fault(int code, int index, int64_t frame_lo,
   }
 }
 
-static void post_result(int channel, int window, int result,
+static void post_result(int channel, int64_t window, int result,
                         int64_t tick_lo, int64_t tick_hi)
 {
   result_rec_t *r;
@@ -721,7 +730,8 @@ static void post_result(int channel, int window, int result,
                                    M->n_results, sizeof *r);
   r = &M->results[M->n_results++];
   r->channel = channel;
-  r->window = window & 0xff;
+  r->window = (int)(window & 0xff);
+  r->number = window;
   r->result = result;
   r->tick_lo = tick_lo;
   r->tick_hi = tick_hi;
@@ -881,6 +891,18 @@ static int read_regs(void)
         if (sscanf(line, " I %lld", &v) != 1) goto bad;
         r.kind = BCY_OP_IDLE;
         r.value = v;
+        break;
+      case 'Q':
+        r.kind = BCY_OP_POP_RESULTS;
+        break;
+      case 'X':
+        if (sscanf(line, " X %lld %x %x", &v, &a, &b) != 3) goto bad;
+        r.kind = BCY_OP_WRITE_AT;
+        r.addr = (int)a;
+        r.data = (int)b;
+        r.value = v;
+        time = v - 2;
+        since = 0;
         break;
       case 'T':
         if (sscanf(line, " T %lld", &v) != 1) goto bad;
@@ -1183,13 +1205,80 @@ static void dma_service(int64_t frame, int setup, int sample)
 static void seq_run(int64_t tick);
 static void abort_clear(void);
 
-/* Replaces tick bits 63:5 in cycle t, while bits 4:0 keep counting. The
- * model keeps its own tick and converts wait times by the offset. */
-static void tick_load(int64_t t)
+/* ----------------------------------------------------------------------------
+ * Tick load
+ * ----------------------------------------------------------------------------
+ *
+ * The model keeps its own tick and holds every timestamp and due tick in
+ * it. A load replaces tick bits 63:5 in its load cycle while bits 4:0 keep
+ * counting, so the block's stamps, which do not change, move against the
+ * model's tick by the change of offset.
+ */
+
+#define LOAD_TICKS     6    /* write performed to its load cycle         */
+
+static void ttl_advance(int64_t limit);
+
+static void stamps_shift(int64_t *lo, int64_t *hi, int64_t by)
 {
-  uint64_t now = (uint64_t)t + (uint64_t)M->tick_offset;
-  uint64_t next = (M->tick_load & ~31ull) | (now & 31ull);
-  M->tick_offset = (int64_t)(next - (uint64_t)t);
+  *lo -= by;
+  *hi -= by;
+}
+
+static void tick_load(int64_t cycle)
+{
+  uint64_t now = (uint64_t)cycle + (uint64_t)M->tick_offset;
+  uint64_t next = (M->load_value & ~31ull) | (now & 31ull);
+  int64_t by = (int64_t)(next - now);
+  int unit;
+  int i;
+  int l;
+  int ch;
+
+  M->tick_offset += by;
+  for (unit = 0; unit < N_UNITS; unit++) {
+    for (i = 0; i < M->cmd_buf_n[unit]; i++) {
+      cmd_buf_t *b = &M->cmd_buf[unit][i];
+      stamps_shift(&b->ts_lo, &b->ts_hi, by);
+      stamps_shift(&b->lane_cmd.ts_lo, &b->lane_cmd.ts_hi, by);
+    }
+  }
+  for (l = 0; l < N_LANES; l++) {
+    lane_t *ln = &M->lane[l];
+    for (i = 0; i < ln->qcount; i++) {
+      stamps_shift(&ln->queue[i].ts_lo, &ln->queue[i].ts_hi, by);
+    }
+    if (ln->staged.valid) {
+      stamps_shift(&ln->staged.cmd.ts_lo, &ln->staged.cmd.ts_hi, by);
+    }
+  }
+  for (ch = 0; ch < N_DET; ch++) {
+    chan_t *c = &M->chan[ch];
+    for (i = 0; i < c->n; i++) {
+      if (!c->win[i].opened) {
+        stamps_shift(&c->win[i].ts_lo, &c->win[i].ts_hi, by);
+      }
+    }
+  }
+
+  /* a due tick the new count has passed applies in the load cycle */
+  for (ch = 0; ch < N_TTL; ch++) {
+    for (i = 0; i < M->ttl_qn[ch]; i++) {
+      M->ttl_q[ch][i].tick = imax64(M->ttl_q[ch][i].tick - by, cycle);
+    }
+    M->ttl_last_apply[ch] -= by;
+  }
+}
+
+/* Applies a load whose cycle is at or before limit, once the events of the
+ * old count before it have been applied */
+static void tick_load_due(int64_t limit)
+{
+  if (M->load_pending && M->load_cycle <= limit) {
+    ttl_advance(M->load_cycle);
+    M->load_pending = 0;
+    tick_load(M->load_cycle);
+  }
 }
 
 static void zone_write(int ch, int off, uint32_t v)
@@ -1259,7 +1348,13 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
       }
       if (v & CTRL_TICK_LOAD) {
         if (!M->seq_running) {
-          tick_load(tick + 1);
+          if (M->load_pending) {
+            warn("tick load at %lld before the last one took effect",
+                 (long long)tick);
+          }
+          M->load_pending = 1;
+          M->load_cycle = tick + LOAD_TICKS;
+          M->load_value = M->tick_load;
         }
       } else if ((v & CTRL_RUN) && !M->seq_running && !M->aborted) {
         seq_run(tick);
@@ -1323,7 +1418,7 @@ static void script_advance(int64_t tick, int setup)
     if (setup ? r->time >= 0 : r->time >= tick) {
       return;
     }
-    if (r->kind == BCY_OP_WRITE) {
+    if (r->kind == BCY_OP_WRITE || r->kind == BCY_OP_WRITE_AT) {
       M->write_hi = imax64(r->time, 0) + 2 + r->late;
       reg_write(r->addr, (uint32_t)r->data,
                 setup ? 0 : imax64(r->time, 0) + 2, setup);
@@ -1340,6 +1435,9 @@ static void script_advance(int64_t tick, int setup)
 static void seq_run(int64_t tick)
 {
   int ch;
+  if (M->load_pending) {
+    warn("CTRL.RUN at %lld before the tick load took effect", (long long)tick);
+  }
   M->seq_running = 1;
   M->pc = M->seq_start;
   M->exec_t = tick + 1;
@@ -1424,6 +1522,7 @@ static void unit_deliver(int unit, const cmd_buf_t *b)
       late_check(unit, b->leave_lo, b->leave_hi, b->ts_lo, b->ts_hi);
       c = b->lane_cmd;
       c.arrive = b->leave_lo;
+      c.arrive_hi = b->leave_hi;
       lane_push(b->target, &c);
       break;
     case UNIT_WINDOW:
@@ -1514,7 +1613,7 @@ static int seq_issue(int unit, cmd_buf_t *b, int64_t limit)
 }
 
 /* Resolves a named window: 1 decided, 0 pending, -1 overwritten */
-static int named_result(int ch, int window, int64_t at, int *result,
+static int named_result(int ch, int64_t window, int64_t at, int *result,
                         int64_t *when_lo, int64_t *when_hi)
 {
   rentry_t *e = &M->rfile[ch][window & 3];
@@ -1609,7 +1708,7 @@ static void seq_advance(int64_t limit)
       case OP_WAIT_RESULT:
       case OP_BRANCH: {
         int ch = fa & 31;
-        int window = (M->win_num[ch] - fc) & 0xff;
+        int64_t window = M->win_num[ch] - fc;
         int result = 0;
         int64_t lo = 0;
         int64_t hi = 0;
@@ -1682,12 +1781,11 @@ static void seq_advance(int64_t limit)
         c.partner = fc & 7;
         if (op == OP_LANE_ARM) {
           c.arm_channel = fd & 31;
-          c.arm_window = (M->win_num[fd & 31] - fe) & 0xff;
+          c.arm_window = M->win_num[fd & 31] - fe;
           c.arm_marked = fe >= RESULT_ENTRIES || fe >= M->win_issued[fd & 31];
         }
         c.ts_lo = M->cursor_lo;
         c.ts_hi = M->cursor_hi;
-        c.ts_offset = M->tick_offset;
         b.target = l;
         b.lane_cmd = c;
         b.ts_lo = M->cursor_lo;
@@ -1702,7 +1800,7 @@ static void seq_advance(int64_t limit)
         int ch = fa & 31;
         memset(&b, 0, sizeof b);
         b.target = ch;
-        b.number = (M->win_num[ch] + 1) & 0xff;
+        b.number = M->win_num[ch] + 1;
         b.length = (int)(imm & 0xffff);
         b.ts_lo = M->cursor_lo;
         b.ts_hi = M->cursor_hi;
@@ -1746,7 +1844,9 @@ static void seq_advance(int64_t limit)
         return;
     }
     M->pc = next;
-    M->exec_t += cost;
+    /* a taken branch costs one to BRANCH_TICKS cycles */
+    M->exec_t += 1;
+    M->exec_slack += cost - 1;
   }
 }
 
@@ -1805,12 +1905,25 @@ static void ttl_apply(int64_t limit)
   }
 }
 
-/* Every event applied frees a queue entry for the sequencer's buffer */
+/* Every event applied frees a queue entry for the sequencer's buffer, so
+ * the events are applied one due tick at a time */
 static void ttl_advance(int64_t limit)
 {
-  do {
-    ttl_apply(limit);
-  } while (cmd_buf_send(UNIT_TTL, 0));
+  for (;;) {
+    int64_t next = limit;
+    int ch;
+    for (ch = 0; ch < N_TTL; ch++) {
+      if (M->ttl_qn[ch] > 0 && M->ttl_q[ch][0].tick < next) {
+        next = M->ttl_q[ch][0].tick;
+      }
+    }
+    if (next < limit) {
+      ttl_apply(next + 1);
+    }
+    if (!cmd_buf_send(UNIT_TTL, 0) && next >= limit) {
+      return;
+    }
+  }
 }
 
 /* ============================================================================
@@ -1865,7 +1978,7 @@ static void chan_push(int ch, const cmd_buf_t *b)
     first->held = 0;
   }
   if (c->n >= CHAN_SLOTS) {
-    warn("channel %d has no slot for window %d", ch, b->number);
+    warn("channel %d has no slot for window %lld", ch, (long long)b->number);
     return;
   }
   w = &c->win[c->n++];
@@ -2135,28 +2248,27 @@ static void stage_drop(lane_t *ln)
  * when the window is issued, but the block writes it when the window
  * leaves the window buffer, so until then the entry still holds the
  * window four before. */
-static int entry_window(int ch, int slot, int64_t tick)
+static int64_t entry_window(int ch, int slot, int64_t tick)
 {
-  int window = M->rfile[ch][slot].window;
+  int64_t window = M->rfile[ch][slot].window;
   int i;
   for (i = 0; i < M->cmd_buf_n[UNIT_WINDOW]; i++) {
     const cmd_buf_t *b = &M->cmd_buf[UNIT_WINDOW][i];
     if (b->target == ch && b->number == window &&
         (!b->sent || b->leave_lo > tick)) {
-      return (window - RESULT_ENTRIES) & 0xff;
+      return window - RESULT_ENTRIES;
     }
   }
   return window;
 }
 
-/* An arm is lost when the sequencer marked it at issue, or once its
- * entry holds a window 1 to 127 above the named one. An older window in
- * the entry is not a loss. */
+/* An arm is lost when the sequencer marked it at issue, or once a later
+ * window has taken its entry. Numbers are counted without a bound, so a
+ * window whose number equals the named one modulo 256 is still later. */
 static int arm_lost(const lane_cmd_t *c, int64_t tick)
 {
-  int held = entry_window(c->arm_channel, c->arm_window & 3, tick);
-  int ahead = (held - c->arm_window) & 0xff;
-  return c->arm_marked || (ahead != 0 && ahead < 128);
+  int64_t held = entry_window(c->arm_channel, (int)(c->arm_window & 3), tick);
+  return c->arm_marked || held > c->arm_window;
 }
 
 /* Decision of an arm's named window as the lane sees it at tick: 1 with
@@ -2179,7 +2291,7 @@ static int arm_decision(const lane_cmd_t *c, int64_t tick, int *result,
   }
   for (i = M->n_results - 1; i >= 0; i--) {
     const result_rec_t *r = &M->results[i];
-    if (r->channel == c->arm_channel && r->window == c->arm_window) {
+    if (r->channel == c->arm_channel && r->number == c->arm_window) {
       *result = r->result;
       *lo = r->tick_lo;
       *hi = r->tick_hi;
@@ -2340,6 +2452,7 @@ static void lane_take(int l, int64_t tick)
     }
     s->valid = 1;
     s->ready_tick = last_word + STAGE_READY;
+    s->ready_hi = s->ready_tick + imax64(0, c.arrive_hi - at);
     if (c.op == LCMD_SPLIT || c.op == LCMD_MERGE) {
       M->lane[c.partner].reserved_by = l;
       M->lane[c.partner].reserved_until = -1;
@@ -2573,13 +2686,6 @@ static void arbitrate(int64_t frame)
   }
 }
 
-/* First frame at or after a lane command's stamp, by the tick in force now,
- * which a CTRL.TICK_LOAD after the issue moves against the stamp */
-static int64_t due_frame(const lane_cmd_t *c, int64_t ts)
-{
-  return tick_frame_ceil(ts + c->ts_offset - M->tick_offset);
-}
-
 /* Makes a staged candidate the lane's playing primitive */
 static void lane_go(int l, int cand, int64_t frame)
 {
@@ -2589,6 +2695,7 @@ static void lane_go(int l, int cand, int64_t frame)
   int e;
   int i;
   int64_t total = 0;
+  int64_t due;
   uint64_t keep[3] = {0, 0, 0};
 
   window_mask(d, keep);
@@ -2631,18 +2738,30 @@ static void lane_go(int l, int cand, int64_t frame)
   ln->steps_total = total;
   ln->steps_done = 0;
   if (ln->n_starts < 4096) {
+    int64_t late = tick_frame_ceil(imax64(imax64(s->cmd.ts_hi, s->ready_hi),
+                                          s->arm_ready_tick));
+    ln->start_late[ln->n_starts] = imax64(frame, late);
     ln->start_frames[ln->n_starts++] = frame;
+    if (late > frame) {
+      M->start_ranges++;
+    }
   }
 
-  /* late start, whatever held it back; an arm waits by design */
-  if (s->cmd.op != LCMD_ARM && frame > due_frame(&s->cmd, s->cmd.ts_lo)) {
-    if (frame <= due_frame(&s->cmd, s->cmd.ts_hi)) {
+  /* Late start, whatever held it back, and an arm waits by design. The
+     stamps have followed every tick load (tick_load), so the compare is
+     with the tick shown at this sample point. */
+  due = tick_frame_ceil(s->cmd.ts_lo);
+  if (s->cmd.op != LCMD_ARM && frame > due) {
+    if (frame <= tick_frame_ceil(s->cmd.ts_hi)) {
       M->ambiguous++;
     }
     M->late_starts++;
     if (M->late_start_fault) {
       post_fault(FLT_LATE_START, l, frame, frame + 1);
     }
+  } else if (s->cmd.op != LCMD_ARM && ln->n_starts > 0 &&
+             ln->start_late[ln->n_starts - 1] > due) {
+    M->ambiguous++;
   }
   if (s->cmd.op == LCMD_SPLIT) {
     lane_t *p = &M->lane[s->cmd.partner];
@@ -2765,6 +2884,7 @@ static void lanes_sample(int64_t frame)
         if ((lo + ARM_TICKS) / 16 != (hi + ARM_TICKS) / 16) {
           M->ambiguous++;
         }
+        s->arm_ready_tick = hi + ARM_TICKS;
         s->arm_choice = result == RES_BRIGHT ? 0 : 1;
       } else if (arm_lost(&s->cmd, tick)) {
         /* Overwritten by a window that left the buffer in the frame
@@ -2777,10 +2897,9 @@ static void lanes_sample(int64_t frame)
       }
     }
 
-    ts_frame = due_frame(&s->cmd, s->cmd.ts_lo);
-    if (due_frame(&s->cmd, s->cmd.ts_hi) != ts_frame && frame == ts_frame) {
-      M->ambiguous++;
-    }
+    /* a start that the later ends of these ranges would move is kept as
+       a range of frames (lane_go) */
+    ts_frame = tick_frame_ceil(s->cmd.ts_lo);
     if (frame < ts_frame || ln->playing) {
       continue;
     }
@@ -3111,6 +3230,7 @@ static void run_model(void)
     M->cur_frame = f;
 
     script_advance(tick, 0);
+    tick_load_due(tick);
     seq_advance(tick);
     ttl_advance(tick);
 
@@ -3404,8 +3524,9 @@ int bcy_model_fault(int index, int *code, int *fault_index, int *frame_lo,
   f = &M->faults[index];
   *code = f->code;
   *fault_index = f->index;
-  *frame_lo = (int)f->frame_lo;
-  *frame_hi = (int)f->frame_hi;
+  /* records carry the block's frame numbers, which follow a tick load */
+  *frame_lo = (int)(f->frame_lo + f->shift);
+  *frame_hi = (int)(f->frame_hi + f->shift);
   return 0;
 }
 
@@ -3433,6 +3554,14 @@ int bcy_model_lane_start_frame(int lane, int index)
       index >= M->lane[lane].n_starts)
     return -1;
   return (int)M->lane[lane].start_frames[index];
+}
+
+int bcy_model_lane_start_late(int lane, int index)
+{
+  if (!M || lane < 0 || lane >= N_LANES || index < 0 ||
+      index >= M->lane[lane].n_starts)
+    return -1;
+  return (int)M->lane[lane].start_late[index];
 }
 
 /* CLAMP_COUNT saturates at 65,535 */
@@ -3516,7 +3645,7 @@ int bcy_model_zone_cond(int index, int *channel, int *window, int64_t *seen,
     const counted_t *c = &M->counted[i];
     if (c->window >= 0 && index-- == 0) {
       *channel = c->channel;
-      *window = c->window;
+      *window = (int)(c->window & 0xff);
       *seen = c->seen;
       *post_lo = c->post_lo;
       *post_hi = c->post_hi;
@@ -3556,6 +3685,10 @@ void bcy_model_summary(void)
   if (M->n_counted) {
     printf("bcy_model:   %d pulses counted, %d of them only if seen before "
            "their result\n", M->n_counted, bcy_model_zone_cond_count());
+  }
+  if (M->start_ranges) {
+    printf("bcy_model: %d lane starts known only to a range of frames\n",
+           M->start_ranges);
   }
   if (M->ambiguous || M->warnings) {
     printf("bcy_model: %d timing ambiguities, %d warnings\n", M->ambiguous,

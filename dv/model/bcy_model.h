@@ -26,6 +26,8 @@ extern "C" {
 #define BCY_OP_POLL          2            /* P addr mask expect             */
 #define BCY_OP_IDLE          3            /* I cycles                       */
 #define BCY_OP_TIME          4            /* T tick                         */
+#define BCY_OP_POP_RESULTS   5            /* Q                              */
+#define BCY_OP_WRITE_AT      6            /* X tick addr data               */
 
 /* ============================================================================
  * Case
@@ -97,6 +99,7 @@ int64_t     bcy_model_end_pos(int lane);
 int         bcy_model_end_state(int lane);
 int         bcy_model_lane_start_count(int lane);
 int         bcy_model_lane_start_frame(int lane, int index);
+int         bcy_model_lane_start_late(int lane, int index);
 int         bcy_model_clamp_count(void);
 int         bcy_model_clamp_sticky(int word);
 int         bcy_model_late_count(void);

@@ -18,6 +18,8 @@ localparam int BCY_OP_READ = 1;
 localparam int BCY_OP_POLL = 2;
 localparam int BCY_OP_IDLE = 3;
 localparam int BCY_OP_TIME = 4;
+localparam int BCY_OP_POP_RESULTS = 5;
+localparam int BCY_OP_WRITE_AT = 6;
 
 // ============================================================================
 // Case
@@ -107,6 +109,10 @@ import "DPI-C" function longint bcy_model_end_pos(input int lane);
 import "DPI-C" function int bcy_model_end_state(input int lane);
 import "DPI-C" function int bcy_model_lane_start_count(input int lane);
 import "DPI-C" function int bcy_model_lane_start_frame(
+  input int lane,
+  input int index
+);
+import "DPI-C" function int bcy_model_lane_start_late(
   input int lane,
   input int index
 );
