@@ -664,6 +664,10 @@ module tb;
     if (value >= 0 && u_sb.latency_lane < 0) begin
       u_sb.latency_lane = int'(value);
     end
+    value = bcy_model_param("branch_lanes");
+    if (value > 0) begin
+      u_sb.branch_lanes = int'(value);
+    end
     value = bcy_model_param("dma_err_addr");
     if (value >= 0) begin
       u_host.err_addr = value;
@@ -803,6 +807,39 @@ module tb;
     endcase
   endfunction
 
+  // Cycles from the start of a write to its handshake
+  localparam longint WRITE_AT_LEAD = 0;
+
+  // Tick of the cycle in which the last write's later handshake completed
+  function automatic longint write_accept_tick();
+    longint unsigned last;
+    last = u_axil.aw_cycle > u_axil.w_cycle ? u_axil.aw_cycle : u_axil.w_cycle;
+    return longint'(last) - (longint'(cycles) - longint'(tick));
+  endfunction
+
+  // A write performed in exactly one tick, for rules that count cycles
+  // from the write. Address and data are offered together without random
+  // delays, and a slave that does not take them at once fails the case,
+  // because the model's timing would no longer hold.
+  task automatic write_at(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
+                          input longint at, input int line, input int unsigned epoch);
+    logic [1:0] resp;
+    bit         done;
+    check(longint'(tick) + WRITE_AT_LEAD < at, $sformatf(
+          "script line %0d: set-up still running at tick %0d, write due in tick %0d", line, tick,
+          at));
+    wait_cycle_of(at - WRITE_AT_LEAD, epoch);
+    snoop_write(addr, data);
+    u_axil.write(addr, data, resp, done, 1'b1);
+    if (!done) begin
+      return;
+    end
+    check(resp == RESP_OKAY, $sformatf("write 0x%04h: response %0d", addr, resp));
+    check(write_accept_tick() == at, $sformatf(
+          "script line %0d: write 0x%04h performed in tick %0d, due in tick %0d", line, addr,
+          write_accept_tick(), at));
+  endtask
+
   task automatic run_script(input int unsigned epoch);
     int count;
     bit timed;
@@ -857,6 +894,13 @@ module tb;
         BCY_OP_IDLE: begin
           repeat (int'(value)) @(posedge clk);
         end
+        BCY_OP_POP_RESULTS: begin
+          pop_results();
+        end
+        BCY_OP_WRITE_AT: begin
+          timed = 1'b1;
+          write_at(REG_ADDR_W'(addr), data, value, i, epoch);
+        end
         BCY_OP_TIME: begin
           timed = 1'b1;
           check(longint'(tick) + 1 <= value, $sformatf(
@@ -869,10 +913,10 @@ module tb;
   endtask
 
   // Pop both queues dry
-  task automatic drain_queues();
+  // Results popped by the script stay in the list ahead of those popped
+  // at the end
+  task automatic pop_results();
     logic [31:0] data;
-    popped_results.delete();
-    popped_faults.delete();
     for (int i = 0; i < 4096; i++) begin
       result_rec_t record;
       reg_read(REG_RESULT_POP, data);
@@ -885,6 +929,12 @@ module tb;
       popped_results.push_back(record);
       u_cover.sample_result(int'(record.result));
     end
+  endtask
+
+  task automatic drain_queues();
+    logic [31:0] data;
+    popped_faults.delete();
+    pop_results();
     for (int i = 0; i < 4096; i++) begin
       fault_rec_t record;
       reg_read(REG_FAULT_POP, data);
@@ -1262,6 +1312,7 @@ module tb;
     case_running     = 1'b1;
     dma_words_pushed = 0;
     dma_hold_seen    = -1;
+    popped_results.delete();
     u_host.restart();
     u_sb.arm(1'b1);
     read_plan();

@@ -82,6 +82,10 @@ module tb_scoreboard
   int                                             latency_ttl = -1;
   int                                             latency_lane = -1;
 
+  // Lanes started by a LANE_START straight after a BRANCH, whose
+  // decision-to-strobe latency is measured at every phase of the decision
+  int                                             branch_lanes = 0;
+
   // ==========================================================================
   // State
   // ==========================================================================
@@ -782,7 +786,9 @@ module tb_scoreboard
       count = bcy_model_lane_start_count(l);
       for (int i = 0; i < count; i++) begin
         int frame;
+        int late;
         frame = bcy_model_lane_start_frame(l, i);
+        late  = bcy_model_lane_start_late(l, i);
         if (withheld_seen && longint'(frame) >= withheld_frame) begin
           break;
         end
@@ -790,8 +796,14 @@ module tb_scoreboard
           fail($sformatf("lane %0d start %0d (frame %0d) never seen", l, i, frame));
           continue;
         end
-        check(go_frames[l][i] == longint'(frame), $sformatf(
-              "lane %0d start %0d in frame %0d, model %0d", l, i, go_frames[l][i], frame));
+        if (late == frame) begin
+          check(go_frames[l][i] == longint'(frame), $sformatf(
+                "lane %0d start %0d in frame %0d, model %0d", l, i, go_frames[l][i], frame));
+        end else begin
+          check(in_window(go_frames[l][i], longint'(frame), longint'(late)), $sformatf(
+                "lane %0d start %0d in frame %0d, model %0d to %0d", l, i, go_frames[l][i],
+                frame, late));
+        end
       end
       if (!withheld_seen) begin
         check(go_frames[l].size() == count, $sformatf(
@@ -807,7 +819,7 @@ module tb_scoreboard
   // of the next start of the named lane
   function automatic void check_latency();
 `ifdef TB_PORTS_ONLY
-    if (latency_ttl >= 0 || latency_lane >= 0) begin
+    if (latency_ttl >= 0 || latency_lane >= 0 || branch_lanes != 0) begin
       fail("latency checks need the decision probes, which a ports-only run lacks");
     end
 `else
@@ -871,7 +883,111 @@ module tb_scoreboard
       $display("latency: decision to branch strobe, %0d measured, worst %0d cycles (limit 64)",
                latency_branch_count, latency_branch_max);
     end
+    if (branch_lanes != 0) begin
+      measure_branch_starts();
+    end
 `endif
+  endfunction
+
+  // Each decision to the first strobe of the next start of a lane in
+  // branch_lanes, by the phase of the decision in its frame. The start
+  // frames themselves are checked against the model with the other starts.
+  function automatic void measure_branch_starts();
+    longint lowest [16];
+    longint highest[16];
+    int     count  [16];
+    longint lane_low [N_LANES];
+    longint lane_high[N_LANES];
+    int     lane_count[N_LANES];
+    longint low;
+    longint high;
+    int     phases;
+    int     total;
+    foreach (count[p]) begin
+      count[p]   = 0;
+      lowest[p]  = 0;
+      highest[p] = 0;
+    end
+    foreach (lane_count[l]) begin
+      lane_count[l] = 0;
+      lane_low[l]   = 0;
+      lane_high[l]  = 0;
+    end
+    total = 0;
+    foreach (decisions[i]) begin
+      longint limit;
+      longint first;
+      int     lane;
+      limit = (i + 1 < decisions.size()) ? decisions[i+1].tick : 64'h7fff_ffff_ffff_ffff;
+      first = -1;
+      lane  = -1;
+      for (int l = 0; l < N_LANES; l++) begin
+        if (branch_lanes[l]) begin
+          for (int j = 0; j < go_frames[l].size(); j++) begin
+            if (16 * go_frames[l][j] >= decisions[i].tick) begin
+              if (16 * go_frames[l][j] < limit && (first < 0 || 16 * go_frames[l][j] < first)) begin
+                first = 16 * go_frames[l][j];
+                lane  = l;
+              end
+              break;
+            end
+          end
+        end
+      end
+      if (first < 0) begin
+        fail($sformatf("decision at tick %0d (channel %0d window %0d) starts no lane",
+                       decisions[i].tick, decisions[i].channel, decisions[i].window));
+        continue;
+      end
+      begin
+        int     phase;
+        longint latency;
+        phase   = int'(decisions[i].tick % 16);
+        latency = first + STROBE_TICK - decisions[i].tick;
+        note($sformatf("decision at tick %0d, phase %0d, result %0d: lane %0d strobes %0d cycles later",
+                       decisions[i].tick, phase, decisions[i].result, lane, latency));
+        if (count[phase] == 0 || latency < lowest[phase]) begin
+          lowest[phase] = latency;
+        end
+        if (count[phase] == 0 || latency > highest[phase]) begin
+          highest[phase] = latency;
+        end
+        if (lane_count[lane] == 0 || latency < lane_low[lane]) begin
+          lane_low[lane] = latency;
+        end
+        if (lane_count[lane] == 0 || latency > lane_high[lane]) begin
+          lane_high[lane] = latency;
+        end
+        lane_count[lane]++;
+        count[phase]++;
+        total++;
+      end
+    end
+    phases = 0;
+    low    = 0;
+    high   = 0;
+    foreach (count[p]) begin
+      if (count[p] > 0) begin
+        $display("latency: phase %2d, %0d decisions, %0d to %0d cycles to the branch strobe", p,
+                 count[p], lowest[p], highest[p]);
+        if (phases == 0 || lowest[p] < low) begin
+          low = lowest[p];
+        end
+        if (phases == 0 || highest[p] > high) begin
+          high = highest[p];
+        end
+        phases++;
+      end
+    end
+    foreach (lane_count[l]) begin
+      if (lane_count[l] > 0) begin
+        $display("latency: lane %0d, %0d starts, %0d to %0d cycles to the branch strobe", l,
+                 lane_count[l], lane_low[l], lane_high[l]);
+      end
+    end
+    check(phases == 16, $sformatf("decisions seen in %0d of the 16 phases of a frame", phases));
+    $display("latency: decision to the strobe of a LANE_START after BRANCH, %0d measured, %0d to %0d cycles",
+             total, low, high);
   endfunction
 
   function automatic void report_frames();
