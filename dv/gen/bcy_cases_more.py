@@ -2191,6 +2191,179 @@ def build_arm_drop_swap(case):
 
 
 # ============================================================================
+# Decision to strobe through BRANCH and LANE_START
+# ============================================================================
+
+def build_branch_strobe(case):
+    g = case.f0 + 10
+    prog = case.prog
+    x = G.elec_x
+    _, r0 = rest_lane(case, 0, 24, 35, 30)
+    _, r1 = rest_lane(case, 1, 72, 83, 78)
+    _, r2 = rest_lane(case, 2, 120, 131, 125)
+    for lane, desc in ((0, r0), (1, r1), (2, r2)):
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
+    case.emit_issued()
+
+    # Channel g gates on lane 2 with gate delay g, so its first interval
+    # ends at phase 9 + g of a frame. One photon in that interval decides
+    # BRIGHT and none decides DARK.
+    for ch in range(16):
+        case.zones[ch] = G.zone(2, x(124), x(126), 1 << 40, w1=400, w0=350,
+                                bright=40, dark=-300, gate_delay=ch)
+
+    # Every window is followed by a branch on it and a start of the lane
+    # it selects, lane 0 on BRIGHT (taken) and lane 1 on DARK. Both lanes
+    # already hold their windows and restart their own hold, which leaves
+    # every code as it was, so the start frame can be checked as the range
+    # that the specification allows.
+    plan = [(ch, result) for ch in range(16)
+            for result in (G.RES_BRIGHT, G.RES_DARK)]
+    order = case.rng.permutation(len(plan))
+    frame = g + 10
+    numbers = {}
+    for i in order:
+        ch, want = plan[i]
+        numbers[ch] = numbers.get(ch, 0) + 1
+        prog.wait_time(16 * frame - 20)
+        prog.emit("DELAY", imm=16 * frame - prog.cursor)
+        prog.cursor = 16 * frame
+        prog.emit("WINDOW", a=ch, imm=3)
+        if want == G.RES_BRIGHT:
+            case.photon(ch, 16 * frame + 45 + ch)
+        result, end = case.window(ch, numbers[ch], frame, 3)
+        assert result == want and end == 16 * frame + 57 + ch
+        taken = "branch_bright_%d" % i
+        after = "branch_after_%d" % i
+        prog.emit_jump("BRANCH", taken, a=ch, c=0, d=1 << G.RES_BRIGHT)
+        prog.emit("LANE_START", a=1, b=r1)
+        prog.emit_jump("JUMP", after)
+        prog.label(taken)
+        prog.emit("LANE_START", a=0, b=r0)
+        prog.label(after)
+
+        # The earliest start follows a decision at the end of the
+        # interval, seen one tick later, a branch of one cycle, a leave in
+        # the next and the staging time
+        lane = 0 if want == G.RES_BRIGHT else 1
+        start = -(-(end + 3 + STAGE_K["LANE_START"]) // 16)
+        desc = r0 if lane == 0 else r1
+        case.starts.append(dict(lane=lane, desc=desc, frame=start,
+                                steps=G.steps_of(case, desc),
+                                op="LANE_START", partner=0, cal=None))
+        frame = start + G.steps_of(case, desc) + 6
+    prog.emit("HALT")
+    case.keys["branch_lanes"] = 0x3
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(3)})
+    return frame + 10
+
+
+# ============================================================================
+# Tick load in the ticks before a sample point
+# ============================================================================
+
+# A tick load takes effect six cycles after its write
+LOAD_TICKS = 6
+
+
+def build_tick_load_edge(case):
+    g = case.f0 + 10
+    prog = case.prog
+    _, r0 = rest_lane(case, 0, 24, 35, 30)
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.emit_issued()
+    prog.emit("HALT")
+    ch = 20
+    case.zones[ch] = G.parked_zone(case, 0, 30, w0=0)
+
+    # Each load jumps the count back or forward by 16 frames, with its
+    # load cycle k ticks before a sample point S. The start of lane 0, a
+    # window and four TTL events are queued before it, stamped at S and
+    # around the load cycle in the count that the new count makes due.
+    jump = 256
+    offset = 0
+    frame = g + 20
+    done = g
+    for run in range(12):
+        k = run // 2
+        back = run % 2 == 0
+        sample = 16 * frame
+        load = sample - k
+        new = offset - jump if back else offset + jump
+
+        def count(tick, base):
+            return tick + base
+
+        part = len(prog.code)
+        case.at_tick(16 * (frame - 14) + 2, write(G.REG_SEQ_START, part),
+                     write(G.REG_CTRL, G.CTRL_RUN))
+        prog.wait_time(count(16 * (frame - 12), offset))
+        stamp = count(sample, offset if back else new)
+        events = [(stamp, "LANE_START", dict(a=0, b=r0)),
+                  (stamp, "WINDOW", dict(a=ch, imm=1))]
+        go = frame + jump // 16 if back else frame
+        case.starts.append(dict(lane=0, desc=r0, frame=go,
+                                steps=G.steps_of(case, r0),
+                                op="LANE_START", partner=0, cal=None))
+        result, _ = case.window(ch, run + 1, go, 1)
+        assert result == G.RES_UNDECIDED
+
+        # The event due one tick before the load cycle in the old count
+        # sets its pin there. The others are due from the load cycle on,
+        # when the new count is shown.
+        for j in (-1, 0, 1, 2):
+            ttl = 8 + 4 * run + j + 1
+            if back:
+                due = count(load + j, offset)
+                edge = load + j if j < 0 else load + j + jump
+            else:
+                due = count(load + j, new)
+                edge = max(load + j, load)
+            events.append((due, "TTL", dict(a=ttl, b=1)))
+            case.expect.append("ttl %d 1 %d %d" % (ttl, edge, edge))
+
+        # The first load also holds TTL events in the sequencer's buffer
+        # behind a full queue. They are checked against the new count when
+        # they leave, so the first is on time and the second, which waits
+        # behind it for an idle channel, is late.
+        if run == 0:
+            first = count(load + 20, offset)
+            for i, level in enumerate((1, 0, 1, 0, 1)):
+                events.append((first + 10 * i, "TTL", dict(a=60, b=level)))
+                case.expect.append("ttl 60 %d %d %d" % (
+                    level, load + 20 + 10 * i + jump,
+                    load + 20 + 10 * i + jump))
+            events.append((first - 10, "TTL", dict(a=61, b=1)))
+            leave = load + 21 + jump
+            case.expect.append("ttl 61 1 %d %d" % (leave, leave + 5))
+            case.expect_fault(G.FLT_LATE_CMD, 2, (leave + new) // 16 - 1,
+                              (leave + new) // 16 + 2)
+            case.expect_fault(G.FLT_LATE_TTL, 61, (leave + new) // 16 - 1,
+                              (leave + new) // 16 + 2)
+
+        for at, op, fields in events:
+            prog.emit("DELAY", imm=at - prog.cursor)
+            prog.cursor = at
+            prog.emit(op, **fields)
+        prog.emit("HALT")
+
+        value = count(load, new)
+        case.at_tick(16 * (frame - 6) + 2,
+                     write(REG_TICK_LOAD_LO, value & 0xFFFFFFFF),
+                     write(REG_TICK_LOAD_HI, (value >> 32) & 0xFFFFFFFF))
+        case.timed.append((load - LOAD_TICKS - 2, [
+            "X %d %04x %08x" % (load - LOAD_TICKS, G.REG_CTRL,
+                                CTRL_TICK_LOAD)]))
+        case.notes.append("load %d: cycle %d, %d ticks before frame %d, "
+                          "count %+d" % (run, load, k, frame, new - offset))
+        offset = new
+        done = go + G.steps_of(case, r0) + 2
+        frame += 40
+    case.end_state.update({0: G.LANE_HOLD})
+    return done + 20
+
+
+# ============================================================================
 # Registration
 # ============================================================================
 
@@ -2225,6 +2398,8 @@ CASES = {
     "abort_swap": build_abort_swap,
     "abort_load": build_abort_load,
     "arm_drop_swap": build_arm_drop_swap,
+    "branch_strobe": build_branch_strobe,
+    "tick_load_edge": build_tick_load_edge,
 }
 
 
