@@ -2364,6 +2364,190 @@ def build_tick_load_edge(case):
 
 
 # ============================================================================
+# Window numbers past 256
+# ============================================================================
+
+def pop_results_every(case, first, last, frames):
+    """Script pops of the result queue, so a long case never fills it."""
+    for f in range(first, last, frames):
+        case.at_tick(16 * f + 2, "Q")
+
+
+def build_arm_lost_many(case):
+    g = case.f0 + 10
+    prog = case.prog
+    x = G.elec_x
+    rest0, r0 = rest_lane(case, 0, 24, 35, 30)
+    _, r3 = rest_lane(case, 3, 144, 155, 150)
+    b0 = glide_lane(case, "right0", 24, 47, 30, 40, 40)
+    c0 = glide_lane(case, "left0", 12, 35, 30, 18, 40)
+    for lane, desc in ((0, r0), (3, r3)):
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
+
+    # Lane 0 holds for longer than 512 windows take, with its next start
+    # staged behind the hold and an arm on window 1 of channel 10 queued
+    # behind that
+    later = 512
+    spacing = 2
+    move = g + 10
+    hold = G.prim(case, rest0, "linear",
+                  G.Trajectory(x(30), [[0, 0, 0, spacing * later + 25]],
+                               x(30)))
+    turn = case.lane_cmd(0, "LANE_START", 16 * move, desc=hold, start=move)
+    after = case.lane_cmd(0, "LANE_START", 16 * turn, issue=16 * move + 18,
+                          desc=r0, start=turn)
+    case.emit_issued()
+
+    # Window 1 decides DARK in its fourth frame, and the arm names it 0
+    # back. Windows 2 to 513 follow two frames apart, each deciding
+    # UNDECIDED in its one frame, except window 513, which shares window
+    # 1's number and entry and decides BRIGHT.
+    ch = 10
+    case.zones[ch] = G.parked_zone(case, 3, 150)
+    first = move + 8
+    assert 16 * first - 100 > prog.exec_tick
+    prog.wait_time(16 * first - 100)
+    prog.emit("DELAY", imm=16 * first - prog.cursor)
+    prog.cursor = 16 * first
+    prog.emit("WINDOW", a=ch, imm=5)
+    result, _ = case.window(ch, 1, first, 5)
+    assert result == G.RES_DARK
+    prog.emit("LANE_ARM", a=0, b=b0, c=c0, d=ch, e=0)
+    go = after + 3
+    prog.emit("DELAY", imm=16 * go - prog.cursor)
+    prog.emit("LANE_START", a=0, b=r0)
+    case.starts.append(dict(lane=0, desc=r0, frame=go,
+                            steps=G.steps_of(case, r0), op="LANE_START",
+                            partner=0, cal=None))
+    start = first + 7
+    prog.emit("DELAY", imm=16 * start - 16 * go - 16 * spacing)
+    prog.cursor = 16 * start - 16 * spacing
+    prog.emit("LOOP_SET", a=0, imm=later)
+    prog.label("windows")
+    prog.emit("DELAY", imm=16 * spacing)
+    prog.emit("WINDOW", a=ch, imm=1)
+    prog.emit_jump("LOOP", "windows", a=0)
+    prog.emit("HALT")
+    for i in range(later):
+        frame = start + spacing * i
+        number = i + 2
+        if number == later + 1:
+            for tick in (42, 49, 56):
+                case.photon(ch, 16 * frame + tick)
+        result, end = case.window(ch, number & 0xFF, frame, 1)
+        assert result == (G.RES_BRIGHT if number == later + 1
+                          else G.RES_UNDECIDED)
+    assert end < 16 * turn
+
+    # The lane takes the arm when the staged start leaves, long after
+    # window 5 took the entry, and drops it with RESULT_LOST
+    case.expect_fault(G.FLT_RESULT_LOST, ch,
+                      *arm_lost_frames(0, take=16 * turn))
+    pop_results_every(case, first + 4, turn + 4, 12)
+    case.end_state.update({0: G.LANE_HOLD, 3: G.LANE_HOLD})
+    return go + G.steps_of(case, r0) + 20
+
+
+def build_window_drops(case):
+    g = case.f0 + 10
+    prog = case.prog
+    drop, full = 5, 6
+    case.zones[drop] = G.parked_zone(case, 0, 30)
+    case.zones[full] = G.parked_zone(case, 0, 30, w0=0)
+
+    # Run 1: windows 1 to 4 of channel 5 leave the buffer and time out,
+    # with no lane in their zone
+    first = g + 10
+    prog.wait_time(16 * first - 100)
+    for number in range(1, 5):
+        frame = first + 4 * (number - 1)
+        prog.emit("DELAY", imm=16 * frame - prog.cursor)
+        prog.cursor = 16 * frame
+        prog.emit("WINDOW", a=drop, imm=1)
+        result, _ = case.window(drop, number, frame, 1)
+        assert result == G.RES_TIMEOUT
+        case.expect_fault(G.FLT_READOUT_TIMEOUT, drop, frame + 3, frame + 5)
+    prog.emit("HALT")
+
+    # Each later run fills channel 6, leaves its third window at the head
+    # of the window buffer and a window of channel 5 behind it, and
+    # aborts, which drops both. Windows 5 to 132 of channel 5 never leave
+    # the buffer.
+    drops = 128
+    loop = len(prog.code)
+    for length in (20, 20, 1):
+        prog.emit("WINDOW", a=full, imm=length)
+    prog.emit("WINDOW", a=drop, imm=1)
+    prog.emit("ABORT")
+    run = first + 20
+    numbers = 0
+    case.at_tick(16 * run + 2, write(G.REG_SEQ_START, loop),
+                 write(G.REG_CTRL, G.CTRL_RUN))
+    for i in range(drops):
+        abort = run + 1
+        for _ in range(2):
+            numbers += 1
+            case.expect.append("result %d %d %d %d" % (
+                full, numbers & 0xFF, G.RES_ABORTED, 16 * abort))
+        numbers += 1
+        run += 4
+        lines = ["P %04x 0000000c 0000000c" % G.REG_STATUS,
+                 write(G.REG_CTRL, G.CTRL_ABORT_CLEAR)]
+        if i < drops - 1:
+            lines.append(write(G.REG_CTRL, G.CTRL_RUN))
+        case.at_tick(16 * run + 2, *lines)
+    pop_results_every(case, first + 22, run, 24)
+
+    # Final run: lane 0 rests in both zones. Channel 6 is full again, its
+    # third window waits at the head of the buffer, and window 133 of
+    # channel 5 waits behind it while a branch names it. Its entry holds
+    # window 1 with a TIMEOUT. The branch must wait for window 133's own
+    # BRIGHT and take the jump.
+    final = len(prog.code)
+    case.at_tick(16 * run + 40, write(G.REG_SEQ_START, final),
+                 write(G.REG_CTRL, G.CTRL_RUN))
+    rest = run + 8
+    _, r0 = rest_lane(case, 0, 24, 35, 30)
+    prog.wait_time(16 * rest - 40)
+    prog.emit("DELAY", imm=16 * rest - prog.cursor)
+    prog.cursor = 16 * rest
+    prog.emit("LANE_START", a=0, b=r0)
+    case.starts.append(dict(lane=0, desc=r0, frame=rest,
+                            steps=G.steps_of(case, r0), op="LANE_START",
+                            partner=0, cal=None))
+    open1 = rest + 10
+    prog.wait_time(16 * open1 - 30)
+    prog.emit("DELAY", imm=16 * open1 - prog.cursor)
+    prog.cursor = 16 * open1
+    for number, frame in ((numbers + 1, open1), (numbers + 2, open1 + 1),
+                          (numbers + 3, open1 + 4)):
+        prog.emit("DELAY", imm=16 * frame - prog.cursor)
+        prog.cursor = 16 * frame
+        prog.emit("WINDOW", a=full, imm=1)
+        result, _ = case.window(full, number & 0xFF, frame, 1)
+        assert result == G.RES_UNDECIDED
+    prog.emit("WINDOW", a=drop, imm=1)
+    fresh = 5 + drops
+    for tick in (42, 49, 56):
+        case.photon(drop, 16 * (open1 + 4) + tick)
+    result, tick = case.window(drop, fresh & 0xFF, open1 + 4, 1)
+    assert result == G.RES_BRIGHT
+    prog.emit_jump("BRANCH", "fresh_bright", a=drop, c=0,
+                   d=1 << G.RES_BRIGHT)
+    skipped(prog, 41)
+    prog.emit("HALT")
+    prog.label("fresh_bright")
+    prog.emit("TTL", a=40, b=1)
+    prog.emit("HALT")
+    case.expect.append("ttl 40 1 %d %d" % (tick + 13, tick + 20))
+    case.aborted = 0
+    case.notes.append("%d windows of channel %d dropped by aborts" %
+                      (drops, drop))
+    case.end_state.update({0: G.LANE_HOLD})
+    return open1 + 20
+
+
+# ============================================================================
 # Registration
 # ============================================================================
 
@@ -2400,6 +2584,8 @@ CASES = {
     "arm_drop_swap": build_arm_drop_swap,
     "branch_strobe": build_branch_strobe,
     "tick_load_edge": build_tick_load_edge,
+    "arm_lost_many": build_arm_lost_many,
+    "window_drops": build_window_drops,
 }
 
 

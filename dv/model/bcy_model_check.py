@@ -293,15 +293,17 @@ def check_case(model, checks, case_dir):
     # Every planned result exactly. A decision on a channel with Poisson
     # photons is not planned, so the model's own is taken there, once per
     # window and with a real result code.
+    # Window numbers repeat modulo 256, so a result is named by its tick
     planned = set((r[0], r[1]) for r in want_results)
-    checks.check(len(planned) == len(want_results),
-                 "%s: every planned result names its own channel and "
-                 "window number %s" % (name, [r[:2] for r in want_results]))
+    named = set((r[0], r[1], r[3]) for r in want_results)
+    checks.check(len(named) == len(want_results),
+                 "%s: every planned result names its own channel, window "
+                 "number and tick %s" % (name, [r[:2] for r in want_results]))
     left = [r for r in results if r not in want_results]
     missing = [r for r in want_results if r not in results]
     unplanned = [r for r in left if r[0] not in free or
                  (r[0], r[1]) in planned]
-    keys = [(r[0], r[1]) for r in results]
+    keys = [(r[0], r[1], r[3]) for r in results]
     checks.check(not missing and not unplanned and
                  len(keys) == len(set(keys)),
                  "%s: results %s, planned %s, free channels %s" %
