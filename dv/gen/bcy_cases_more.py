@@ -2479,24 +2479,27 @@ def build_window_drops(case):
         prog.emit("WINDOW", a=full, imm=length)
     prog.emit("WINDOW", a=drop, imm=1)
     prog.emit("ABORT")
-    run = first + 20
+    abort = first + 20
     numbers = 0
-    case.at_tick(16 * run + 2, write(G.REG_SEQ_START, loop),
-                 write(G.REG_CTRL, G.CTRL_RUN))
+    case.at_tick(16 * (abort - 3) + 2, write(G.REG_SEQ_START, loop))
     for i in range(drops):
-        abort = run + 1
+        # The run is written in an exact tick, so that its ABORT executes
+        # in the frame before the abort's sample point
+        case.timed.append((16 * (abort - 1), [
+            "X %d %04x %08x" % (16 * (abort - 1) + 2, G.REG_CTRL,
+                                G.CTRL_RUN)]))
         for _ in range(2):
             numbers += 1
             case.expect.append("result %d %d %d %d" % (
                 full, numbers & 0xFF, G.RES_ABORTED, 16 * abort))
         numbers += 1
-        run += 4
-        lines = ["P %04x 0000000c 0000000c" % G.REG_STATUS,
-                 write(G.REG_CTRL, G.CTRL_ABORT_CLEAR)]
-        if i < drops - 1:
-            lines.append(write(G.REG_CTRL, G.CTRL_RUN))
-        case.at_tick(16 * run + 2, *lines)
-    pop_results_every(case, first + 22, run, 24)
+        case.at_tick(16 * (abort + 2) + 8,
+                     "P %04x 0000000c 0000000c" % G.REG_STATUS,
+                     write(G.REG_CTRL, G.CTRL_ABORT_CLEAR))
+        if i % 3 == 2:
+            case.at_tick(16 * (abort + 3) + 2, "Q")
+        abort += 5
+    run = abort
 
     # Final run: lane 0 rests in both zones. Channel 6 is full again, its
     # third window waits at the head of the buffer, and window 133 of
