@@ -2471,9 +2471,9 @@ def build_window_drops(case):
 
     # Each later run fills channel 6, leaves its third window at the head
     # of the window buffer and a window of channel 5 behind it, and
-    # aborts, which drops both. Windows 5 to 132 of channel 5 never leave
+    # aborts, which drops both. Windows 5 to 256 of channel 5 never leave
     # the buffer.
-    drops = 128
+    drops = 252
     loop = len(prog.code)
     for length in (20, 20, 1):
         prog.emit("WINDOW", a=full, imm=length)
@@ -2481,7 +2481,8 @@ def build_window_drops(case):
     prog.emit("ABORT")
     abort = first + 20
     numbers = 0
-    case.at_tick(16 * (abort - 3) + 2, write(G.REG_SEQ_START, loop))
+    case.at_tick(16 * (first + 2) + 2, write(G.REG_SEQ_START, loop))
+    case.at_tick(16 * (abort - 3) + 2, "Q")
     for i in range(drops):
         # The run is written in an exact tick, so that its ABORT executes
         # in the frame before the abort's sample point
@@ -2496,16 +2497,15 @@ def build_window_drops(case):
         case.at_tick(16 * (abort + 2) + 8,
                      "P %04x 0000000c 0000000c" % G.REG_STATUS,
                      write(G.REG_CTRL, G.CTRL_ABORT_CLEAR))
-        if i % 3 == 2:
-            case.at_tick(16 * (abort + 3) + 2, "Q")
-        abort += 5
+        case.at_tick(16 * (abort + 4) + 2, "Q")
+        abort += 7
     run = abort
 
     # Final run: lane 0 rests in both zones. Channel 6 is full again, its
-    # third window waits at the head of the buffer, and window 133 of
+    # third window waits at the head of the buffer, and window 257 of
     # channel 5 waits behind it while a branch names it. Its entry holds
-    # window 1 with a TIMEOUT. The branch must wait for window 133's own
-    # BRIGHT and take the jump.
+    # window 1, whose number is the same modulo 256, with a TIMEOUT. The
+    # branch must wait for window 257's own BRIGHT and take the jump.
     final = len(prog.code)
     case.at_tick(16 * run + 40, write(G.REG_SEQ_START, final),
                  write(G.REG_CTRL, G.CTRL_RUN))
