@@ -2262,8 +2262,8 @@ def build_branch_strobe(case):
 # Tick load in the ticks before a sample point
 # ============================================================================
 
-# A tick load takes effect six cycles after its write
-LOAD_TICKS = 6
+# A tick load takes effect seven cycles after its write is performed
+LOAD_TICKS = 7
 
 
 def build_tick_load_edge(case):

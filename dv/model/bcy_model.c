@@ -1215,7 +1215,7 @@ static void abort_clear(void);
  * model's tick by the change of offset.
  */
 
-#define LOAD_TICKS     6    /* write performed to its load cycle         */
+#define LOAD_TICKS     7    /* write performed to its load cycle         */
 
 static void ttl_advance(int64_t limit);
 
@@ -1442,8 +1442,8 @@ static void seq_run(int64_t tick)
   M->pc = M->seq_start;
   M->exec_t = tick + 1;
   M->exec_slack = 0;
-  M->cursor_lo = tick + ISSUE_LATENCY;
-  M->cursor_hi = tick + ISSUE_LATENCY;
+  M->cursor_lo = tick + 1 + ISSUE_LATENCY;
+  M->cursor_hi = tick + 1 + ISSUE_LATENCY;
   memset(M->loops, 0, sizeof M->loops);
 
   /* Window numbers run on from reset. Only the count of windows issued in

@@ -807,20 +807,20 @@ module tb;
     endcase
   endfunction
 
-  // Cycles from the start of a write to its handshake
-  localparam longint WRITE_AT_LEAD = 0;
+  // Cycles from the start of a write to the tick in which it is performed
+  localparam longint WRITE_AT_LEAD = 1;
 
-  // Tick of the cycle in which the last write's later handshake completed
-  function automatic longint write_accept_tick();
-    longint unsigned last;
-    last = u_axil.aw_cycle > u_axil.w_cycle ? u_axil.aw_cycle : u_axil.w_cycle;
-    return longint'(last) - (longint'(cycles) - longint'(tick));
+  // A write is performed in the tick before its response is first offered.
+  // The master takes the response as soon as it is offered to a write
+  // without random delays.
+  function automatic longint write_performed_tick();
+    return longint'(u_axil.b_cycle) - (longint'(cycles) - longint'(tick)) - 1;
   endfunction
 
   // A write performed in exactly one tick, for rules that count cycles
   // from the write. Address and data are offered together without random
-  // delays, and a slave that does not take them at once fails the case,
-  // because the model's timing would no longer hold.
+  // delays, and a write that the slave performs in another tick fails the
+  // case, because the model's timing would no longer hold.
   task automatic write_at(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
                           input longint at, input int line, input int unsigned epoch);
     logic [1:0] resp;
@@ -835,9 +835,9 @@ module tb;
       return;
     end
     check(resp == RESP_OKAY, $sformatf("write 0x%04h: response %0d", addr, resp));
-    check(write_accept_tick() == at, $sformatf(
+    check(write_performed_tick() == at, $sformatf(
           "script line %0d: write 0x%04h performed in tick %0d, due in tick %0d", line, addr,
-          write_accept_tick(), at));
+          write_performed_tick(), at));
   endtask
 
   task automatic run_script(input int unsigned epoch);
