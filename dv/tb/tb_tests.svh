@@ -394,12 +394,18 @@ task automatic tick_load_regs(input longint unsigned value);
   reg_expect(REG_TICK_LOAD_HI, 32'hffff_ffff, value[63:32], "TICK_LOAD_HI read back");
 endtask
 
+// A load written in tick X takes effect in tick X + 7, and TICK_LO reads
+// accepted from tick X + 6 on show it
+localparam longint TICK_LOAD_CYCLE = 7;
+localparam longint TICK_LOAD_READ = 6;
+
 // Write CTRL early in a block of 32 ticks, so the load lands inside that
-// block and bits 4:0 of the block tick stay those of the testbench's tick
+// block and bits 4:0 of the block tick stay those of the testbench's tick.
+// Return once a TICK_LO read shows the load.
 task automatic ctrl_tick_load(input logic [31:0] ctrl, input longint unsigned value,
                               input bit loads);
   longint unsigned       first;
-  longint unsigned       last;
+  longint unsigned       performed;
   logic            [1:0] resp;
   bit                    done;
   while (tick[4:0] != 5'd2) begin
@@ -407,12 +413,16 @@ task automatic ctrl_tick_load(input logic [31:0] ctrl, input longint unsigned va
   end
   first = longint'(tick) + 1;
   u_axil.write(REG_CTRL, ctrl, resp, done, 1'b1);
-  last = longint'(tick);
+  performed = write_performed_tick();
   check(done && resp == RESP_OKAY, $sformatf("CTRL write %s answered %0d", hex32(ctrl), resp));
-  check((first >> 5) == ((last + 1) >> 5), $sformatf(
-        "CTRL write from tick %0d to %0d crosses a 32-tick block", first, last));
+  check((first >> 5) == ((performed + TICK_LOAD_CYCLE) >> 5), $sformatf(
+        "CTRL write from tick %0d loads in tick %0d, in another 32-tick block", first,
+        performed + TICK_LOAD_CYCLE));
   if (loads) begin
     tick_offset = (value & ~longint'(31)) - (first & ~longint'(31));
+  end
+  while (longint'(tick) < performed + TICK_LOAD_READ) begin
+    @(posedge clk);
   end
 endtask
 
