@@ -172,6 +172,9 @@ A case can ask for a testbench feature with an optional key of its
        or later, and must come
    * - ``run_by``
      - The set-up must write ``CTRL.RUN`` by this tick, or the test fails
+   * - ``branch_lanes``
+     - Lane mask whose starts after each decision are measured by the
+       decision's phase, as the ``BRANCH`` and ``LANE_START`` latency
 
 3 Tests
 =======
@@ -560,6 +563,52 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        counted from ``CLAMP_STICKY``, ``CLAMP_COUNT``
      - 10.1
      - Passes
+   * - ``branch_strobe``
+     - 32 windows whose decisions fall in every phase of a frame, each
+       followed by a ``BRANCH`` and a ``LANE_START`` of the lane it
+       selects (lane 0 on BRIGHT through the jump, lane 1 on DARK), which
+       already holds its grant and restarts its hold
+     - Each start in the model's range of frames, every decision starting
+       a lane, all 16 phases seen. Decision to first strobe printed by
+       phase and by lane (67 to 84 cycles measured)
+     - 6.1, 6.3, 8.1, 12
+     - Passes
+   * - ``tick_load_edge``
+     - Twelve ``CTRL.TICK_LOAD`` writes performed in exact ticks, whose
+       load cycles fall in each of the six ticks up to a sample point,
+       moving the count 16 frames back and forward. A staged and granted
+       start, a waiting window and TTL events due one tick before the load
+       cycle to two after it are stamped in the count that makes them due.
+       The first load also has a full TTL queue and two TTL events in the
+       sequencer's buffer
+     - Each start at the first sample point at or after its stamp in the
+       new count, each window opening there, each TTL edge on its tick in
+       the new count and the one due before the load cycle in the old,
+       the buffered event on time against the new count and the one behind
+       it late, with ``LATE_CMD`` and ``LATE_TTL`` stamped in frames of
+       the new count
+     - 3.1, 6.1, 8.1, 8.4, 8.6, 13
+     - Passes with the tick load fix
+   * - ``arm_lost_many``
+     - An arm on window 1 of a channel waits in its lane's queue behind a
+       hold of 1,049 frames while windows 2 to 513 are issued and
+       decided. Window 513 shares window 1's number and entry and decides
+       BRIGHT
+     - ``RESULT_LOST`` with the channel in the frame the lane takes the
+       arm, no candidate started, the lane's next start on its stamp, all
+       513 results popped with the script's ``Q``
+     - 6.2, 8.3, 8.5
+     - Passes with the window fix
+   * - ``window_drops``
+     - 252 runs, each filling a channel, leaving a window of a second
+       channel behind that channel's third window in the window buffer and
+       aborting, then a branch on the second channel's window 257 while it
+       waits in the buffer and its entry holds window 1
+     - The branch waits for window 257's own BRIGHT and jumps, 512
+       ``ABORTED`` results, no other fault than the four
+       ``READOUT_TIMEOUT`` of windows 1 to 4
+     - 6.2, 8.5, 11
+     - Passes with the window fix
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
        commit, ``ACQUIRE_TIMEOUT``
@@ -638,7 +687,9 @@ The checks of a case run are listed below.
    * - TTL edges per channel equal the model's, each in its tick window, and
        the final levels match
      - 8.6
-   * - Lane starts equal the model's start frames
+   * - Lane starts equal the model's start frames, or fall in the model's
+       range of frames where the specification gives the start only to a
+       range
      - 3.4, 8.1
    * - Each lane sits on its planned endpoint in its endpoint frame, taken
        from the generator's plan
@@ -667,6 +718,10 @@ The checks of a case run are listed below.
      - 9.1
    * - Decision to TTL edge at most 16 cycles, decision to the first strobe
        of the branch-selected primitive at most 64 cycles, where asked
+     - 12
+   * - With ``branch_lanes``, every decision followed by a start of a lane
+       in the mask and decisions in all 16 phases of a frame, with the
+       decision to first strobe printed by phase
      - 12
 
 5 Cover points
