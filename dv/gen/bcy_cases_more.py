@@ -2205,8 +2205,8 @@ def build_branch_strobe(case):
         case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
     case.emit_issued()
 
-    # Channel g gates on lane 2 with gate delay g, so its first interval
-    # ends at phase 9 + g of a frame. One photon in that interval decides
+    # Channel c gates on lane 2 with gate delay c, so its first interval
+    # ends at phase 9 + c of a frame. One photon in that interval decides
     # BRIGHT and none decides DARK.
     for ch in range(16):
         case.zones[ch] = G.zone(2, x(124), x(126), 1 << 40, w1=400, w0=350,
@@ -2276,10 +2276,12 @@ def build_tick_load_edge(case):
     ch = 20
     case.zones[ch] = G.parked_zone(case, 0, 30, w0=0)
 
-    # Each load jumps the count back or forward by 16 frames, with its
-    # load cycle k ticks before a sample point S. The start of lane 0, a
-    # window and four TTL events are queued before it, stamped at S and
-    # around the load cycle in the count that the new count makes due.
+    # Each load moves the count 16 frames back or forward, with its load
+    # cycle k ticks before a sample point S. Lane 0's start and a window
+    # are queued before it with the stamp that S shows in the old count
+    # (back) or in the new one (forward), so the old count would start a
+    # move back at S and a move forward a frame late. Four TTL events are
+    # due from one tick before the load cycle to two after it.
     jump = 256
     offset = 0
     frame = g + 20
@@ -2291,14 +2293,11 @@ def build_tick_load_edge(case):
         load = sample - k
         new = offset - jump if back else offset + jump
 
-        def count(tick, base):
-            return tick + base
-
         part = len(prog.code)
         case.at_tick(16 * (frame - 14) + 2, write(G.REG_SEQ_START, part),
                      write(G.REG_CTRL, G.CTRL_RUN))
-        prog.wait_time(count(16 * (frame - 12), offset))
-        stamp = count(sample, offset if back else new)
+        prog.wait_time(16 * (frame - 12) + offset)
+        stamp = sample + (offset if back else new)
         events = [(stamp, "LANE_START", dict(a=0, b=r0)),
                   (stamp, "WINDOW", dict(a=ch, imm=1))]
         go = frame + jump // 16 if back else frame
@@ -2314,10 +2313,10 @@ def build_tick_load_edge(case):
         for j in (-1, 0, 1, 2):
             ttl = 8 + 4 * run + j + 1
             if back:
-                due = count(load + j, offset)
+                due = load + j + offset
                 edge = load + j if j < 0 else load + j + jump
             else:
-                due = count(load + j, new)
+                due = load + j + new
                 edge = max(load + j, load)
             events.append((due, "TTL", dict(a=ttl, b=1)))
             case.expect.append("ttl %d 1 %d %d" % (ttl, edge, edge))
@@ -2327,7 +2326,7 @@ def build_tick_load_edge(case):
         # they leave, so the first is on time and the second, which waits
         # behind it for an idle channel, is late.
         if run == 0:
-            first = count(load + 20, offset)
+            first = load + 20 + offset
             for i, level in enumerate((1, 0, 1, 0, 1)):
                 events.append((first + 10 * i, "TTL", dict(a=60, b=level)))
                 case.expect.append("ttl 60 %d %d %d" % (
@@ -2347,7 +2346,7 @@ def build_tick_load_edge(case):
             prog.emit(op, **fields)
         prog.emit("HALT")
 
-        value = count(load, new)
+        value = load + new
         case.at_tick(16 * (frame - 6) + 2,
                      write(REG_TICK_LOAD_LO, value & 0xFFFFFFFF),
                      write(REG_TICK_LOAD_HI, (value >> 32) & 0xFFFFFFFF))
