@@ -2194,6 +2194,9 @@ def build_arm_drop_swap(case):
 # Decision to strobe through BRANCH and LANE_START
 # ============================================================================
 
+BRANCH_TAKEN_TICKS = 3
+
+
 def build_branch_strobe(case):
     g = case.f0 + 10
     prog = case.prog
@@ -2243,10 +2246,11 @@ def build_branch_strobe(case):
         prog.label(after)
 
         # The earliest start follows a decision at the end of the
-        # interval, seen one tick later, a branch of one cycle, a leave in
-        # the next and the staging time
+        # interval, seen one tick later, the branch, a leave in the next
+        # cycle and the staging time. A taken branch costs three cycles.
         lane = 0 if want == G.RES_BRIGHT else 1
-        start = -(-(end + 3 + STAGE_K["LANE_START"]) // 16)
+        branch = BRANCH_TAKEN_TICKS if lane == 0 else 1
+        start = -(-(end + 2 + branch + STAGE_K["LANE_START"]) // 16)
         desc = r0 if lane == 0 else r1
         case.starts.append(dict(lane=lane, desc=desc, frame=start,
                                 steps=G.steps_of(case, desc),

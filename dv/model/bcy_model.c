@@ -50,7 +50,7 @@
 #define ARM_TICKS      2    /* decision to armed lane selection          */
 #define RESULT_ENTRIES 4    /* result entries per channel                */
 #define FAULT_TICKS    4    /* lane fault raised to queued               */
-#define BRANCH_TICKS   3    /* taken branch or jump, at most             */
+#define BRANCH_TICKS   3    /* taken branch or jump                      */
 #define WAIT_SLACK     2    /* frames around a request's first wait      */
 #define DMA_TICKS      3    /* DMA word, bound for fault windows         */
 #define SCRIPT_TICKS   12   /* register operation, same bound            */
@@ -1844,9 +1844,7 @@ static void seq_advance(int64_t limit)
         return;
     }
     M->pc = next;
-    /* a taken branch costs one to BRANCH_TICKS cycles */
-    M->exec_t += 1;
-    M->exec_slack += cost - 1;
+    M->exec_t += cost;
   }
 }
 
