@@ -588,7 +588,7 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        it late, with ``LATE_CMD`` and ``LATE_TTL`` stamped in frames of
        the new count
      - 3.1, 6.1, 8.1, 8.4, 8.6, 13
-     - Passes with the tick load fix
+     - Passes
    * - ``arm_lost_many``
      - An arm on window 1 of a channel waits in its lane's queue behind a
        hold of 1,049 frames while windows 2 to 513 are issued and
@@ -598,7 +598,7 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        arm, no candidate started, the lane's next start on its stamp, all
        513 results popped with the script's ``Q``
      - 6.2, 8.3, 8.5
-     - Passes with the window fix
+     - Passes
    * - ``window_drops``
      - 252 runs, each filling a channel, leaving a window of a second
        channel behind that channel's third window in the window buffer and
@@ -608,7 +608,7 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        ``ABORTED`` results, no other fault than the four
        ``READOUT_TIMEOUT`` of windows 1 to 4
      - 6.2, 8.5, 11
-     - Passes with the window fix
+     - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
        commit, ``ACQUIRE_TIMEOUT``
