@@ -20,6 +20,9 @@ rtl/bcy_seq_fault.sv
 rtl/bcy_seq_window.sv
 rtl/bcy_seq.sv
 rtl/bcy_junction_fetch.sv
+rtl/bcy_junction_queue.sv
+rtl/bcy_junction_stamp.sv
+rtl/bcy_junction_arm.sv
 rtl/bcy_junction_lane.sv
 rtl/bcy_junction_arbiter.sv
 rtl/bcy_junction_owner.sv

@@ -74,10 +74,8 @@ module bcy_junction_lane
     input  logic   i_fault_take
 );
 
-  localparam int unsigned QUEUE_DEPTH = 2;
   localparam int unsigned OCC_W = 2;
   localparam int unsigned N_CANDS = 2;
-  localparam int unsigned HALF_W = 32;
   localparam lane_t SELF = LANE_W'(LANE);
   localparam logic [1:0] WORD_GRID = 2'd0;
   localparam logic [1:0] WORD_ROWS = 2'd2;
@@ -108,43 +106,24 @@ module bcy_junction_lane
   // Command queue
   // ==========================================================================
 
-  lane_cmd_t [QUEUE_DEPTH-1:0] queue_r;
-  lane_cmd_t [QUEUE_DEPTH-1:0] queue_next;
-  lane_cmd_t                   push_cmd;
-  logic      [      OCC_W-1:0] count_r;
-  logic                        pop;
+  lane_op_e  queue_op;
+  lane_cmd_t queue_head_next;
+  logic      queue_empty;
+  logic      pop;
 
-  assign o_full = (count_r == OCC_W'(QUEUE_DEPTH));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort_clear) begin
-      count_r <= '0;
-    end else begin
-      count_r <= count_r + OCC_W'(i_push) - OCC_W'(pop);
-    end
-  end
-
-  // Queued arms follow the marks, also in the cycle they arrive or move
-  always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      queue_next[i] = follow_arm(queue_r[i], i_mark);
-    end
-    push_cmd = follow_arm(i_cmd, i_mark);
-  end
-
-  always_ff @(posedge i_clk) begin
-    queue_r <= queue_next;
-    if (pop) begin
-      queue_r[0] <= queue_next[1];
-    end
-    if (i_push) begin
-      if (count_r == OCC_W'(pop)) begin
-        queue_r[0] <= push_cmd;
-      end else begin
-        queue_r[1] <= push_cmd;
-      end
-    end
-  end
+  bcy_junction_queue u_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort_clear(i_abort_clear),
+      .i_mark       (i_mark),
+      .i_push       (i_push),
+      .i_cmd        (i_cmd),
+      .i_pop        (pop),
+      .o_full       (o_full),
+      .o_empty      (queue_empty),
+      .o_head_op    (queue_op),
+      .o_head_next  (queue_head_next)
+  );
 
   // ==========================================================================
   // State
@@ -162,6 +141,7 @@ module bcy_junction_lane
   logic                                             dec_cand_r;
   logic                                             go_base_r;
   logic                                             rel_base_r;
+  logic                                             late_base_r;
   logic       [  OCC_W-1:0]                         traj_out_r;
   logic       [  OCC_W-1:0]                         loc_out_r;
 
@@ -202,117 +182,49 @@ module bcy_junction_lane
   assign staged = (traj_out_r == '0) && (loc_out_r == '0);
 
   // ==========================================================================
-  // Timestamp compare against the coming sample point
+  // Start and late compares
   // ==========================================================================
 
-  // i_sample_tick leads the tick by two more than the distance to the sample
-  // point, so ts_ok_r in PH_PREP holds the compare with the sample point's own
-  // tick, a loaded one included
+  logic ts_due;
+  logic late;
 
-  logic             ts_hi_lt_r;
-  logic             ts_hi_eq_r;
-  logic             ts_lo_le_r;
-  logic             ts_ok_r;
-  logic [OCC_W-1:0] ts_age_r;
-  logic             ts_due;
-
-  always_ff @(posedge i_clk) begin
-    ts_hi_lt_r <= cmd_r.time_stamp[63:HALF_W] < i_sample_tick[63:HALF_W];
-    ts_hi_eq_r <= cmd_r.time_stamp[63:HALF_W] == i_sample_tick[63:HALF_W];
-    ts_lo_le_r <= cmd_r.time_stamp[HALF_W-1:0] <= i_sample_tick[HALF_W-1:0];
-    ts_ok_r    <= ts_hi_lt_r || (ts_hi_eq_r && ts_lo_le_r);
-  end
-
-  // The compare takes two cycles after the command is loaded
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || pop) begin
-      ts_age_r <= '0;
-    end else if (ts_age_r != '1) begin
-      ts_age_r <= ts_age_r + OCC_W'(1);
-    end
-  end
-
-  assign ts_due = ts_ok_r && ts_age_r[1];
-
-  // ==========================================================================
-  // Late start compare
-  // ==========================================================================
-
-  // A start is late when its timestamp was already due one frame before the
-  // coming sample point. The compare runs on the same lead tick as the start
-  // compare and is taken with it in PH_PREP. The stamp plus one frame is formed in two halves, and
-  // the carry out of the top half keeps a stamp in the last frame before
-  // 2^64 from wrapping.
-  logic [  HALF_W:0] late_lo_r;
-  logic [  HALF_W:0] late_hi_r;
-  logic [HALF_W-1:0] late_lo_pass_r;
-  logic              late_hi_lt_r;
-  logic              late_hi_eq_r;
-  logic              late_lo_le_r;
-  logic              late_r;
-  logic              late_base_r;
-
-  always_ff @(posedge i_clk) begin
-    late_lo_r      <= {1'b0, cmd_r.time_stamp[HALF_W-1:0]} + (HALF_W + 1)'(FRAME_CYCLES);
-    late_hi_r      <= {1'b0, cmd_r.time_stamp[63:HALF_W]} + (HALF_W + 1)'(late_lo_r[HALF_W]);
-    late_lo_pass_r <= late_lo_r[HALF_W-1:0];
-    late_hi_lt_r   <= late_hi_r < {1'b0, i_sample_tick[63:HALF_W]};
-    late_hi_eq_r   <= late_hi_r == {1'b0, i_sample_tick[63:HALF_W]};
-    late_lo_le_r   <= late_lo_pass_r <= i_sample_tick[HALF_W-1:0];
-    late_r         <= late_hi_lt_r || (late_hi_eq_r && late_lo_le_r);
-  end
+  bcy_junction_stamp u_stamp (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (pop),
+      .i_time_stamp (cmd_r.time_stamp),
+      .i_sample_tick(i_sample_tick),
+      .o_due        (ts_due),
+      .o_late       (late)
+  );
 
   // ==========================================================================
   // Arm decision
   // ==========================================================================
 
-  win_ref_t arm_ref;
-  result_t  level_r;
-  logic     readable;
-  logic     bcast_hit;
-  logic     level_hit;
-  logic     entry_lost;
-  logic     known;
-  result_e  known_result;
-  logic     watch;
-  logic     decide;
-  logic     no_decision;
-  logic     lost;
+  logic    watch;
+  logic    decide;
+  logic    no_decision;
+  logic    lost;
+  result_e known_result;
 
-  always_ff @(posedge i_clk) begin
-    level_r <= i_results[cmd_r.arm.channel][cmd_r.arm.window[RESULT_SLOT_W-1:0]];
-  end
+  assign watch = (state_r == CMD_STAGE) && armed && !dec_valid_r;
 
-  // The entry is read only once the named window has been seen to leave the
-  // window buffer, and then only for equality
-  assign arm_ref      = cmd_r.arm;
-  assign readable     = arm_ref.seen && !arm_ref.lost;
-  assign level_hit    = (level_r.window == arm_ref.window);
-  assign entry_lost   = arm_ref.lost || (arm_ref.seen && !level_hit);
-  assign bcast_hit    = readable && i_bcast_valid[arm_ref.channel]
-                     && (i_bcast[arm_ref.channel].window == arm_ref.window);
-  assign known        = bcast_hit || (readable && level_hit);
-  assign known_result = bcast_hit ? i_bcast[arm_ref.channel].result : level_r.result;
-  assign watch        = (state_r == CMD_STAGE) && armed && !dec_valid_r;
-
-  always_comb begin
-    decide      = 1'b0;
-    no_decision = 1'b0;
-    lost        = 1'b0;
-    if (watch) begin
-      if (known) begin
-        case (known_result)
-          RES_NONE, RES_PENDING: ;
-          RES_BRIGHT, RES_DARK: decide = 1'b1;
-          default: no_decision = 1'b1;
-        endcase
-      end else begin
-        lost = entry_lost;
-      end
-    end else if ((state_r == CMD_CHECK) && armed) begin
-      lost = entry_lost;
-    end
-  end
+  bcy_junction_arm u_arm (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ref        (cmd_r.arm),
+      .i_watch      (watch),
+      .i_check      ((state_r == CMD_CHECK) && armed),
+      .i_held       (((state_r == CMD_CHECK) || (state_r == CMD_STAGE)) && armed),
+      .i_results    (i_results),
+      .i_bcast_valid(i_bcast_valid),
+      .i_bcast      (i_bcast),
+      .o_decide     (decide),
+      .o_no_decision(no_decision),
+      .o_lost       (lost),
+      .o_result     (known_result)
+  );
 
   // ==========================================================================
   // Pop and legality checks
@@ -325,9 +237,9 @@ module bcy_junction_lane
   junc_mask_t appr_junc1;
   junc_mask_t req_junc;
 
-  assign pop = (state_r == CMD_EMPTY) && (count_r != '0) && !i_abort && !i_abort_clear
+  assign pop = (state_r == CMD_EMPTY) && !queue_empty && !i_abort && !i_abort_clear
             && !fault_valid_r;
-  assign refuse_pop = i_reserved || (queue_r[0].op > LCMD_MERGE);
+  assign refuse_pop = i_reserved || (queue_op > LCMD_MERGE);
 
   function automatic logic move_legal(prim_kind_e kind, junc_mask_t junc, junc_mask_t own,
                                       logic last_pass);
@@ -392,7 +304,7 @@ module bcy_junction_lane
     end else if (prep) begin
       go_base_r   <= go_base_nxt;
       rel_base_r  <= rel_base_nxt;
-      late_base_r <= late_r;
+      late_base_r <= late;
     end
   end
 
@@ -434,7 +346,7 @@ module bcy_junction_lane
             dec_valid_r   <= 1'b0;
             if (refuse_pop) begin
               state_r <= CMD_EMPTY;
-            end else if (queue_r[0].op == LCMD_RELEASE) begin
+            end else if (queue_op == LCMD_RELEASE) begin
               state_r <= CMD_RELEASE;
             end else begin
               state_r <= CMD_FETCH;
@@ -495,7 +407,7 @@ module bcy_junction_lane
       cmd_r  <= '0;
       bank_r <= 1'b0;
     end else if (pop) begin
-      cmd_r  <= queue_next[0];
+      cmd_r  <= queue_head_next;
       bank_r <= i_bank;
     end else begin
       cmd_r <= follow_arm(cmd_r, i_mark);
@@ -701,7 +613,7 @@ module bcy_junction_lane
     end
   end
 
-  assign quiet = (state_r == CMD_EMPTY) && (count_r == '0) && (play_r == PLAY_IDLE)
+  assign quiet = (state_r == CMD_EMPTY) && queue_empty && (play_r == PLAY_IDLE)
               && !i_reserved && !i_abort;
   assign o_free_idle = quiet && idle_r;
   assign o_free_hold = quiet && !idle_r;
@@ -773,24 +685,6 @@ module bcy_junction_lane
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  property p_push_has_room;
-    @(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full;
-  endproperty
-  a_push_has_room :
-  assert property (p_push_has_room);
-
-  property p_queue_occupancy;
-    @(posedge i_clk) disable iff (!i_rst_n) count_r <= OCC_W'(QUEUE_DEPTH);
-  endproperty
-  a_queue_occupancy :
-  assert property (p_queue_occupancy);
-
-  property p_pop_nonempty;
-    @(posedge i_clk) disable iff (!i_rst_n) pop |-> (count_r != '0);
-  endproperty
-  a_pop_nonempty :
-  assert property (p_pop_nonempty);
-
   property p_go_at_sample;
     @(posedge i_clk) disable iff (!i_rst_n) go |-> sample;
   endproperty
@@ -869,14 +763,6 @@ module bcy_junction_lane
   endproperty
   a_lost_arm_leaves :
   assert property (p_lost_arm_leaves);
-
-  // Once seen, the entry holds the named window until a later one takes it
-  property p_seen_entry_held;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      ((state_r == CMD_CHECK) || (state_r == CMD_STAGE)) && armed && readable |-> level_hit;
-  endproperty
-  a_seen_entry_held :
-  assert property (p_seen_entry_held);
 
   // The entry is looked up a cycle late, so the check needs a settled window
   property p_check_entry_current;
