@@ -48,7 +48,6 @@ module bcy_dacout
   localparam int unsigned SLOTS = ELECS / PIPES;
   localparam int unsigned BEAT_COUNT_W = PAIR_W + 1;
   localparam int unsigned STREAM_W = $clog2(STREAMS);
-  localparam int unsigned FAULT_INDEX_W = 8;
 
   // First output cycle of a frame in which every code of a beat is readable
   function automatic logic [PHASE_W-1:0] beat_ready_cycle(int unsigned stream, int unsigned beat);

@@ -15,8 +15,6 @@ module bcy_lane_fault
     input  logic                 i_fault_ready
 );
 
-  localparam int unsigned FAULT_INDEX_W = 8;
-
   // A lane posts at most once per primitive, two frames apart, so three
   // waiting faults per lane cover the slowest round-robin service
   localparam int unsigned WAIT_W = 2;

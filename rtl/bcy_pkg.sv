@@ -198,16 +198,16 @@ package bcy_pkg;
     knot_t              segments;
   } grid_t;
 
-  // Primitive descriptor, four words (1,024 bits); word 0 is the low end
+  // Primitive descriptor of four words (1,024 bits), word 0 at the low end
   typedef struct packed {
-    // word 3
+    // Word 3
     logic [175:0]             w3_reserved;
     elec_t                    part_hi;
     elec_t                    part_lo;
     pos_t                     part_end;
-    // word 2
+    // Word 2
     logic [N_PIPES-1:0][15:0] row_base;
-    // word 1
+    // Word 1
     logic [31:0]              w1_reserved;
     logic [5:0]               w1_pad;
     logic [SEG_W-1:0]         seg_count;
@@ -216,7 +216,7 @@ package bcy_pkg;
     pos_t                     endpoint;
     pos_t                     start;
     pos_t                     length;
-    // word 0
+    // Word 0
     pos_t                     pitch;
     pos_t                     origin;
     logic [31:0]              w0_reserved;
@@ -489,17 +489,18 @@ package bcy_pkg;
     FLT_LATE_START      = 5'd18
   } fault_e;
 
+  localparam int unsigned FAULT_INDEX_W = 8;
   localparam int unsigned FRAME_TAG_W = 16;
 
   typedef struct packed {
-    fault_e     code;
-    logic [7:0] index;
+    fault_e                   code;
+    logic [FAULT_INDEX_W-1:0] index;
   } fault_t;
 
   typedef struct packed {
-    fault_e                 code;
-    logic [7:0]             index;
-    logic [FRAME_TAG_W-1:0] frame;
+    fault_e                   code;
+    logic [FAULT_INDEX_W-1:0] index;
+    logic [FRAME_TAG_W-1:0]   frame;
   } fault_rec_t;
 
   localparam int unsigned N_FAULT_SRC = 9;
@@ -530,39 +531,39 @@ package bcy_pkg;
   // ==========================================================================
 
   localparam int unsigned REG_ADDR_W = 16;
-  localparam logic [15:0] REG_ID = 16'h0000;
-  localparam logic [15:0] REG_CTRL = 16'h0004;
-  localparam logic [15:0] REG_STATUS = 16'h0008;
-  localparam logic [15:0] REG_IRQ_STATUS = 16'h000c;
-  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0010;
-  localparam logic [15:0] REG_SEQ_START = 16'h0014;
-  localparam logic [15:0] REG_SEQ_PC = 16'h0018;
-  localparam logic [15:0] REG_TICK_LO = 16'h001c;
-  localparam logic [15:0] REG_TICK_HI = 16'h0020;
-  localparam logic [15:0] REG_TICK_LOAD_LO = 16'h0024;
-  localparam logic [15:0] REG_TICK_LOAD_HI = 16'h0028;
-  localparam logic [15:0] REG_DMA_ADDR_LO = 16'h0030;
-  localparam logic [15:0] REG_DMA_ADDR_HI = 16'h0034;
-  localparam logic [15:0] REG_DMA_LENGTH = 16'h0038;
-  localparam logic [15:0] REG_DMA_DEST = 16'h003c;
-  localparam logic [15:0] REG_DMA_PUSH = 16'h0040;
-  localparam logic [15:0] REG_DMA_STATUS = 16'h0044;
-  localparam logic [15:0] REG_FAULT_POP = 16'h0050;
-  localparam logic [15:0] REG_FAULT_INFO = 16'h0054;
-  localparam logic [15:0] REG_RESULT_POP = 16'h0058;
-  localparam logic [15:0] REG_RESULT_INFO = 16'h005c;
-  localparam logic [15:0] REG_ABORT_ENABLE = 16'h0060;
-  localparam logic [15:0] REG_CLAMP_COUNT = 16'h0064;
-  localparam logic [15:0] REG_LATE_COUNT = 16'h0068;
-  localparam logic [15:0] REG_RESULT_WMARK = 16'h006c;
-  localparam logic [15:0] REG_ACQ_TIMEOUT = 16'h0070;
-  localparam logic [15:0] REG_LATE_START = 16'h0074;
-  localparam logic [15:0] REG_LATE_START_ENABLE = 16'h0078;
-  localparam logic [15:0] REG_LANE_STATE = 16'h0080;
-  localparam logic [15:0] REG_CLAMP_STICKY = 16'h00c0;
-  localparam logic [15:0] REG_ZONE_BASE = 16'h1000;
-  localparam logic [15:0] REG_ZONE_COUNT = 16'h1030;
-  localparam logic [15:0] REG_TTL_BASE = 16'h2000;
+  localparam logic [REG_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [REG_ADDR_W-1:0] REG_CTRL = 16'h0004;
+  localparam logic [REG_ADDR_W-1:0] REG_STATUS = 16'h0008;
+  localparam logic [REG_ADDR_W-1:0] REG_IRQ_STATUS = 16'h000c;
+  localparam logic [REG_ADDR_W-1:0] REG_IRQ_ENABLE = 16'h0010;
+  localparam logic [REG_ADDR_W-1:0] REG_SEQ_START = 16'h0014;
+  localparam logic [REG_ADDR_W-1:0] REG_SEQ_PC = 16'h0018;
+  localparam logic [REG_ADDR_W-1:0] REG_TICK_LO = 16'h001c;
+  localparam logic [REG_ADDR_W-1:0] REG_TICK_HI = 16'h0020;
+  localparam logic [REG_ADDR_W-1:0] REG_TICK_LOAD_LO = 16'h0024;
+  localparam logic [REG_ADDR_W-1:0] REG_TICK_LOAD_HI = 16'h0028;
+  localparam logic [REG_ADDR_W-1:0] REG_DMA_ADDR_LO = 16'h0030;
+  localparam logic [REG_ADDR_W-1:0] REG_DMA_ADDR_HI = 16'h0034;
+  localparam logic [REG_ADDR_W-1:0] REG_DMA_LENGTH = 16'h0038;
+  localparam logic [REG_ADDR_W-1:0] REG_DMA_DEST = 16'h003c;
+  localparam logic [REG_ADDR_W-1:0] REG_DMA_PUSH = 16'h0040;
+  localparam logic [REG_ADDR_W-1:0] REG_DMA_STATUS = 16'h0044;
+  localparam logic [REG_ADDR_W-1:0] REG_FAULT_POP = 16'h0050;
+  localparam logic [REG_ADDR_W-1:0] REG_FAULT_INFO = 16'h0054;
+  localparam logic [REG_ADDR_W-1:0] REG_RESULT_POP = 16'h0058;
+  localparam logic [REG_ADDR_W-1:0] REG_RESULT_INFO = 16'h005c;
+  localparam logic [REG_ADDR_W-1:0] REG_ABORT_ENABLE = 16'h0060;
+  localparam logic [REG_ADDR_W-1:0] REG_CLAMP_COUNT = 16'h0064;
+  localparam logic [REG_ADDR_W-1:0] REG_LATE_COUNT = 16'h0068;
+  localparam logic [REG_ADDR_W-1:0] REG_RESULT_WMARK = 16'h006c;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_TIMEOUT = 16'h0070;
+  localparam logic [REG_ADDR_W-1:0] REG_LATE_START = 16'h0074;
+  localparam logic [REG_ADDR_W-1:0] REG_LATE_START_ENABLE = 16'h0078;
+  localparam logic [REG_ADDR_W-1:0] REG_LANE_STATE = 16'h0080;
+  localparam logic [REG_ADDR_W-1:0] REG_CLAMP_STICKY = 16'h00c0;
+  localparam logic [REG_ADDR_W-1:0] REG_ZONE_BASE = 16'h1000;
+  localparam logic [REG_ADDR_W-1:0] REG_ZONE_COUNT = 16'h1030;
+  localparam logic [REG_ADDR_W-1:0] REG_TTL_BASE = 16'h2000;
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */
