@@ -22,8 +22,6 @@ package bcy_junction_pkg;
   // Types
   // ==========================================================================
 
-  localparam int unsigned ACQ_TIMEOUT_W = 16;
-
   typedef logic [N_JUNC-1:0] junc_mask_t;
 
   // Inclusive electrode span

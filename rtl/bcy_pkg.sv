@@ -142,6 +142,9 @@ package bcy_pkg;
     logic [WORD_W-1:0]     data;
   } tbl_wr_t;
 
+  // One reference bit per table bank
+  localparam int unsigned N_TABLE_BANKS = 2;
+
   // Register stages from the DMA's bus register to the deepest table memory
   // (bus output, unit entry, group copy). The DMA counts writes through them.
   localparam int unsigned TBL_WR_STAGES = 3;
@@ -516,6 +519,18 @@ package bcy_pkg;
     FSRC_READOUT  = 7,
     FSRC_TTL      = 8
   } fault_src_e;
+
+  // ==========================================================================
+  // Status and control fields between units
+  // ==========================================================================
+
+  // Saturating event counts
+  localparam int unsigned EVENT_COUNT_W = 16;
+  // Queue levels and result drops
+  localparam int unsigned QUEUE_COUNT_W = 8;
+  localparam int unsigned ACQ_TIMEOUT_W = 16;
+  // One enable per fault code
+  localparam int unsigned ABORT_ENABLE_W = 2 ** $bits(fault_e);
 
   // ==========================================================================
   // Identification (block code, major and minor version)
