@@ -31,7 +31,21 @@ package bcy_pkg;
   localparam int unsigned N_LOOPS = 4;
   localparam int unsigned N_RESULT_SLOTS = 4;
   localparam int unsigned RESULT_SLOT_W = 2;
+
+  // ==========================================================================
+  // Bus widths
+  // ==========================================================================
+
+  localparam int unsigned REG_DATA_W = 32;
+  localparam int unsigned REG_STRB_W = REG_DATA_W / 8;
+  localparam int unsigned AXI_ADDR_W = 64;
   localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_SIZE_W = 3;
+  localparam int unsigned AXI_BURST_W = 2;
+  localparam int unsigned AXI_CACHE_W = 4;
+  localparam int unsigned AXI_PROT_W = 3;
+  localparam int unsigned AXI_RESP_W = 2;
 
   // ==========================================================================
   // Frame schedule (cycles after the sample point, phase 0)
@@ -80,6 +94,7 @@ package bcy_pkg;
   localparam int unsigned GUARD_BITS = 12;
   localparam int unsigned HVAL_W = 36;
   localparam int unsigned CODE_W = 16;
+  localparam int unsigned DAC_DATA_W = 2 * CODE_W;
   localparam int unsigned RECIP_W = 32;
   localparam int unsigned SHIFT_W = 7;
   localparam int unsigned FIR_W = 18;
