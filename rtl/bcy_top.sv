@@ -12,50 +12,50 @@ module bcy_top
     input  logic                  i_s_awvalid,
     output logic                  o_s_awready,
     input  logic [REG_ADDR_W-1:0] i_s_awaddr,
-    input  logic [           2:0] i_s_awprot,
+    input  logic [AXI_PROT_W-1:0] i_s_awprot,
     input  logic                  i_s_wvalid,
     output logic                  o_s_wready,
-    input  logic [          31:0] i_s_wdata,
-    input  logic [           3:0] i_s_wstrb,
+    input  logic [REG_DATA_W-1:0] i_s_wdata,
+    input  logic [REG_STRB_W-1:0] i_s_wstrb,
     output logic                  o_s_bvalid,
     input  logic                  i_s_bready,
-    output logic [           1:0] o_s_bresp,
+    output logic [AXI_RESP_W-1:0] o_s_bresp,
     input  logic                  i_s_arvalid,
     output logic                  o_s_arready,
     input  logic [REG_ADDR_W-1:0] i_s_araddr,
-    input  logic [           2:0] i_s_arprot,
+    input  logic [AXI_PROT_W-1:0] i_s_arprot,
     output logic                  o_s_rvalid,
     input  logic                  i_s_rready,
-    output logic [          31:0] o_s_rdata,
-    output logic [           1:0] o_s_rresp,
+    output logic [REG_DATA_W-1:0] o_s_rdata,
+    output logic [AXI_RESP_W-1:0] o_s_rresp,
 
     // AXI4 read master into host memory
-    output logic                o_m_arvalid,
-    input  logic                i_m_arready,
-    output logic [        63:0] o_m_araddr,
-    output logic [         7:0] o_m_arlen,
-    output logic [         2:0] o_m_arsize,
-    output logic [         1:0] o_m_arburst,
-    output logic [AXI_ID_W-1:0] o_m_arid,
-    output logic [         3:0] o_m_arcache,
-    output logic [         2:0] o_m_arprot,
-    input  logic                i_m_rvalid,
-    output logic                o_m_rready,
-    input  logic [  WORD_W-1:0] i_m_rdata,
-    input  logic [         1:0] i_m_rresp,
-    input  logic                i_m_rlast,
-    input  logic [AXI_ID_W-1:0] i_m_rid,
+    output logic                   o_m_arvalid,
+    input  logic                   i_m_arready,
+    output logic [ AXI_ADDR_W-1:0] o_m_araddr,
+    output logic [  AXI_LEN_W-1:0] o_m_arlen,
+    output logic [ AXI_SIZE_W-1:0] o_m_arsize,
+    output logic [AXI_BURST_W-1:0] o_m_arburst,
+    output logic [   AXI_ID_W-1:0] o_m_arid,
+    output logic [AXI_CACHE_W-1:0] o_m_arcache,
+    output logic [ AXI_PROT_W-1:0] o_m_arprot,
+    input  logic                   i_m_rvalid,
+    output logic                   o_m_rready,
+    input  logic [     WORD_W-1:0] i_m_rdata,
+    input  logic [ AXI_RESP_W-1:0] i_m_rresp,
+    input  logic                   i_m_rlast,
+    input  logic [   AXI_ID_W-1:0] i_m_rid,
 
     // Detectors and trigger (asynchronous)
     input logic [N_DET-1:0] i_det,
     input logic             i_trigger,
 
     // DAC streams
-    output logic [N_STREAMS-1:0]             o_dac_valid,
-    input  logic [N_STREAMS-1:0]             i_dac_ready,
-    output logic [N_STREAMS-1:0][      31:0] o_dac_data,
-    output logic [N_STREAMS-1:0][BEAT_W-1:0] o_dac_pair,
-    output logic                             o_dac_update,
+    output logic [N_STREAMS-1:0]                 o_dac_valid,
+    input  logic [N_STREAMS-1:0]                 i_dac_ready,
+    output logic [N_STREAMS-1:0][DAC_DATA_W-1:0] o_dac_data,
+    output logic [N_STREAMS-1:0][    BEAT_W-1:0] o_dac_pair,
+    output logic                                 o_dac_update,
 
     // TTL outputs and interrupt
     output logic [N_TTL-1:0] o_ttl,
@@ -66,114 +66,114 @@ module bcy_top
   // Interconnect
   // ==========================================================================
 
-  frame_time_t                                       frame_time;
-  tick_t                                             tick_ahead;
-  tbl_wr_t                                           tbl_wr;
-  logic                                              bank;
-  logic                                              stage_bank;
-  logic        [            1:0]                     bank_ref;
-  logic                                              cal_valid;
+  frame_time_t                                          frame_time;
+  tick_t                                                tick_ahead;
+  tbl_wr_t                                              tbl_wr;
+  logic                                                 bank;
+  logic                                                 stage_bank;
+  logic        [ N_TABLE_BANKS-1:0]                     bank_ref;
+  logic                                                 cal_valid;
 
-  // sequencer control
-  logic                                              seq_run;
-  pc_t                                               seq_start_pc;
-  logic                                              seq_halt;
-  logic                                              seq_halted;
-  logic                                              tick_load;
-  tick_t                                             tick_load_value;
-  pc_t                                               seq_pc;
-  logic                                              seq_irq;
-  logic        [           15:0]                     seq_late_count;
+  // Sequencer control
+  logic                                                 seq_run;
+  pc_t                                                  seq_start_pc;
+  logic                                                 seq_halt;
+  logic                                                 seq_halted;
+  logic                                                 tick_load;
+  tick_t                                                tick_load_value;
+  pc_t                                                  seq_pc;
+  logic                                                 seq_irq;
+  logic        [ EVENT_COUNT_W-1:0]                     seq_late_count;
 
-  // sequencer commands
-  logic                                              lane_cmd_valid;
-  lane_cmd_t                                         lane_cmd;
-  logic                                              lane_cmd_ready;
-  logic                                              win_cmd_valid;
-  win_cmd_t                                          win_cmd;
-  logic                                              win_cmd_ready;
-  logic                                              ttl_evt_valid;
-  ttl_evt_t                                          ttl_evt;
-  logic                                              ttl_evt_ready;
-  logic                                              pend_valid;
-  logic        [      DET_W-1:0]                     pend_channel;
-  win_num_t                                          pend_window;
+  // Sequencer commands
+  logic                                                 lane_cmd_valid;
+  lane_cmd_t                                            lane_cmd;
+  logic                                                 lane_cmd_ready;
+  logic                                                 win_cmd_valid;
+  win_cmd_t                                             win_cmd;
+  logic                                                 win_cmd_ready;
+  logic                                                 ttl_evt_valid;
+  ttl_evt_t                                             ttl_evt;
+  logic                                                 ttl_evt_ready;
+  logic                                                 pend_valid;
+  logic        [         DET_W-1:0]                     pend_channel;
+  win_num_t                                             pend_window;
 
-  // lane control
-  logic        [    N_LANES-1:0]                     traj_stage_valid;
-  logic        [    N_LANES-1:0]                     traj_stage_cand;
-  traj_start_t [    N_LANES-1:0]                     traj_stage;
-  logic        [    N_LANES-1:0]                     traj_stage_done;
-  logic        [    N_LANES-1:0]                     lane_go;
-  logic        [    N_LANES-1:0]                     lane_go_cand;
-  logic        [    N_LANES-1:0]                     traj_set_valid;
-  pos_t        [    N_LANES-1:0]                     traj_set_pos;
-  logic        [    N_LANES-1:0]                     traj_done;
-  logic        [    N_LANES-1:0]                     loc_stage_valid;
-  logic        [    N_LANES-1:0]                     loc_stage_cand;
-  grid_t       [    N_LANES-1:0]                     loc_stage_grid;
-  pos_t        [    N_LANES-1:0]                     loc_stage_pos;
-  logic        [    N_LANES-1:0]                     loc_stage_done;
-  logic        [    N_LANES-1:0]                     loc_stage_outside;
-  lane_ctx_t   [    N_LANES-1:0]                     lane_ctx;
-  owner_t      [     N_ELEC-1:0]                     owner;
-  lane_state_e [    N_LANES-1:0]                     lane_state;
+  // Lane control
+  logic        [       N_LANES-1:0]                     traj_stage_valid;
+  logic        [       N_LANES-1:0]                     traj_stage_cand;
+  traj_start_t [       N_LANES-1:0]                     traj_stage;
+  logic        [       N_LANES-1:0]                     traj_stage_done;
+  logic        [       N_LANES-1:0]                     lane_go;
+  logic        [       N_LANES-1:0]                     lane_go_cand;
+  logic        [       N_LANES-1:0]                     traj_set_valid;
+  pos_t        [       N_LANES-1:0]                     traj_set_pos;
+  logic        [       N_LANES-1:0]                     traj_done;
+  logic        [       N_LANES-1:0]                     loc_stage_valid;
+  logic        [       N_LANES-1:0]                     loc_stage_cand;
+  grid_t       [       N_LANES-1:0]                     loc_stage_grid;
+  pos_t        [       N_LANES-1:0]                     loc_stage_pos;
+  logic        [       N_LANES-1:0]                     loc_stage_done;
+  logic        [       N_LANES-1:0]                     loc_stage_outside;
+  lane_ctx_t   [       N_LANES-1:0]                     lane_ctx;
+  owner_t      [        N_ELEC-1:0]                     owner;
+  lane_state_e [       N_LANES-1:0]                     lane_state;
 
-  // lane positions
-  logic        [    N_LANES-1:0]                     pos_next_valid;
-  pos_t        [    N_LANES-1:0]                     pos_next;
-  pos_t        [    N_LANES-1:0]                     pos;
-  pos_t        [    N_LANES-1:0]                     vel;
-  loc_t        [    N_LANES-1:0]                     loc;
+  // Lane positions
+  logic        [       N_LANES-1:0]                     pos_next_valid;
+  pos_t        [       N_LANES-1:0]                     pos_next;
+  pos_t        [       N_LANES-1:0]                     pos;
+  pos_t        [       N_LANES-1:0]                     vel;
+  loc_t        [       N_LANES-1:0]                     loc;
 
-  // frame datapath
-  hslot_t      [    N_PIPES-1:0]                     hslot;
-  pslot_t      [    N_PIPES-1:0]                     pslot;
-  logic                                              dac_restart;
-  code_t       [     N_ELEC-1:0]                     applied;
-  logic                                              underrun;
-  logic                                              ramp_done;
-  logic                                              clamp_clear;
-  logic        [     N_ELEC-1:0]                     clamp_sticky;
-  logic        [           15:0]                     clamp_count;
+  // Frame datapath
+  hslot_t      [       N_PIPES-1:0]                     hslot;
+  pslot_t      [       N_PIPES-1:0]                     pslot;
+  logic                                                 dac_restart;
+  code_t       [        N_ELEC-1:0]                     applied;
+  logic                                                 underrun;
+  logic                                                 ramp_done;
+  logic                                                 clamp_clear;
+  logic        [        N_ELEC-1:0]                     clamp_sticky;
+  logic        [ EVENT_COUNT_W-1:0]                     clamp_count;
 
-  // readout and feedback
-  zone_cfg_t   [      N_DET-1:0]                     zone_cfg;
-  ttl_cfg_t    [      N_TTL-1:0]                     ttl_cfg;
-  logic        [           31:0]                     abort_enable;
-  zone_count_t [      N_DET-1:0]                     zone_count;
-  logic        [      N_DET-1:0]                     dec_valid;
-  result_t     [      N_DET-1:0]                     dec;
-  result_t     [      N_DET-1:0][N_RESULT_SLOTS-1:0] results;
-  logic        [      N_DET-1:0]                     bcast_valid;
-  result_t     [      N_DET-1:0]                     bcast;
-  logic                                              result_pop;
-  logic                                              result_head_valid;
-  result_rec_t                                       result_head;
-  logic        [            7:0]                     result_count;
-  logic        [            7:0]                     result_drops;
-  logic                                              fault_pop;
-  logic                                              fault_head_valid;
-  fault_rec_t                                        fault_head;
-  logic        [           15:0]                     fault_drops;
-  logic        [            7:0]                     fault_count;
-  logic        [           15:0]                     ttl_late_count;
-  logic        [           15:0]                     acquire_timeout;
-  logic                                              late_start_enable;
-  logic        [           15:0]                     late_start_count;
+  // Readout and feedback
+  zone_cfg_t   [         N_DET-1:0]                     zone_cfg;
+  ttl_cfg_t    [         N_TTL-1:0]                     ttl_cfg;
+  logic        [ABORT_ENABLE_W-1:0]                     abort_enable;
+  zone_count_t [         N_DET-1:0]                     zone_count;
+  logic        [         N_DET-1:0]                     dec_valid;
+  result_t     [         N_DET-1:0]                     dec;
+  result_t     [         N_DET-1:0][N_RESULT_SLOTS-1:0] results;
+  logic        [         N_DET-1:0]                     bcast_valid;
+  result_t     [         N_DET-1:0]                     bcast;
+  logic                                                 result_pop;
+  logic                                                 result_head_valid;
+  result_rec_t                                          result_head;
+  logic        [ QUEUE_COUNT_W-1:0]                     result_count;
+  logic        [ QUEUE_COUNT_W-1:0]                     result_drops;
+  logic                                                 fault_pop;
+  logic                                                 fault_head_valid;
+  fault_rec_t                                           fault_head;
+  logic        [ EVENT_COUNT_W-1:0]                     fault_drops;
+  logic        [ QUEUE_COUNT_W-1:0]                     fault_count;
+  logic        [ EVENT_COUNT_W-1:0]                     ttl_late_count;
+  logic        [ ACQ_TIMEOUT_W-1:0]                     acquire_timeout;
+  logic                                                 late_start_enable;
+  logic        [ EVENT_COUNT_W-1:0]                     late_start_count;
 
-  // abort
-  logic                                              abort_req_reg;
-  logic                                              abort_req_seq;
-  logic                                              abort_clear_req;
-  logic                                              abort;
-  logic                                              abort_done;
-  logic                                              abort_clear;
+  // Abort
+  logic                                                 abort_req_reg;
+  logic                                                 abort_req_seq;
+  logic                                                 abort_clear_req;
+  logic                                                 abort;
+  logic                                                 abort_done;
+  logic                                                 abort_clear;
 
-  // faults
-  logic        [N_FAULT_SRC-1:0]                     fault_valid;
-  fault_t      [N_FAULT_SRC-1:0]                     fault;
-  logic        [N_FAULT_SRC-1:0]                     fault_ready;
+  // Faults
+  logic        [   N_FAULT_SRC-1:0]                     fault_valid;
+  fault_t      [   N_FAULT_SRC-1:0]                     fault;
+  logic        [   N_FAULT_SRC-1:0]                     fault_ready;
 
   // ==========================================================================
   // Registers and DMA
