@@ -5,39 +5,39 @@
 module bcy_seq
   import bcy_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    output frame_time_t                                 o_time,
-    output tick_t                                       o_tick_ahead,
-    input  tbl_wr_t                                     i_tbl_wr,
-    input  logic                                        i_run,
-    input  pc_t                                         i_start_pc,
-    input  logic                                        i_halt,
-    output logic                                        o_halted,
-    input  logic                                        i_tick_load,
-    input  tick_t                                       i_tick_load_value,
-    output pc_t                                         o_pc,
-    output logic                                        o_irq,
-    output logic        [     15:0]                     o_late_count,
-    input  logic                                        i_trigger,
-    output logic                                        o_lane_cmd_valid,
-    output lane_cmd_t                                   o_lane_cmd,
-    input  logic                                        i_lane_cmd_ready,
-    output logic                                        o_win_cmd_valid,
-    output win_cmd_t                                    o_win_cmd,
-    input  logic                                        i_win_cmd_ready,
-    output logic                                        o_ttl_evt_valid,
-    output ttl_evt_t                                    o_ttl_evt,
-    input  logic                                        i_ttl_evt_ready,
-    output logic                                        o_pend_valid,
-    output logic        [DET_W-1:0]                     o_pend_channel,
-    output win_num_t                                    o_pend_window,
-    input  result_t     [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
-    output logic                                        o_abort_req,
-    input  logic                                        i_abort,
-    output logic                                        o_fault_valid,
-    output fault_t                                      o_fault,
-    input  logic                                        i_fault_ready
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    output frame_time_t                                         o_time,
+    output tick_t                                               o_tick_ahead,
+    input  tbl_wr_t                                             i_tbl_wr,
+    input  logic                                                i_run,
+    input  pc_t                                                 i_start_pc,
+    input  logic                                                i_halt,
+    output logic                                                o_halted,
+    input  logic                                                i_tick_load,
+    input  tick_t                                               i_tick_load_value,
+    output pc_t                                                 o_pc,
+    output logic                                                o_irq,
+    output logic        [EVENT_COUNT_W-1:0]                     o_late_count,
+    input  logic                                                i_trigger,
+    output logic                                                o_lane_cmd_valid,
+    output lane_cmd_t                                           o_lane_cmd,
+    input  logic                                                i_lane_cmd_ready,
+    output logic                                                o_win_cmd_valid,
+    output win_cmd_t                                            o_win_cmd,
+    input  logic                                                i_win_cmd_ready,
+    output logic                                                o_ttl_evt_valid,
+    output ttl_evt_t                                            o_ttl_evt,
+    input  logic                                                i_ttl_evt_ready,
+    output logic                                                o_pend_valid,
+    output logic        [        DET_W-1:0]                     o_pend_channel,
+    output win_num_t                                            o_pend_window,
+    input  result_t     [        N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
+    output logic                                                o_abort_req,
+    input  logic                                                i_abort,
+    output logic                                                o_fault_valid,
+    output fault_t                                              o_fault,
+    input  logic                                                i_fault_ready
 );
 
   localparam int unsigned HALF_W = 32;
@@ -119,7 +119,7 @@ module bcy_seq
     endcase
   endfunction
 
-  function automatic time_cmp_t compare_time(input tick_t tick, input logic [63:0] limit);
+  function automatic time_cmp_t compare_time(input tick_t tick, input tick_t limit);
     time_cmp_t cmp;
     cmp.hi_gt = (tick[63:HALF_W] > limit[63:HALF_W]);
     cmp.hi_eq = (tick[63:HALF_W] == limit[63:HALF_W]);
@@ -167,7 +167,7 @@ module bcy_seq
 
   assign trigger_rise = trigger_sync && !trigger_prev_r;
 
-  // A new edge in the cycle that a wait consumes the flag stays pending
+  // An edge in the cycle in which a wait takes the flag stays pending
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trigger_prev_r    <= 1'b0;
@@ -182,36 +182,36 @@ module bcy_seq
   // Pipeline state
   // ==========================================================================
 
-  logic                                  halted_r;
-  logic                                  start;
-  logic                                  stop;
-  logic                                  exec_stall;
-  logic                                  exec_retire;
-  logic                                  exec_fault;
-  logic                                  redirect;
-  pc_t                                   redirect_pc;
-  logic                                  decode_valid;
-  pc_t                                   decode_pc;
+  logic                               halted_r;
+  logic                               start;
+  logic                               stop;
+  logic                               exec_stall;
+  logic                               exec_retire;
+  logic                               exec_fault;
+  logic                               redirect;
+  pc_t                                redirect_pc;
+  logic                               decode_valid;
+  pc_t                                decode_pc;
   // The back-reference is read by bcy_seq_window and the pad bits are reserved
   /* verilator lint_off UNUSEDSIGNAL */
-  instr_t                                decode_instr;
+  instr_t                             decode_instr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  exec_valid_r;
-  pc_t                                   exec_pc_r;
-  logic     [  TTL_W-1:0]                exec_a_r;
-  logic     [        7:0]                exec_b_r;
-  logic     [        7:0]                exec_c_r;
-  logic     [        7:0]                exec_d_r;
-  pc_t                                   exec_target_r;
-  logic     [       63:0]                exec_imm_r;
-  op_kind_t                              exec_kind_r;
-  lane_op_e                              exec_lane_op_r;
-  logic                                  exec_fresh_r;
-  logic                                  exec_load;
-  logic     [  DET_W-1:0]                exec_channel;
-  win_num_t                              exec_window;
-  win_ref_t                              exec_ref_next;
-  logic     [N_LOOPS-1:0][   LOOP_W-1:0] loop_count_r;
+  logic                               exec_valid_r;
+  pc_t                                exec_pc_r;
+  logic     [  TTL_W-1:0]             exec_a_r;
+  logic     [        7:0]             exec_b_r;
+  logic     [        7:0]             exec_c_r;
+  logic     [        7:0]             exec_d_r;
+  pc_t                                exec_target_r;
+  logic     [       63:0]             exec_imm_r;
+  op_kind_t                           exec_kind_r;
+  lane_op_e                           exec_lane_op_r;
+  logic                               exec_fresh_r;
+  logic                               exec_load;
+  logic     [  DET_W-1:0]             exec_channel;
+  win_num_t                           exec_window;
+  win_ref_t                           exec_ref_next;
+  logic     [N_LOOPS-1:0][LOOP_W-1:0] loop_count_r;
 
   assign start = halted_r && i_run && !i_abort;
 
@@ -242,7 +242,7 @@ module bcy_seq
   op_kind_t decode_kind;
 
   assign decode_kind = kind_of(decode_instr.opcode);
-  assign exec_load = !exec_stall && decode_valid && !redirect && !stop;
+  assign exec_load   = !exec_stall && decode_valid && !redirect && !stop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,10 +289,16 @@ module bcy_seq
   logic      win_accept;
   logic      win_push;
 
-  assign win_head_tag = '{valid: o_win_cmd_valid, channel: o_win_cmd.channel,
-                          window: o_win_cmd.window};
-  assign win_skid_tag = '{valid: win_skid_valid, channel: win_skid.channel,
-                          window: win_skid.window};
+  assign win_head_tag = '{
+          valid: o_win_cmd_valid,
+          channel: o_win_cmd.channel,
+          window: o_win_cmd.window
+      };
+  assign win_skid_tag = '{
+          valid: win_skid_valid,
+          channel: win_skid.channel,
+          window: win_skid.window
+      };
 
   bcy_seq_window u_window (
       .i_clk            (i_clk),
@@ -650,9 +656,9 @@ module bcy_seq
 
   always_comb begin
     if (exec_kind_r.illegal) begin
-      stop_fault = '{code: FLT_ILLEGAL_INSTR, index: exec_pc_r[7:0]};
+      stop_fault = '{code: FLT_ILLEGAL_INSTR, index: exec_pc_r[FAULT_INDEX_W-1:0]};
     end else begin
-      stop_fault = '{code: FLT_RESULT_LOST, index: 8'(exec_channel)};
+      stop_fault = '{code: FLT_RESULT_LOST, index: FAULT_INDEX_W'(exec_channel)};
     end
   end
 

@@ -72,7 +72,7 @@ module bcy_seq_timebase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < TICK_AHEAD; k++) begin
-        ahead_r[k] <= {32'd0, 32'(k + 1)};
+        ahead_r[k] <= {HALF_W'(0), HALF_W'(k + 1)};
       end
       tick_r <= '0;
     end else begin

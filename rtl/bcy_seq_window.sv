@@ -10,7 +10,7 @@ module bcy_seq_window
     input logic i_start,
     input logic i_abort,
 
-    // decode and execute
+    // Decode and execute
     // Only the opcode and the channel and back-reference fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  instr_t               i_decode_instr,
@@ -29,12 +29,12 @@ module bcy_seq_window
     output logic                 o_result_lost,
     output result_e              o_result,
 
-    // window buffer, each entry as the mark it will make
+    // Window buffer entries as marks
     input win_mark_t i_win_head,
     input win_mark_t i_win_skid,
     input logic      i_win_accept,
 
-    // lane buffer
+    // Lane buffer
     input  logic      i_lane_head_valid,
     input  lane_cmd_t i_lane_head,
     input  logic      i_lane_skid_valid,
@@ -42,7 +42,7 @@ module bcy_seq_window
     output lane_cmd_t o_lane_head_next,
     output lane_cmd_t o_lane_skid_next,
 
-    // result file
+    // Result file
     input result_t [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results
 );
 
