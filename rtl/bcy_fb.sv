@@ -5,48 +5,48 @@
 module bcy_fb
   import bcy_pkg::*;
 (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
     // Only the sample flag and the frame number bits are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_time_t                                       i_time,
+    input  frame_time_t                                          i_time,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [      N_DET-1:0]                     i_dec_valid,
-    input  result_t     [      N_DET-1:0]                     i_dec,
-    input  logic                                              i_pend_valid,
-    input  logic        [      DET_W-1:0]                     i_pend_channel,
-    input  win_num_t                                          i_pend_window,
-    output result_t     [      N_DET-1:0][N_RESULT_SLOTS-1:0] o_results,
-    output logic        [      N_DET-1:0]                     o_bcast_valid,
-    output result_t     [      N_DET-1:0]                     o_bcast,
-    input  logic                                              i_result_pop,
-    output logic                                              o_result_head_valid,
-    output result_rec_t                                       o_result_head,
-    output logic        [            7:0]                     o_result_count,
-    output logic        [            7:0]                     o_result_drops,
-    input  logic        [N_FAULT_SRC-1:0]                     i_fault_valid,
-    input  fault_t      [N_FAULT_SRC-1:0]                     i_fault,
-    output logic        [N_FAULT_SRC-1:0]                     o_fault_ready,
-    input  logic                                              i_fault_pop,
-    output logic                                              o_fault_head_valid,
-    output fault_rec_t                                        o_fault_head,
-    output logic        [           15:0]                     o_fault_drops,
-    output logic        [            7:0]                     o_fault_count,
-    input  logic        [           31:0]                     i_abort_enable,
-    input  logic                                              i_abort_req_reg,
-    input  logic                                              i_abort_req_seq,
-    input  logic                                              i_underrun,
-    input  logic                                              i_ramp_done,
-    input  logic                                              i_abort_clear_req,
-    output logic                                              o_abort,
-    output logic                                              o_abort_done,
-    output logic                                              o_abort_clear
+    input  logic        [         N_DET-1:0]                     i_dec_valid,
+    input  result_t     [         N_DET-1:0]                     i_dec,
+    input  logic                                                 i_pend_valid,
+    input  logic        [         DET_W-1:0]                     i_pend_channel,
+    input  win_num_t                                             i_pend_window,
+    output result_t     [         N_DET-1:0][N_RESULT_SLOTS-1:0] o_results,
+    output logic        [         N_DET-1:0]                     o_bcast_valid,
+    output result_t     [         N_DET-1:0]                     o_bcast,
+    input  logic                                                 i_result_pop,
+    output logic                                                 o_result_head_valid,
+    output result_rec_t                                          o_result_head,
+    output logic        [ QUEUE_COUNT_W-1:0]                     o_result_count,
+    output logic        [ QUEUE_COUNT_W-1:0]                     o_result_drops,
+    input  logic        [   N_FAULT_SRC-1:0]                     i_fault_valid,
+    input  fault_t      [   N_FAULT_SRC-1:0]                     i_fault,
+    output logic        [   N_FAULT_SRC-1:0]                     o_fault_ready,
+    input  logic                                                 i_fault_pop,
+    output logic                                                 o_fault_head_valid,
+    output fault_rec_t                                           o_fault_head,
+    output logic        [ EVENT_COUNT_W-1:0]                     o_fault_drops,
+    output logic        [ QUEUE_COUNT_W-1:0]                     o_fault_count,
+    input  logic        [ABORT_ENABLE_W-1:0]                     i_abort_enable,
+    input  logic                                                 i_abort_req_reg,
+    input  logic                                                 i_abort_req_seq,
+    input  logic                                                 i_underrun,
+    input  logic                                                 i_ramp_done,
+    input  logic                                                 i_abort_clear_req,
+    output logic                                                 o_abort,
+    output logic                                                 o_abort_done,
+    output logic                                                 o_abort_clear
 );
 
   localparam int unsigned SLOT_SEL_W = $clog2(N_RESULT_SLOTS);
   localparam int unsigned FAULT_DEPTH = 32;
   localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1);
-  localparam int unsigned FAULT_DROP_W = 16;
+  localparam int unsigned FAULT_DROP_W = EVENT_COUNT_W;
   localparam int unsigned FRAME_LSB = PHASE_W;
 
   // ==========================================================================
@@ -129,7 +129,7 @@ module bcy_fb
   fault_t                   fault_granted;
   logic                     fault_abort_req;
 
-  // Round robin: sources above the last grant come first
+  // Round robin from above the last grant
   always_comb begin
     fault_upper = i_fault_valid & fault_above_r;
     fault_grant = '0;
@@ -191,8 +191,8 @@ module bcy_fb
     end
   end
 
-  assign fault_pop  = i_fault_pop && o_fault_head_valid;
-  assign fault_push = accepted_valid_r && ((32'(fault_count) < FAULT_DEPTH) || fault_pop);
+  assign fault_pop = i_fault_pop && o_fault_head_valid;
+  assign fault_push = accepted_valid_r && ((fault_count < FAULT_COUNT_W'(FAULT_DEPTH)) || fault_pop);
 
   bcy_fifo #(
       .WIDTH($bits(fault_rec_t)),
@@ -217,7 +217,7 @@ module bcy_fb
   end
 
   assign o_fault_drops = fault_drops_r;
-  assign o_fault_count = 8'(fault_count);
+  assign o_fault_count = QUEUE_COUNT_W'(fault_count);
 
   // ==========================================================================
   // Abort controller

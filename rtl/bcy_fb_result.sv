@@ -5,15 +5,15 @@
 module bcy_fb_result
   import bcy_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic        [N_DET-1:0] i_dec_valid,
-    input  result_t     [N_DET-1:0] i_dec,
-    input  logic                    i_pop,
-    output logic                    o_head_valid,
-    output result_rec_t             o_head,
-    output logic        [      7:0] o_count,
-    output logic        [      7:0] o_drops
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic        [        N_DET-1:0] i_dec_valid,
+    input  result_t     [        N_DET-1:0] i_dec,
+    input  logic                            i_pop,
+    output logic                            o_head_valid,
+    output result_rec_t                     o_head,
+    output logic        [QUEUE_COUNT_W-1:0] o_count,
+    output logic        [QUEUE_COUNT_W-1:0] o_drops
 );
 
   localparam int unsigned RESULT_DEPTH = 32;
@@ -21,7 +21,7 @@ module bcy_fb_result
   localparam int unsigned BANK_DEPTH = RESULT_DEPTH / RESULT_BANKS;
   localparam int unsigned BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
   localparam int unsigned RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
-  localparam int unsigned RESULT_DROP_W = 8;
+  localparam int unsigned RESULT_DROP_W = QUEUE_COUNT_W;
   // An abort ends a channel's open and waiting windows in consecutive cycles,
   // so a channel can have two records waiting to be queued
   localparam int unsigned HOLD_DEPTH = 2;
@@ -29,6 +29,11 @@ module bcy_fb_result
   localparam int unsigned MASK_DEPTH = HOLD_DEPTH * FRAME_CYCLES;
   localparam int unsigned MASK_COUNT_W = $clog2(MASK_DEPTH + 1);
   localparam int unsigned BITS_W = $clog2(N_DET + 1);
+  // Picks per cycle and mask shifts
+  localparam int unsigned N_PICKS = 2;
+  localparam int unsigned PICK_COUNT_W = $clog2(N_PICKS + 1);
+  localparam int unsigned N_SHIFTS = N_PICKS + 1;
+  localparam int unsigned MASK_SHIFT_W = $clog2(N_SHIFTS);
 
   // One-hot of the lowest set bit, with a log-depth prefix OR
   function automatic logic [N_DET-1:0] lowest_one(input logic [N_DET-1:0] bits);
@@ -109,7 +114,7 @@ module bcy_fb_result
   logic [      BITS_W-1:0]             head_bits_nxt;
   logic [      BITS_W-1:0]             next_bits_nxt;
   logic [      BITS_W-1:0]             push_bits;
-  logic [             3:0][BITS_W-1:0] bits_picked;
+  logic [      N_SHIFTS:0][BITS_W-1:0] bits_picked;
   logic [       N_DET-1:0]             head_mask;
   logic [       N_DET-1:0]             next_mask;
   logic [       N_DET-1:0]             first_pick;
@@ -120,8 +125,8 @@ module bcy_fb_result
   logic [       N_DET-1:0]             next_left;
   logic                                pick0_valid;
   logic                                pick1_valid;
-  logic [             1:0]             mask_shift;
-  logic [             2:0]             shift_by;
+  logic [MASK_SHIFT_W-1:0]             mask_shift;
+  logic [    N_SHIFTS-1:0]             shift_by;
   logic [MASK_COUNT_W-1:0]             mask_base;
   logic                                mask_push;
   logic [  MASK_DEPTH-1:0]             push_here;
@@ -149,15 +154,15 @@ module bcy_fb_result
   // if it holds one bit. A head of two bits empties alone. Masks beyond the
   // count are zero, and every mask within it is not.
   always_comb begin
-    mask_shift = 2'd0;
+    mask_shift = MASK_SHIFT_W'(0);
     if (head_bits_r == BITS_W'(1)) begin
-      mask_shift = (next_bits_r == BITS_W'(1)) ? 2'd2 : 2'd1;
+      mask_shift = (next_bits_r == BITS_W'(1)) ? MASK_SHIFT_W'(2) : MASK_SHIFT_W'(1);
     end else if (head_bits_r == BITS_W'(2)) begin
-      mask_shift = 2'd1;
+      mask_shift = MASK_SHIFT_W'(1);
     end
     mask_base = mask_count_r - MASK_COUNT_W'(mask_shift);
-    for (int k = 0; k < 3; k++) begin
-      shift_by[k] = (mask_shift == 2'(k));
+    for (int k = 0; k < N_SHIFTS; k++) begin
+      shift_by[k] = (mask_shift == MASK_SHIFT_W'(k));
     end
 
     mask_picked                 = '0;
@@ -170,7 +175,7 @@ module bcy_fb_result
     for (int i = 0; i < MASK_DEPTH; i++) begin
       shifted_mask  = '0;
       shifted_count = 1'b0;
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < N_SHIFTS; k++) begin
         shifted_mask  = shifted_mask | ({N_DET{shift_by[k]}} & mask_picked[i+k]);
         shifted_count = shifted_count | (shift_by[k] && count_onehot_r[i+k]);
       end
@@ -188,7 +193,7 @@ module bcy_fb_result
     bits_picked[3] = count_bits(mask_q_r[3]);
     head_bits_nxt  = '0;
     next_bits_nxt  = '0;
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < N_SHIFTS; k++) begin
       head_bits_nxt = head_bits_nxt | ({BITS_W{shift_by[k]}} & bits_picked[k]);
       next_bits_nxt = next_bits_nxt | ({BITS_W{shift_by[k]}} & bits_picked[k+1]);
     end
@@ -200,9 +205,9 @@ module bcy_fb_result
     end
 
     count_onehot_nxt = count_onehot_r;
-    if (mask_shift == 2'd1) begin
+    if (mask_shift == MASK_SHIFT_W'(1)) begin
       count_onehot_nxt = count_onehot_r >> 1;
-    end else if (mask_shift == 2'd2) begin
+    end else if (mask_shift == MASK_SHIFT_W'(2)) begin
       count_onehot_nxt = count_onehot_r >> 2;
     end
     if (mask_push) begin
@@ -226,8 +231,8 @@ module bcy_fb_result
     end
   end
 
-  logic [1:0]            pick_valid_r;
-  logic [1:0][DET_W-1:0] pick_channel_r;
+  logic [N_PICKS-1:0]            pick_valid_r;
+  logic [N_PICKS-1:0][DET_W-1:0] pick_channel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,11 +252,11 @@ module bcy_fb_result
   // ==========================================================================
 
   // Two interleaved banks take two records per cycle in order
-  result_rec_t [               1:0]                   record;
+  result_rec_t [       N_PICKS-1:0]                   record;
   logic        [RESULT_COUNT_W-1:0]                   result_count_r;
   logic        [  RESULT_COUNT_W:0]                   result_room;
   logic                                               result_pop;
-  logic        [               1:0]                   push_ok;
+  logic        [       N_PICKS-1:0]                   push_ok;
   logic                                               write_bank_r;
   logic                                               read_bank_r;
   logic        [  RESULT_BANKS-1:0]                   bank_push;
@@ -261,7 +266,7 @@ module bcy_fb_result
   result_rec_t [  RESULT_BANKS-1:0]                   bank_head;
   logic        [  RESULT_BANKS-1:0][BANK_COUNT_W-1:0] bank_count;
   logic        [ RESULT_DROP_W-1:0]                   result_drops_r;
-  logic        [               1:0]                   drop_count;
+  logic        [  PICK_COUNT_W-1:0]                   drop_count;
 
   logic                                               same_channel;
   logic                                               second_entry;
@@ -288,7 +293,8 @@ module bcy_fb_result
                        (RESULT_COUNT_W + 1)'(result_pop);
   assign push_ok[0] = pick_valid_r[0] && (result_room >= (RESULT_COUNT_W + 1)'(1));
   assign push_ok[1] = pick_valid_r[1] && (result_room >= (RESULT_COUNT_W + 1)'(2));
-  assign drop_count = 2'(pick_valid_r[0] && !push_ok[0]) + 2'(pick_valid_r[1] && !push_ok[1]);
+  assign drop_count = PICK_COUNT_W'(pick_valid_r[0] && !push_ok[0])
+                    + PICK_COUNT_W'(pick_valid_r[1] && !push_ok[1]);
 
   always_comb begin
     bank_push      = '0;
@@ -345,7 +351,7 @@ module bcy_fb_result
 
   assign o_head_valid = (result_count_r != '0);
   assign o_head       = bank_head[read_bank_r];
-  assign o_count      = 8'(result_count_r);
+  assign o_count      = QUEUE_COUNT_W'(result_count_r);
   assign o_drops      = result_drops_r;
 
   // ==========================================================================
@@ -399,14 +405,14 @@ module bcy_fb_result
 
   property p_mask_shift_head;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (mask_shift != 2'd0) == ((head_mask != '0) && (head_left == '0));
+      (mask_shift != MASK_SHIFT_W'(0)) == ((head_mask != '0) && (head_left == '0));
   endproperty
   a_mask_shift_head :
   assert property (p_mask_shift_head);
 
   property p_mask_shift_next;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (mask_shift == 2'd2) == ((head_mask != '0) && (head_left == '0) && (next_left == '0) &&
+      (mask_shift == MASK_SHIFT_W'(2)) == ((head_mask != '0) && (head_left == '0) && (next_left == '0) &&
                                (mask_count_r >= MASK_COUNT_W'(2)));
   endproperty
   a_mask_shift_next :
