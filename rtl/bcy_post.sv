@@ -5,24 +5,24 @@
 module bcy_post
   import bcy_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  frame_time_t               i_time,
-    input  tbl_wr_t                   i_tbl_wr,
-    input  logic                      i_bank,
-    input  logic                      i_cal_valid,
-    input  hslot_t      [N_PIPES-1:0] i_hslot,
-    output pslot_t      [N_PIPES-1:0] o_pslot,
-    input  logic                      i_abort,
-    output logic                      o_ramp_done,
-    input  logic                      i_restart,
-    input  code_t       [ N_ELEC-1:0] i_applied,
-    input  logic                      i_clamp_clear,
-    output logic        [ N_ELEC-1:0] o_clamp_sticky,
-    output logic        [       15:0] o_clamp_count,
-    output logic                      o_fault_valid,
-    output fault_t                    o_fault,
-    input  logic                      i_fault_ready
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  frame_time_t                     i_time,
+    input  tbl_wr_t                         i_tbl_wr,
+    input  logic                            i_bank,
+    input  logic                            i_cal_valid,
+    input  hslot_t      [      N_PIPES-1:0] i_hslot,
+    output pslot_t      [      N_PIPES-1:0] o_pslot,
+    input  logic                            i_abort,
+    output logic                            o_ramp_done,
+    input  logic                            i_restart,
+    input  code_t       [       N_ELEC-1:0] i_applied,
+    input  logic                            i_clamp_clear,
+    output logic        [       N_ELEC-1:0] o_clamp_sticky,
+    output logic        [EVENT_COUNT_W-1:0] o_clamp_count,
+    output logic                            o_fault_valid,
+    output fault_t                          o_fault,
+    input  logic                            i_fault_ready
 );
 
   // ==========================================================================
@@ -32,8 +32,9 @@ module bcy_post
   localparam int unsigned CAL_BITS = $bits(cal_t);
   localparam int unsigned CAL_WORD_W = $clog2(CAL_WORDS);
   localparam int unsigned PAIR_W = PIPE_W - 1;
-  localparam int unsigned AGE_W = 6;
-  localparam int unsigned CLAMP_COUNT_W = 16;
+  // The restart age spans every record still in flight
+  localparam int unsigned AGE_W = $clog2(HORNER_LAT + POST_LAT + N_SLOTS + 1);
+  localparam int unsigned CLAMP_COUNT_W = EVENT_COUNT_W;
   localparam int unsigned CLAMPS_W = PIPE_W + 1;
   localparam int unsigned FIRST_IN = PH_FANOUT + HORNER_LAT;
   localparam int unsigned FIRST_OUT = PH_FANOUT + HORNER_LAT + POST_LAT;
@@ -78,7 +79,7 @@ module bcy_post
   assign unused_time = ^{i_time.sample, i_time.tick};
 
   // Slot of the Horner record due in the next cycle, decoded a cycle ahead
-  // because it addresses the history of all 16 pipelines
+  // because it addresses the history of every pipeline
   logic              next_valid_r;
   logic [SLOT_W-1:0] next_slot_r;
   logic [SLOT_W-1:0] next_slot_nxt;
@@ -236,7 +237,7 @@ module bcy_post
   assign o_fault       = fault_r;
 
   // The electrode of a fault still offered keeps its sticky bit
-  assign out_slot = fault_r.index[PIPE_W+:SLOT_W];
+  assign out_slot      = fault_r.index[PIPE_W+:SLOT_W];
 
   always_comb begin
     for (int p = 0; p < N_PIPES; p++) begin
@@ -248,10 +249,10 @@ module bcy_post
   // Clamp count
   // ==========================================================================
 
-  logic [CLAMPS_W-1:0] clamps_nxt;
-  logic [CLAMPS_W-1:0] clamps_r;
-  logic [CLAMP_COUNT_W:0]    count_sum;
-  logic [CLAMP_COUNT_W-1:0]  count_r;
+  logic [     CLAMPS_W-1:0] clamps_nxt;
+  logic [     CLAMPS_W-1:0] clamps_r;
+  logic [  CLAMP_COUNT_W:0] count_sum;
+  logic [CLAMP_COUNT_W-1:0] count_r;
 
   always_comb begin
     clamps_nxt = '0;
@@ -298,7 +299,6 @@ module bcy_post
 `ifndef SYNTHESIS
   localparam int unsigned WARM_W = $clog2(FIRST_OUT + 1);
   localparam int unsigned READ_SPAN = 7;
-  localparam int unsigned N_BANKS = 2;
 
   // Cycles since reset, saturating, so that a tick loaded below FIRST_OUT
   // does not switch the schedule check off
@@ -312,9 +312,9 @@ module bcy_post
     end
   end
 
-  // Done needs a whole ramp frame of this abort: its last slot leaves
+  // Done needs a whole ramp frame of this abort. Its last slot leaves
   // FIRST_OUT + N_SLOTS - 1 cycles after the fan-out cycle, and the flag is
-  // registered once more
+  // registered once more.
   localparam int unsigned RAMP_AGE = HORNER_LAT + POST_LAT + N_SLOTS;
 
   logic [RAMP_AGE-1:0] abort_history_r;
@@ -393,9 +393,9 @@ module bcy_post
 
   // Banks read by the records in flight, from the filter read to the limit
   // read six cycles later
-  logic [  N_BANKS-1:0]              bank_read;
-  logic [READ_SPAN-2:0][N_BANKS-1:0] bank_read_r;
-  logic [  N_BANKS-1:0]              bank_in_flight;
+  logic [N_TABLE_BANKS-1:0]                    bank_read;
+  logic [    READ_SPAN-2:0][N_TABLE_BANKS-1:0] bank_read_r;
+  logic [N_TABLE_BANKS-1:0]                    bank_in_flight;
 
   always_comb begin
     bank_read = '0;
