@@ -25,7 +25,7 @@ module bcy_readout
 );
 
   localparam int unsigned OWED_W = 2;
-  localparam int unsigned FRAME_W = 64 - PHASE_W;
+  localparam int unsigned FRAME_W = $bits(tick_t) - PHASE_W;
 
   // ==========================================================================
   // Detector edges
@@ -156,7 +156,7 @@ module bcy_readout
           take            = '0;
           take[ch]        = 1'b1;
           fault_valid_nxt = 1'b1;
-          fault_nxt       = '{code: FLT_READOUT_TIMEOUT, index: 8'(ch)};
+          fault_nxt       = '{code: FLT_READOUT_TIMEOUT, index: FAULT_INDEX_W'(ch)};
         end
       end
     end

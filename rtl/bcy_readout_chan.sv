@@ -8,7 +8,7 @@ module bcy_readout_chan
     parameter  int unsigned LANES   = N_LANES,
     parameter  int unsigned DELAY_W = GATE_DELAY_W,
     parameter  int unsigned LEN_W   = WIN_LEN_W,
-    localparam int unsigned FRAME_W = 64 - PHASE_W
+    localparam int unsigned FRAME_W = $bits(tick_t) - PHASE_W
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -95,17 +95,21 @@ module bcy_readout_chan
   assign vmax = vmax_r;
 
   always_ff @(posedge i_clk) begin
+    // Zone copy and selected lane
     vmax_r <= i_zone.v_max;
     pos_a_r <= i_pos[LANE_SEL_W'(i_zone.lane)];
     vel_a_r <= i_vel[LANE_SEL_W'(i_zone.lane)];
     {nvmax_carry_r, nvmax_lo_r} <= {1'b0, ~vmax[HALF_W-1:0]} + (HALF_W + 1)'(1);
 
+    // Position against the zone
     xlo_hi_gt_r <= $signed(pos_a_r[63:HALF_W]) > $signed(i_zone.x_lo[63:HALF_W]);
     xlo_hi_eq_r <= pos_a_r[63:HALF_W] == i_zone.x_lo[63:HALF_W];
     xlo_lo_ge_r <= pos_a_r[HALF_W-1:0] >= i_zone.x_lo[HALF_W-1:0];
     xhi_hi_lt_r <= $signed(pos_a_r[63:HALF_W]) < $signed(i_zone.x_hi[63:HALF_W]);
     xhi_hi_eq_r <= pos_a_r[63:HALF_W] == i_zone.x_hi[63:HALF_W];
     xhi_lo_le_r <= pos_a_r[HALF_W-1:0] <= i_zone.x_hi[HALF_W-1:0];
+
+    // Velocity against v_max
     vmax_hi_lt_r <= $signed(vel_a_r[63:HALF_W]) < $signed(vmax[63:HALF_W]);
     vmax_hi_eq_r <= vel_a_r[63:HALF_W] == vmax[63:HALF_W];
     vmax_lo_lt_r <= vel_a_r[HALF_W-1:0] < vmax[HALF_W-1:0];
@@ -113,6 +117,7 @@ module bcy_readout_chan
     vel_b_r <= vel_a_r;
     nvmax_b_r <= {~vmax[63:HALF_W] + HALF_W'(nvmax_carry_r), nvmax_lo_r};
 
+    // Zone result and velocity against -v_max
     in_zone_r    <= (xlo_hi_gt_r || (xlo_hi_eq_r && xlo_lo_ge_r)) &&
                     (xhi_hi_lt_r || (xhi_hi_eq_r && xhi_lo_le_r));
     below_r <= vmax_hi_lt_r || (vmax_hi_eq_r && vmax_lo_lt_r);

@@ -26,6 +26,7 @@ module bcy_readout_sprt
     output logic                                    o_last
 );
 
+  // Two guard bits above the LLR before saturation
   localparam int unsigned SUM_W = LLR_W + 2;
 
   localparam logic signed [SUM_W-1:0] LLR_MAX = SUM_W'((1 << (LLR_W - 1)) - 1);
