@@ -5,23 +5,23 @@
 module bcy_ttl
   import bcy_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // Only the tick is used, by the assertions
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_time_t             i_time,
+    input  frame_time_t                     i_time,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tick_t                   i_tick_ahead,
-    input  logic                    i_evt_valid,
-    input  ttl_evt_t                i_evt,
-    output logic                    o_evt_ready,
-    input  ttl_cfg_t    [N_TTL-1:0] i_ttl_cfg,
-    input  logic                    i_abort,
-    output logic        [N_TTL-1:0] o_ttl,
-    output logic        [     15:0] o_late_count,
-    output logic                    o_fault_valid,
-    output fault_t                  o_fault,
-    input  logic                    i_fault_ready
+    input  tick_t                           i_tick_ahead,
+    input  logic                            i_evt_valid,
+    input  ttl_evt_t                        i_evt,
+    output logic                            o_evt_ready,
+    input  ttl_cfg_t    [        N_TTL-1:0] i_ttl_cfg,
+    input  logic                            i_abort,
+    output logic        [        N_TTL-1:0] o_ttl,
+    output logic        [EVENT_COUNT_W-1:0] o_late_count,
+    output logic                            o_fault_valid,
+    output fault_t                          o_fault,
+    input  logic                            i_fault_ready
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
@@ -34,8 +34,9 @@ module bcy_ttl
   localparam int unsigned LEAD_COPIES = TICK_AHEAD - LEAD;
   localparam int unsigned FAULT_DEPTH = 8;
   localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1);
-  localparam int unsigned LATE_W = 16;
-  localparam int unsigned STAGES_W = 3;
+  localparam int unsigned LATE_W = EVENT_COUNT_W;
+  localparam int unsigned N_STAGES = 4;
+  localparam int unsigned STAGES_W = $clog2(N_STAGES + 1);
   // Stamp bits between the delay's width and the upper half
   localparam int unsigned MID_W = HALF_W - TTL_DELAY_W;
 
@@ -51,7 +52,7 @@ module bcy_ttl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < LEAD_COPIES; k++) begin
-        lead_line_r[k] <= {32'd0, 32'(TICK_AHEAD - 1 - k)};
+        lead_line_r[k] <= {HALF_W'(0), HALF_W'(TICK_AHEAD - 1 - k)};
       end
     end else begin
       lead_line_r[0] <= i_tick_ahead;
@@ -150,8 +151,8 @@ module bcy_ttl
     stage2_stamp_hi_r + HALF_W'(stage2_carry_hi), stage2_mid, stage2_sum_lo_r[TTL_DELAY_W-1:0]
   };
 
-  // Late: due before the first tick at which the pin can show it, five
-  // cycles after the event was taken
+  // An event is late when it is due before the first tick at which the pin
+  // can show it, five cycles after the event was taken
   assign late = stage4_valid_r && !i_abort &&
                 (stage4_hi_lt_r || (stage4_hi_eq_r && stage4_lo_lt_r));
 
@@ -326,7 +327,7 @@ module bcy_ttl
   assign fault_pop = i_fault_ready && o_fault_valid;
 
   assign late_fault.code = FLT_LATE_TTL;
-  assign late_fault.index = 8'(stage4_channel_r);
+  assign late_fault.index = FAULT_INDEX_W'(stage4_channel_r);
 
   bcy_fifo #(
       .WIDTH($bits(fault_t)),
