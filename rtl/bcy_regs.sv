@@ -14,66 +14,66 @@ module bcy_regs
     input  logic                  i_s_awvalid,
     output logic                  o_s_awready,
     input  logic [REG_ADDR_W-1:0] i_s_awaddr,
-    input  logic [           2:0] i_s_awprot,
+    input  logic [AXI_PROT_W-1:0] i_s_awprot,
     input  logic                  i_s_wvalid,
     output logic                  o_s_wready,
-    input  logic [          31:0] i_s_wdata,
-    input  logic [           3:0] i_s_wstrb,
+    input  logic [REG_DATA_W-1:0] i_s_wdata,
+    input  logic [REG_STRB_W-1:0] i_s_wstrb,
     output logic                  o_s_bvalid,
     input  logic                  i_s_bready,
-    output logic [           1:0] o_s_bresp,
+    output logic [AXI_RESP_W-1:0] o_s_bresp,
     input  logic                  i_s_arvalid,
     output logic                  o_s_arready,
     input  logic [REG_ADDR_W-1:0] i_s_araddr,
-    input  logic [           2:0] i_s_arprot,
+    input  logic [AXI_PROT_W-1:0] i_s_arprot,
     output logic                  o_s_rvalid,
     input  logic                  i_s_rready,
-    output logic [          31:0] o_s_rdata,
-    output logic [           1:0] o_s_rresp,
+    output logic [REG_DATA_W-1:0] o_s_rdata,
+    output logic [AXI_RESP_W-1:0] o_s_rresp,
 
     // AXI4 read master
-    output logic                o_m_arvalid,
-    input  logic                i_m_arready,
-    output logic [        63:0] o_m_araddr,
-    output logic [         7:0] o_m_arlen,
-    output logic [         2:0] o_m_arsize,
-    output logic [         1:0] o_m_arburst,
-    output logic [AXI_ID_W-1:0] o_m_arid,
-    output logic [         3:0] o_m_arcache,
-    output logic [         2:0] o_m_arprot,
-    input  logic                i_m_rvalid,
-    output logic                o_m_rready,
-    input  logic [  WORD_W-1:0] i_m_rdata,
-    input  logic [         1:0] i_m_rresp,
-    input  logic                i_m_rlast,
-    input  logic [AXI_ID_W-1:0] i_m_rid,
+    output logic                   o_m_arvalid,
+    input  logic                   i_m_arready,
+    output logic [ AXI_ADDR_W-1:0] o_m_araddr,
+    output logic [  AXI_LEN_W-1:0] o_m_arlen,
+    output logic [ AXI_SIZE_W-1:0] o_m_arsize,
+    output logic [AXI_BURST_W-1:0] o_m_arburst,
+    output logic [   AXI_ID_W-1:0] o_m_arid,
+    output logic [AXI_CACHE_W-1:0] o_m_arcache,
+    output logic [ AXI_PROT_W-1:0] o_m_arprot,
+    input  logic                   i_m_rvalid,
+    output logic                   o_m_rready,
+    input  logic [     WORD_W-1:0] i_m_rdata,
+    input  logic [ AXI_RESP_W-1:0] i_m_rresp,
+    input  logic                   i_m_rlast,
+    input  logic [   AXI_ID_W-1:0] i_m_rid,
 
     // Tables and banks
-    output tbl_wr_t       o_tbl_wr,
-    output logic          o_bank,
-    output logic          o_stage_bank,
-    input  logic    [1:0] i_bank_ref,
-    output logic          o_cal_valid,
+    output tbl_wr_t                     o_tbl_wr,
+    output logic                        o_bank,
+    output logic                        o_stage_bank,
+    input  logic    [N_TABLE_BANKS-1:0] i_bank_ref,
+    output logic                        o_cal_valid,
 
     // Sequencer
-    output logic         o_seq_run,
-    output pc_t          o_seq_start_pc,
-    output logic         o_seq_halt,
-    input  logic         i_seq_halted,
-    output logic         o_tick_load,
-    output tick_t        o_tick_load_value,
-    input  pc_t          i_seq_pc,
-    input  logic         i_seq_irq,
-    input  logic  [15:0] i_seq_late_count,
-    input  logic  [15:0] i_ttl_late_count,
-    input  logic  [15:0] i_late_start_count,
+    output logic                      o_seq_run,
+    output pc_t                       o_seq_start_pc,
+    output logic                      o_seq_halt,
+    input  logic                      i_seq_halted,
+    output logic                      o_tick_load,
+    output tick_t                     o_tick_load_value,
+    input  pc_t                       i_seq_pc,
+    input  logic                      i_seq_irq,
+    input  logic  [EVENT_COUNT_W-1:0] i_seq_late_count,
+    input  logic  [EVENT_COUNT_W-1:0] i_ttl_late_count,
+    input  logic  [EVENT_COUNT_W-1:0] i_late_start_count,
 
     // Configuration
-    output zone_cfg_t [N_DET-1:0] o_zone_cfg,
-    output ttl_cfg_t  [N_TTL-1:0] o_ttl_cfg,
-    output logic      [     31:0] o_abort_enable,
-    output logic      [     15:0] o_acquire_timeout,
-    output logic                  o_late_start_enable,
+    output zone_cfg_t [         N_DET-1:0] o_zone_cfg,
+    output ttl_cfg_t  [         N_TTL-1:0] o_ttl_cfg,
+    output logic      [ABORT_ENABLE_W-1:0] o_abort_enable,
+    output logic      [ ACQ_TIMEOUT_W-1:0] o_acquire_timeout,
+    output logic                           o_late_start_enable,
 
     // Abort
     output logic o_abort_req,
@@ -82,22 +82,22 @@ module bcy_regs
     input  logic i_abort_done,
 
     // Fault and result queues
-    output logic               o_fault_pop,
-    input  logic               i_fault_head_valid,
-    input  fault_rec_t         i_fault_head,
-    input  logic        [15:0] i_fault_drops,
-    input  logic        [ 7:0] i_fault_count,
-    output logic               o_result_pop,
-    input  logic               i_result_head_valid,
-    input  result_rec_t        i_result_head,
-    input  logic        [ 7:0] i_result_count,
-    input  logic        [ 7:0] i_result_drops,
+    output logic                            o_fault_pop,
+    input  logic                            i_fault_head_valid,
+    input  fault_rec_t                      i_fault_head,
+    input  logic        [EVENT_COUNT_W-1:0] i_fault_drops,
+    input  logic        [QUEUE_COUNT_W-1:0] i_fault_count,
+    output logic                            o_result_pop,
+    input  logic                            i_result_head_valid,
+    input  result_rec_t                     i_result_head,
+    input  logic        [QUEUE_COUNT_W-1:0] i_result_count,
+    input  logic        [QUEUE_COUNT_W-1:0] i_result_drops,
 
     // Clamps and lanes
-    output logic                      o_clamp_clear,
-    input  logic        [ N_ELEC-1:0] i_clamp_sticky,
-    input  logic        [       15:0] i_clamp_count,
-    input  lane_state_e [N_LANES-1:0] i_lane_state,
+    output logic                            o_clamp_clear,
+    input  logic        [       N_ELEC-1:0] i_clamp_sticky,
+    input  logic        [EVENT_COUNT_W-1:0] i_clamp_count,
+    input  lane_state_e [      N_LANES-1:0] i_lane_state,
 
     // Photon counts
     input zone_count_t [N_DET-1:0] i_zone_count,
@@ -115,12 +115,12 @@ module bcy_regs
 
   logic                  wr_valid;
   logic [REG_ADDR_W-1:0] wr_addr;
-  logic [          31:0] wr_data;
+  logic [REG_DATA_W-1:0] wr_data;
   logic                  wr_err;
   logic                  rd_valid;
   logic [REG_ADDR_W-1:0] rd_addr;
   logic                  rd_ack_r;
-  logic [          31:0] rd_data;
+  logic [REG_DATA_W-1:0] rd_data;
   logic                  rd_err;
 
   bcy_regs_axil u_axil (
@@ -162,11 +162,11 @@ module bcy_regs
   // Shadowed registers
   // ==========================================================================
 
-  logic        wr_ctrl;
-  logic        commit_pending;
-  logic [31:0] shadow_rd_data;
-  logic        shadow_wr_hit;
-  logic        shadow_rd_hit;
+  logic                  wr_ctrl;
+  logic                  commit_pending;
+  logic [REG_DATA_W-1:0] shadow_rd_data;
+  logic                  shadow_wr_hit;
+  logic                  shadow_rd_hit;
 
   assign wr_ctrl = wr_valid && is_reg(wr_addr, REG_CTRL);
 
@@ -194,20 +194,20 @@ module bcy_regs
   // DMA
   // ==========================================================================
 
-  logic   [          63:0] dma_addr_r;
-  logic   [ DMA_LEN_W-1:0] dma_length_r;
-  table_e                  dma_table_r;
-  logic                    dma_bank_r;
-  logic   [TBL_ADDR_W-1:0] dma_first_r;
-  logic                    dma_push;
-  logic                    dma_full;
-  logic   [           2:0] dma_count;
-  logic                    dma_busy;
-  logic                    dma_discard;
-  logic   [           7:0] dma_done_count;
-  logic   [           7:0] dma_fail_count;
-  logic                    dma_swap;
-  logic                    dma_imem_busy;
+  logic   [ AXI_ADDR_W-1:0] dma_addr_r;
+  logic   [  DMA_LEN_W-1:0] dma_length_r;
+  table_e                   dma_table_r;
+  logic                     dma_bank_r;
+  logic   [ TBL_ADDR_W-1:0] dma_first_r;
+  logic                     dma_push;
+  logic                     dma_full;
+  logic   [DMA_COUNT_W-1:0] dma_count;
+  logic                     dma_busy;
+  logic                     dma_discard;
+  logic   [ DMA_STAT_W-1:0] dma_done_count;
+  logic   [ DMA_STAT_W-1:0] dma_fail_count;
+  logic                     dma_swap;
+  logic                     dma_imem_busy;
 
   assign dma_push = wr_valid && is_reg(wr_addr, REG_DMA_PUSH) && !dma_full;
 
@@ -219,7 +219,7 @@ module bcy_regs
       .i_sample     (i_time.sample),
       .i_push_valid (dma_push),
       .i_push_swap  (wr_data[0]),
-      .i_push_addr  (dma_addr_r[63:DMA_ADDR_LSB]),
+      .i_push_addr  (dma_addr_r[AXI_ADDR_W-1:DMA_ADDR_LSB]),
       .i_push_length(dma_length_r),
       .i_push_table (dma_table_r),
       .i_push_bank  (dma_bank_r),
@@ -270,12 +270,12 @@ module bcy_regs
   assign push_refused = is_reg(wr_addr, REG_DMA_PUSH) && dma_full;
   assign wr_err       = !wr_mapped || push_refused;
 
-  logic  [  N_IRQ-1:0] irq_enable_r;
-  pc_t                 seq_start_r;
-  logic  [WMARK_W-1:0] wmark_r;
-  logic  [       15:0] acq_timeout_r;
-  logic                late_start_enable_r;
-  tick_t               tick_load_value_r;
+  logic  [        N_IRQ-1:0] irq_enable_r;
+  pc_t                       seq_start_r;
+  logic  [      WMARK_W-1:0] wmark_r;
+  logic  [ACQ_TIMEOUT_W-1:0] acq_timeout_r;
+  logic                      late_start_enable_r;
+  tick_t                     tick_load_value_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -300,24 +300,24 @@ module bcy_regs
         wmark_r <= wr_data[WMARK_W-1:0];
       end
       if (is_reg(wr_addr, REG_ACQ_TIMEOUT)) begin
-        acq_timeout_r <= wr_data[15:0];
+        acq_timeout_r <= wr_data[ACQ_TIMEOUT_W-1:0];
       end
       if (is_reg(wr_addr, REG_LATE_START_ENABLE)) begin
         late_start_enable_r <= wr_data[0];
       end
       if (is_reg(wr_addr, REG_DMA_ADDR_LO)) begin
-        dma_addr_r[31:0] <= wr_data;
+        dma_addr_r[REG_DATA_W-1:0] <= wr_data;
       end
       if (is_reg(wr_addr, REG_DMA_ADDR_HI)) begin
-        dma_addr_r[63:32] <= wr_data;
+        dma_addr_r[AXI_ADDR_W-1:REG_DATA_W] <= wr_data;
       end
       if (is_reg(wr_addr, REG_DMA_LENGTH)) begin
         dma_length_r <= wr_data[DMA_LEN_W-1:0];
       end
       if (is_reg(wr_addr, REG_DMA_DEST)) begin
-        dma_table_r <= table_e'(wr_data[2:0]);
-        dma_bank_r  <= wr_data[4];
-        dma_first_r <= wr_data[16+:TBL_ADDR_W];
+        dma_table_r <= table_e'(wr_data[$bits(table_e)-1:0]);
+        dma_bank_r  <= wr_data[DEST_BANK];
+        dma_first_r <= wr_data[DEST_FIRST_LSB+:TBL_ADDR_W];
       end
     end
   end
@@ -332,10 +332,10 @@ module bcy_regs
       tick_load_value_r <= '0;
     end else if (wr_valid) begin
       if (is_reg(wr_addr, REG_TICK_LOAD_LO)) begin
-        tick_load_value_r[31:0] <= wr_data;
+        tick_load_value_r[REG_DATA_W-1:0] <= wr_data;
       end
       if (is_reg(wr_addr, REG_TICK_LOAD_HI)) begin
-        tick_load_value_r[63:32] <= wr_data;
+        tick_load_value_r[63:REG_DATA_W] <= wr_data;
       end
     end
   end
@@ -457,8 +457,8 @@ module bcy_regs
   // Register reads
   // ==========================================================================
 
-  logic [31:0] read_data;
-  logic        read_hit;
+  logic [REG_DATA_W-1:0] read_data;
+  logic                  read_hit;
 
   bcy_regs_read u_read (
       .i_clk              (i_clk),

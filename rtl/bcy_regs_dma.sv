@@ -4,8 +4,9 @@
 
 module bcy_regs_dma
   import bcy_pkg::*;
+  import bcy_regs_pkg::*;
 #(
-    parameter  int unsigned LEN_W    = 14,
+    parameter  int unsigned LEN_W    = DMA_LEN_W,
     localparam int unsigned BEAT_LSB = 5
 ) (
     input logic i_clk,
@@ -13,48 +14,48 @@ module bcy_regs_dma
     input logic i_sample,
 
     // Descriptor push
-    input  logic                    i_push_valid,
-    input  logic                    i_push_swap,
-    input  logic   [   63:BEAT_LSB] i_push_addr,
-    input  logic   [     LEN_W-1:0] i_push_length,
-    input  table_e                  i_push_table,
-    input  logic                    i_push_bank,
-    input  logic   [TBL_ADDR_W-1:0] i_push_first,
-    output logic                    o_full,
+    input  logic                           i_push_valid,
+    input  logic                           i_push_swap,
+    input  logic   [AXI_ADDR_W-1:BEAT_LSB] i_push_addr,
+    input  logic   [            LEN_W-1:0] i_push_length,
+    input  table_e                         i_push_table,
+    input  logic                           i_push_bank,
+    input  logic   [       TBL_ADDR_W-1:0] i_push_first,
+    output logic                           o_full,
 
     // Status
-    output logic [2:0] o_count,
-    output logic       o_busy,
-    output logic       o_discard,
-    output logic [7:0] o_done_count,
-    output logic [7:0] o_fail_count,
-    output logic       o_swap,
-    output logic       o_imem_busy,
+    output logic [DMA_COUNT_W-1:0] o_count,
+    output logic                   o_busy,
+    output logic                   o_discard,
+    output logic [ DMA_STAT_W-1:0] o_done_count,
+    output logic [ DMA_STAT_W-1:0] o_fail_count,
+    output logic                   o_swap,
+    output logic                   o_imem_busy,
 
     // AXI4 read master
-    output logic                o_m_arvalid,
-    input  logic                i_m_arready,
-    output logic [        63:0] o_m_araddr,
-    output logic [         7:0] o_m_arlen,
-    output logic [         2:0] o_m_arsize,
-    output logic [         1:0] o_m_arburst,
-    output logic [AXI_ID_W-1:0] o_m_arid,
-    output logic [         3:0] o_m_arcache,
-    output logic [         2:0] o_m_arprot,
-    input  logic                i_m_rvalid,
-    output logic                o_m_rready,
-    input  logic [  WORD_W-1:0] i_m_rdata,
-    input  logic [         1:0] i_m_rresp,
-    input  logic                i_m_rlast,
-    input  logic [AXI_ID_W-1:0] i_m_rid,
+    output logic                   o_m_arvalid,
+    input  logic                   i_m_arready,
+    output logic [ AXI_ADDR_W-1:0] o_m_araddr,
+    output logic [  AXI_LEN_W-1:0] o_m_arlen,
+    output logic [ AXI_SIZE_W-1:0] o_m_arsize,
+    output logic [AXI_BURST_W-1:0] o_m_arburst,
+    output logic [   AXI_ID_W-1:0] o_m_arid,
+    output logic [AXI_CACHE_W-1:0] o_m_arcache,
+    output logic [ AXI_PROT_W-1:0] o_m_arprot,
+    input  logic                   i_m_rvalid,
+    output logic                   o_m_rready,
+    input  logic [     WORD_W-1:0] i_m_rdata,
+    input  logic [ AXI_RESP_W-1:0] i_m_rresp,
+    input  logic                   i_m_rlast,
+    input  logic [   AXI_ID_W-1:0] i_m_rid,
 
     // Tables and banks
-    output tbl_wr_t       o_tbl_wr,
-    output logic          o_bank,
-    output logic          o_stage_bank,
-    input  logic    [1:0] i_bank_ref,
-    output logic          o_cal_valid,
-    input  logic          i_seq_halted,
+    output tbl_wr_t                     o_tbl_wr,
+    output logic                        o_bank,
+    output logic                        o_stage_bank,
+    input  logic    [N_TABLE_BANKS-1:0] i_bank_ref,
+    output logic                        o_cal_valid,
+    input  logic                        i_seq_halted,
 
     // Faults
     output logic   o_fault_valid,
@@ -62,17 +63,18 @@ module bcy_regs_dma
     input  logic   i_fault_ready
 );
 
-  localparam int unsigned DEPTH = 4;
-  localparam int unsigned PTR_W = 2;
-  localparam int unsigned Q_COUNT_W = 3;
-  localparam int unsigned STAT_W = 8;
+  localparam int unsigned DEPTH = DMA_DEPTH;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned Q_COUNT_W = DMA_COUNT_W;
+  localparam int unsigned STAT_W = DMA_STAT_W;
+  localparam int unsigned ADDR_MSB = AXI_ADDR_W - 1 - BEAT_LSB;
 
   // ==========================================================================
   // Descriptor queue
   // ==========================================================================
 
   logic   [    DEPTH-1:0]                 q_swap_r;
-  logic   [    DEPTH-1:0][ 63-BEAT_LSB:0] q_addr_r;
+  logic   [    DEPTH-1:0][    ADDR_MSB:0] q_addr_r;
   logic   [    DEPTH-1:0][     LEN_W-1:0] q_length_r;
   table_e [    DEPTH-1:0]                 q_table_r;
   logic   [    DEPTH-1:0]                 q_bank_r;
@@ -116,7 +118,7 @@ module bcy_regs_dma
   // Head fields
   logic                    head_valid;
   logic                    head_swap;
-  logic   [ 63-BEAT_LSB:0] head_addr;
+  logic   [    ADDR_MSB:0] head_addr;
   logic   [     LEN_W-1:0] head_length;
   table_e                  head_table;
   logic                    head_bank;
@@ -162,38 +164,38 @@ module bcy_regs_dma
     HEAD_LOAD
   } head_state_e;
 
-  head_state_e              head_state_r;
-  head_state_e              head_state_nxt;
-  logic                     bank_r;
-  logic                     bank_nxt;
-  logic                     discard_r;
-  logic                     discard_nxt;
-  logic        [       1:0] cal_loaded_r;
-  logic        [       1:0] cal_loaded_nxt;
-  logic                     cal_valid_r;
-  logic                     cal_valid_nxt;
-  logic                     swap_r;
-  logic                     swap_nxt;
-  logic                     swap_armed_r;
-  logic                     swap_apply;
-  logic        [       1:0] ref_hold_r;
-  logic        [STAT_W-1:0] done_count_r;
-  logic        [STAT_W-1:0] done_count_nxt;
-  logic        [STAT_W-1:0] fail_count_r;
-  logic        [STAT_W-1:0] fail_count_nxt;
+  head_state_e                     head_state_r;
+  head_state_e                     head_state_nxt;
+  logic                            bank_r;
+  logic                            bank_nxt;
+  logic                            discard_r;
+  logic                            discard_nxt;
+  logic        [N_TABLE_BANKS-1:0] cal_loaded_r;
+  logic        [N_TABLE_BANKS-1:0] cal_loaded_nxt;
+  logic                            cal_valid_r;
+  logic                            cal_valid_nxt;
+  logic                            swap_r;
+  logic                            swap_nxt;
+  logic                            swap_armed_r;
+  logic                            swap_apply;
+  logic        [N_TABLE_BANKS-1:0] ref_hold_r;
+  logic        [       STAT_W-1:0] done_count_r;
+  logic        [       STAT_W-1:0] done_count_nxt;
+  logic        [       STAT_W-1:0] fail_count_r;
+  logic        [       STAT_W-1:0] fail_count_nxt;
 
-  logic                     fault_valid_r;
-  logic                     fault_valid_nxt;
-  fault_t                   fault_r;
-  fault_t                   fault_nxt;
-  logic                     fault_slot;
+  logic                            fault_valid_r;
+  logic                            fault_valid_nxt;
+  fault_t                          fault_r;
+  fault_t                          fault_nxt;
+  logic                            fault_slot;
 
-  logic                     start_load;
-  logic                     load_failed;
-  logic                     load_drained;
-  logic                     wr_in_flight;
-  logic                     refused;
-  logic                     fill_busy;
+  logic                            start_load;
+  logic                            load_failed;
+  logic                            load_drained;
+  logic                            wr_in_flight;
+  logic                            refused;
+  logic                            fill_busy;
 
   assign fault_slot = !fault_valid_r || i_fault_ready;
 
@@ -223,7 +225,7 @@ module bcy_regs_dma
     if (!i_rst_n) begin
       ref_hold_r <= '0;
     end else begin
-      ref_hold_r <= i_bank_ref | (ref_hold_r & {2{!i_sample}});
+      ref_hold_r <= i_bank_ref | (ref_hold_r & {N_TABLE_BANKS{!i_sample}});
     end
   end
 
@@ -266,7 +268,7 @@ module bcy_regs_dma
           end else if (refused) begin
             if (fault_slot) begin
               fault_valid_nxt = 1'b1;
-              fault_nxt       = '{code: FLT_DMA_REFUSED, index: 8'(head_table)};
+              fault_nxt       = '{code: FLT_DMA_REFUSED, index: FAULT_INDEX_W'(head_table)};
               discard_nxt     = 1'b1;
               fail_count_nxt  = fail_count_r + STAT_W'(1);
               pop             = 1'b1;
@@ -283,7 +285,7 @@ module bcy_regs_dma
           if (load_failed) begin
             if (fault_slot) begin
               fault_valid_nxt = 1'b1;
-              fault_nxt       = '{code: FLT_DMA_ERROR, index: 8'(head_table)};
+              fault_nxt       = '{code: FLT_DMA_ERROR, index: FAULT_INDEX_W'(head_table)};
               discard_nxt     = 1'b1;
               fail_count_nxt  = fail_count_r + STAT_W'(1);
               if (head_table == TBL_CAL) begin
@@ -530,7 +532,6 @@ module bcy_regs_dma
   endproperty
   a_flight_follows_bus :
   assert property (p_flight_follows_bus);
-
 `endif
 
 endmodule

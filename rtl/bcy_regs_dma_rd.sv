@@ -12,32 +12,32 @@ module bcy_regs_dma_rd
     input logic i_rst_n,
 
     // Load at the head of the queue
-    input  logic                    i_start,
-    input  logic                    i_loading,
-    input  logic   [ 63-BEAT_LSB:0] i_addr,
-    input  logic   [     LEN_W-1:0] i_length,
-    input  table_e                  i_table,
-    input  logic                    i_bank,
-    input  logic   [TBL_ADDR_W-1:0] i_first,
-    output logic                    o_idle,
-    output logic                    o_failed,
+    input  logic                             i_start,
+    input  logic                             i_loading,
+    input  logic   [AXI_ADDR_W-1-BEAT_LSB:0] i_addr,
+    input  logic   [              LEN_W-1:0] i_length,
+    input  table_e                           i_table,
+    input  logic                             i_bank,
+    input  logic   [         TBL_ADDR_W-1:0] i_first,
+    output logic                             o_idle,
+    output logic                             o_failed,
 
     // AXI4 read master
-    output logic                o_m_arvalid,
-    input  logic                i_m_arready,
-    output logic [        63:0] o_m_araddr,
-    output logic [         7:0] o_m_arlen,
-    output logic [         2:0] o_m_arsize,
-    output logic [         1:0] o_m_arburst,
-    output logic [AXI_ID_W-1:0] o_m_arid,
-    output logic [         3:0] o_m_arcache,
-    output logic [         2:0] o_m_arprot,
-    input  logic                i_m_rvalid,
-    output logic                o_m_rready,
-    input  logic [  WORD_W-1:0] i_m_rdata,
-    input  logic [         1:0] i_m_rresp,
-    input  logic                i_m_rlast,
-    input  logic [AXI_ID_W-1:0] i_m_rid,
+    output logic                   o_m_arvalid,
+    input  logic                   i_m_arready,
+    output logic [ AXI_ADDR_W-1:0] o_m_araddr,
+    output logic [  AXI_LEN_W-1:0] o_m_arlen,
+    output logic [ AXI_SIZE_W-1:0] o_m_arsize,
+    output logic [AXI_BURST_W-1:0] o_m_arburst,
+    output logic [   AXI_ID_W-1:0] o_m_arid,
+    output logic [AXI_CACHE_W-1:0] o_m_arcache,
+    output logic [ AXI_PROT_W-1:0] o_m_arprot,
+    input  logic                   i_m_rvalid,
+    output logic                   o_m_rready,
+    input  logic [     WORD_W-1:0] i_m_rdata,
+    input  logic [ AXI_RESP_W-1:0] i_m_rresp,
+    input  logic                   i_m_rlast,
+    input  logic [   AXI_ID_W-1:0] i_m_rid,
 
     // Bus register, and the bus where it leaves the register unit
     output logic    o_bus_valid,
@@ -47,15 +47,18 @@ module bcy_regs_dma_rd
 );
 
   localparam int unsigned PAGE_LSB = 12;
-  localparam int unsigned PAGE_W = 64 - PAGE_LSB;
+  localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_LSB;
   localparam int unsigned PAGE_HALF = PAGE_W / 2;
   localparam int unsigned OFF_W = PAGE_LSB - BEAT_LSB;
+  localparam int unsigned PAGE_BEATS = 1 << OFF_W;
   localparam int unsigned MAX_BEATS = 16;
   localparam int unsigned MAX_BURSTS = 4;
-  localparam int unsigned BURST_W = 5;
+  localparam int unsigned BURST_W = $clog2(MAX_BEATS + 1);
+  localparam int unsigned BURST_LEN_W = $clog2(MAX_BEATS);
+  localparam int unsigned OUTSTANDING_W = $clog2(MAX_BURSTS + 1);
 
-  localparam logic [2:0] AXSIZE_32B = 3'd5;
-  localparam logic [1:0] AXBURST_INCR = 2'b01;
+  localparam logic [AXI_SIZE_W-1:0] AXSIZE_32B = AXI_SIZE_W'(5);
+  localparam logic [AXI_BURST_W-1:0] AXBURST_INCR = AXI_BURST_W'(1);
 
   // ==========================================================================
   // Burst generator
@@ -70,24 +73,24 @@ module bcy_regs_dma_rd
     GEN_PAGE_HI
   } gen_state_e;
 
-  gen_state_e               gen_state_r;
-  logic       [ PAGE_W-1:0] page_r;
-  logic       [  OFF_W-1:0] off_r;
-  logic                     page_carry_r;
-  logic       [  LEN_W-1:0] remain_r;
-  logic       [        2:0] outstanding_r;
-  logic                     load_failed_r;
-  logic                     ar_valid_r;
-  logic       [       63:0] ar_addr_r;
-  logic       [        3:0] ar_len_r;
-  logic                     ar_take;
-  logic                     r_take;
-  logic                     burst_end;
-  logic                     issue;
-  logic       [BURST_W-1:0] room;
-  logic       [BURST_W-1:0] take_max;
-  logic       [BURST_W-1:0] burst_beats;
-  logic       [    OFF_W:0] off_sum;
+  gen_state_e                     gen_state_r;
+  logic       [       PAGE_W-1:0] page_r;
+  logic       [        OFF_W-1:0] off_r;
+  logic                           page_carry_r;
+  logic       [        LEN_W-1:0] remain_r;
+  logic       [OUTSTANDING_W-1:0] outstanding_r;
+  logic                           load_failed_r;
+  logic                           ar_valid_r;
+  logic       [   AXI_ADDR_W-1:0] ar_addr_r;
+  logic       [  BURST_LEN_W-1:0] ar_len_r;
+  logic                           ar_take;
+  logic                           r_take;
+  logic                           burst_end;
+  logic                           issue;
+  logic       [      BURST_W-1:0] room;
+  logic       [      BURST_W-1:0] take_max;
+  logic       [      BURST_W-1:0] burst_beats;
+  logic       [          OFF_W:0] off_sum;
 
   assign ar_take   = ar_valid_r && i_m_arready;
   assign r_take    = i_m_rvalid && o_m_rready;
@@ -95,8 +98,8 @@ module bcy_regs_dma_rd
 
   // Beats left in the page, capped at one burst
   always_comb begin
-    if (off_r >= OFF_W'(128 - MAX_BEATS)) begin
-      room = BURST_W'(8'd128 - {1'b0, off_r});
+    if (off_r >= OFF_W'(PAGE_BEATS - MAX_BEATS)) begin
+      room = BURST_W'((OFF_W + 1)'(PAGE_BEATS) - {1'b0, off_r});
     end else begin
       room = BURST_W'(MAX_BEATS);
     end
@@ -110,7 +113,7 @@ module bcy_regs_dma_rd
 
   assign off_sum = {1'b0, off_r} + (OFF_W + 1)'(burst_beats);
   assign issue   = (gen_state_r == GEN_CALC) && !load_failed_r && (remain_r != '0) &&
-                   !ar_valid_r && (outstanding_r < 3'(MAX_BURSTS));
+                   !ar_valid_r && (outstanding_r < OUTSTANDING_W'(MAX_BURSTS));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -144,7 +147,7 @@ module bcy_regs_dma_rd
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      page_r   <= i_addr[63-BEAT_LSB:OFF_W];
+      page_r   <= i_addr[AXI_ADDR_W-1-BEAT_LSB:OFF_W];
       off_r    <= i_addr[OFF_W-1:0];
       remain_r <= i_length;
     end else begin
@@ -177,7 +180,7 @@ module bcy_regs_dma_rd
       end else if (i_m_arready) begin
         ar_valid_r <= 1'b0;
       end
-      outstanding_r <= outstanding_r + 3'(ar_take) - 3'(burst_end);
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(ar_take) - OUTSTANDING_W'(burst_end);
     end
   end
 
@@ -187,13 +190,13 @@ module bcy_regs_dma_rd
       ar_len_r  <= '0;
     end else if (issue) begin
       ar_addr_r <= {page_r, off_r, BEAT_LSB'(0)};
-      ar_len_r  <= 4'(burst_beats - BURST_W'(1));
+      ar_len_r  <= BURST_LEN_W'(burst_beats - BURST_W'(1));
     end
   end
 
   assign o_m_arvalid = ar_valid_r;
   assign o_m_araddr = ar_addr_r;
-  assign o_m_arlen = {4'd0, ar_len_r};
+  assign o_m_arlen = AXI_LEN_W'(ar_len_r);
   assign o_m_arsize = AXSIZE_32B;
   assign o_m_arburst = AXBURST_INCR;
   assign o_m_arid = '0;
@@ -286,14 +289,14 @@ module bcy_regs_dma_rd
   assert property (p_ar_held);
 
   property p_arlen_max;
-    @(posedge i_clk) i_rst_n && o_m_arvalid |-> (o_m_arlen < 8'(MAX_BEATS));
+    @(posedge i_clk) i_rst_n && o_m_arvalid |-> (o_m_arlen < AXI_LEN_W'(MAX_BEATS));
   endproperty
   a_arlen_max :
   assert property (p_arlen_max);
 
   property p_no_4k_cross;
     @(posedge i_clk) i_rst_n && o_m_arvalid |->
-      ({1'b0, o_m_araddr[PAGE_LSB-1:BEAT_LSB]} + (OFF_W + 1)'(o_m_arlen[3:0])) < (OFF_W + 1)'(128);
+      ({1'b0, o_m_araddr[PAGE_LSB-1:BEAT_LSB]} + (OFF_W + 1)'(o_m_arlen[BURST_LEN_W-1:0])) < (OFF_W + 1)'(PAGE_BEATS);
   endproperty
   a_no_4k_cross :
   assert property (p_no_4k_cross);
@@ -305,7 +308,7 @@ module bcy_regs_dma_rd
   assert property (p_ar_aligned);
 
   property p_outstanding_max;
-    @(posedge i_clk) i_rst_n |-> (outstanding_r <= 3'(MAX_BURSTS));
+    @(posedge i_clk) i_rst_n |-> (outstanding_r <= OUTSTANDING_W'(MAX_BURSTS));
   endproperty
   a_outstanding_max :
   assert property (p_outstanding_max);

@@ -18,6 +18,15 @@ package bcy_regs_pkg;
   localparam int unsigned N_STICKY = N_ELEC / STICKY_W;
   localparam int unsigned STICKY_SEL_W = 3;
 
+  // DMA_DEST fields above the table code
+  localparam int unsigned DEST_BANK = 4;
+  localparam int unsigned DEST_FIRST_LSB = 16;
+
+  // DMA queue and its status counts
+  localparam int unsigned DMA_DEPTH = 4;
+  localparam int unsigned DMA_COUNT_W = $clog2(DMA_DEPTH + 1);
+  localparam int unsigned DMA_STAT_W = 8;
+
   // Channel field of the zone window
   localparam int unsigned ZONE_CH_LSB = 6;
   localparam int unsigned ZONE_SPAN_LSB = ZONE_CH_LSB + DET_W;
@@ -79,8 +88,8 @@ package bcy_regs_pkg;
     REG_LATE_START_ENABLE
   };
 
-  localparam logic [REG_ADDR_W-1:0] REG_LANE_END = REG_LANE_STATE + 16'(4 * N_LANES);
-  localparam logic [REG_ADDR_W-1:0] REG_STICKY_END = REG_CLAMP_STICKY + 16'(4 * N_STICKY);
+  localparam logic [REG_ADDR_W-1:0] REG_LANE_END = REG_LANE_STATE + REG_ADDR_W'(N_LANES << WORD_LSB);
+  localparam logic [REG_ADDR_W-1:0] REG_STICKY_END = REG_CLAMP_STICKY + REG_ADDR_W'(N_STICKY << WORD_LSB);
 
   // ==========================================================================
   // Address decode
