@@ -125,7 +125,7 @@ package bcy_pkg;
   typedef logic [WIN_NUM_W-1:0] win_num_t;
 
   // ==========================================================================
-  // Frame time, driven by the sequencer's timebase
+  // Frame time
   // ==========================================================================
 
   typedef struct packed {
@@ -136,7 +136,7 @@ package bcy_pkg;
   } frame_time_t;
 
   // ==========================================================================
-  // Table write bus (DMA to every table, one 256-bit word per beat)
+  // Table write bus
   // ==========================================================================
 
   typedef enum logic [2:0] {
@@ -206,7 +206,7 @@ package bcy_pkg;
     KIND_MERGE    = 4'd5
   } prim_kind_e;
 
-  // Grid of a primitive, as the locator uses it
+  // Locator grid of a primitive
   typedef struct packed {
     pos_t               origin;
     pos_t               pitch;
@@ -406,7 +406,7 @@ package bcy_pkg;
     logic  outside;
   } loc_t;
 
-  // Trajectory start handed to bcy_traj when a lane starts
+  // Trajectory start of a lane
   typedef struct packed {
     logic             bank;
     pos_t             start;
@@ -419,7 +419,7 @@ package bcy_pkg;
   // Frame datapath records
   // ==========================================================================
 
-  // Horner result of one slot on one pipeline
+  // Horner result of one slot
   typedef struct packed {
     logic              valid;
     logic              eval;
@@ -428,7 +428,7 @@ package bcy_pkg;
     hval_t             value;
   } hslot_t;
 
-  // Post-processed code of one slot on one pipeline
+  // Post-processed code of one slot
   typedef struct packed {
     logic              valid;
     logic [SLOT_W-1:0] slot;
