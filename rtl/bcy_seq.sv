@@ -48,7 +48,7 @@ module bcy_seq
   localparam int unsigned UNIT_WIN = 1;
   localparam int unsigned UNIT_TTL = 2;
 
-  // Decoded operation, one flag per behaviour
+  // Decoded operation flags
   typedef struct packed {
     logic delay;
     logic wait_time;
