@@ -6,31 +6,31 @@ module bcy_junction
   import bcy_pkg::*;
   import bcy_junction_pkg::*;
 (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  frame_time_t       i_time,
-    input  tick_t             i_tick_ahead,
-    input  tbl_wr_t           i_tbl_wr,
-    input  logic              i_bank,
-    output logic        [1:0] o_bank_ref,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  frame_time_t                     i_time,
+    input  tick_t                           i_tick_ahead,
+    input  tbl_wr_t                         i_tbl_wr,
+    input  logic                            i_bank,
+    output logic        [N_TABLE_BANKS-1:0] o_bank_ref,
 
-    // lane commands
-    input  logic             i_lane_cmd_valid,
-    input  lane_cmd_t        i_lane_cmd,
-    output logic             o_lane_cmd_ready,
-    input  logic      [15:0] i_acquire_timeout,
-    input  logic             i_late_start_enable,
-    output logic      [15:0] o_late_start_count,
+    // Lane commands
+    input  logic                          i_lane_cmd_valid,
+    input  lane_cmd_t                     i_lane_cmd,
+    output logic                          o_lane_cmd_ready,
+    input  logic      [ACQ_TIMEOUT_W-1:0] i_acquire_timeout,
+    input  logic                          i_late_start_enable,
+    output logic      [EVENT_COUNT_W-1:0] o_late_start_count,
 
-    // readout decisions
-    input logic                                      i_pend_valid,
-    input logic      [DET_W-1:0]                     i_pend_channel,
-    input win_num_t                                  i_pend_window,
-    input result_t   [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
-    input logic      [N_DET-1:0]                     i_bcast_valid,
-    input result_t   [N_DET-1:0]                     i_bcast,
+    // Readout decisions
+    input logic                                     i_pend_valid,
+    input logic     [DET_W-1:0]                     i_pend_channel,
+    input win_num_t                                 i_pend_window,
+    input result_t  [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
+    input logic     [N_DET-1:0]                     i_bcast_valid,
+    input result_t  [N_DET-1:0]                     i_bcast,
 
-    // staging
+    // Staging
     output logic        [N_LANES-1:0] o_traj_stage_valid,
     output logic        [N_LANES-1:0] o_traj_stage_cand,
     output traj_start_t [N_LANES-1:0] o_traj_stage,
@@ -42,7 +42,7 @@ module bcy_junction
     input  logic        [N_LANES-1:0] i_loc_stage_done,
     input  logic        [N_LANES-1:0] i_loc_stage_outside,
 
-    // starts and per-frame lane data
+    // Starts and per-frame lane data
     output logic        [N_LANES-1:0] o_go,
     output logic        [N_LANES-1:0] o_go_cand,
     output logic        [N_LANES-1:0] o_traj_set_valid,
@@ -52,11 +52,11 @@ module bcy_junction
     output owner_t      [ N_ELEC-1:0] o_owner,
     output lane_state_e [N_LANES-1:0] o_lane_state,
 
-    // abort
+    // Abort
     input logic i_abort,
     input logic i_abort_clear,
 
-    // faults
+    // Faults
     output logic   o_fault_valid,
     output fault_t o_fault,
     input  logic   i_fault_ready
@@ -105,50 +105,50 @@ module bcy_junction
   // Interconnect
   // ==========================================================================
 
-  logic       [N_LANES-1:0]              lane_full;
-  logic       [N_LANES-1:0]              push;
-  logic       [N_LANES-1:0]              free_idle;
-  logic       [N_LANES-1:0]              free_hold;
-  logic       [N_LANES-1:0][N_LANES-1:0] reserve;
-  logic       [N_LANES-1:0]              reserved;
-  junc_mask_t [N_LANES-1:0]              own_junc;
+  logic       [    N_LANES-1:0]                    lane_full;
+  logic       [    N_LANES-1:0]                    push;
+  logic       [    N_LANES-1:0]                    free_idle;
+  logic       [    N_LANES-1:0]                    free_hold;
+  logic       [    N_LANES-1:0][      N_LANES-1:0] reserve;
+  logic       [    N_LANES-1:0]                    reserved;
+  junc_mask_t [    N_LANES-1:0]                    own_junc;
 
-  logic       [N_LANES-1:0]              fetch_req;
-  fetch_req_t [N_LANES-1:0]              fetch_info;
-  logic       [N_LANES-1:0]              fetch_take;
-  logic                                  rd_valid;
-  lane_t                                 rd_lane;
-  logic                                  rd_cand;
-  logic       [        1:0]              rd_word;
-  logic       [ WORD_W-1:0]              rd_data;
-  logic                                  rd_last;
+  logic       [    N_LANES-1:0]                    fetch_req;
+  fetch_req_t [    N_LANES-1:0]                    fetch_info;
+  logic       [    N_LANES-1:0]                    fetch_take;
+  logic                                            rd_valid;
+  lane_t                                           rd_lane;
+  logic                                            rd_cand;
+  logic       [DESC_WORD_W-1:0]                    rd_word;
+  logic       [     WORD_W-1:0]                    rd_data;
+  logic                                            rd_last;
 
-  lane_req_t  [N_LANES-1:0]              req;
-  logic       [N_LANES-1:0]              grant;
-  logic       [N_LANES-1:0]              drop;
-  owner_t     [ N_ELEC-1:0]              gmap;
-  owner_t     [ N_JUNC-1:0]              gjmap;
-  owner_t     [ N_ELEC-1:0]              view;
-  owner_t     [ N_JUNC-1:0]              jview;
-  owner_t     [ N_JUNC-1:0]              jowner;
+  lane_req_t  [    N_LANES-1:0]                    req;
+  logic       [    N_LANES-1:0]                    grant;
+  logic       [    N_LANES-1:0]                    drop;
+  owner_t     [     N_ELEC-1:0]                    gmap;
+  owner_t     [     N_JUNC-1:0]                    gjmap;
+  owner_t     [     N_ELEC-1:0]                    view;
+  owner_t     [     N_JUNC-1:0]                    jview;
+  owner_t     [     N_JUNC-1:0]                    jowner;
 
-  lane_act_t  [N_LANES-1:0]              act;
-  logic       [N_LANES-1:0]              donor_idle;
-  logic       [N_LANES-1:0]              split_in;
-  logic       [N_LANES-1:0][        1:0] bank_ref;
-  logic       [N_LANES-1:0]              late_start;
+  lane_act_t  [    N_LANES-1:0]                    act;
+  logic       [    N_LANES-1:0]                    donor_idle;
+  logic       [    N_LANES-1:0]                    split_in;
+  logic       [    N_LANES-1:0][N_TABLE_BANKS-1:0] bank_ref;
+  logic       [    N_LANES-1:0]                    late_start;
 
-  logic       [N_LANES-1:0]              lane_fault_valid;
-  fault_t     [N_LANES-1:0]              lane_fault;
-  logic       [N_LANES-1:0]              lane_fault_take;
-  logic       [N_LANES-1:0]              timeout_pend;
-  logic       [N_LANES-1:0]              timeout_take;
-  logic                                  deadlock_pend;
-  logic       [N_LANES-1:0]              deadlock_mask;
-  logic                                  deadlock_take;
-  logic                                  late_fault_valid;
-  fault_t                                late_fault;
-  logic                                  late_fault_take;
+  logic       [    N_LANES-1:0]                    lane_fault_valid;
+  fault_t     [    N_LANES-1:0]                    lane_fault;
+  logic       [    N_LANES-1:0]                    lane_fault_take;
+  logic       [    N_LANES-1:0]                    timeout_pend;
+  logic       [    N_LANES-1:0]                    timeout_take;
+  logic                                            deadlock_pend;
+  logic       [    N_LANES-1:0]                    deadlock_mask;
+  logic                                            deadlock_take;
+  logic                                            late_fault_valid;
+  fault_t                                          late_fault;
+  logic                                            late_fault_take;
 
   // ==========================================================================
   // Command queues
@@ -353,7 +353,7 @@ module bcy_junction
   // Late starts
   // ==========================================================================
 
-  localparam int unsigned LATE_COUNT_W = 16;
+  localparam int unsigned LATE_COUNT_W = EVENT_COUNT_W;
   localparam int unsigned LATE_SUM_W = $clog2(N_LANES + 1);
 
   logic [     N_LANES-1:0] late_start_r;
@@ -428,13 +428,13 @@ module bcy_junction
     late_fault_take = 1'b0;
     if (deadlock_pend) begin
       pick_valid    = 1'b1;
-      pick          = '{code: FLT_DEADLOCK, index: 8'(deadlock_mask)};
+      pick          = '{code: FLT_DEADLOCK, index: FAULT_INDEX_W'(deadlock_mask)};
       deadlock_take = fault_load;
     end else begin
       for (int unsigned l = 0; l < N_LANES; l++) begin
         if (!pick_valid && timeout_pend[l]) begin
           pick_valid      = 1'b1;
-          pick            = '{code: FLT_ACQUIRE_TIMEOUT, index: 8'(l)};
+          pick            = '{code: FLT_ACQUIRE_TIMEOUT, index: FAULT_INDEX_W'(l)};
           timeout_take[l] = fault_load;
         end
       end
@@ -515,8 +515,8 @@ module bcy_junction
   property p_lane_fault_index;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_fault_valid && (o_fault.code != FLT_DEADLOCK) |->
-        (o_fault.code == FLT_RESULT_LOST) ? (o_fault.index < 8'(N_DET))
-                                          : (o_fault.index < 8'(N_LANES));
+        (o_fault.code == FLT_RESULT_LOST) ? (o_fault.index < FAULT_INDEX_W'(N_DET))
+                                          : (o_fault.index < FAULT_INDEX_W'(N_LANES));
   endproperty
   a_lane_fault_index :
   assert property (p_lane_fault_index);

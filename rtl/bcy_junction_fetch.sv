@@ -11,20 +11,20 @@ module bcy_junction_fetch
     input tbl_wr_t i_tbl_wr,
     input logic    i_abort,
 
-    // descriptor reads asked for by the lanes
+    // Descriptor requests
     input  logic       [N_LANES-1:0] i_req,
     input  fetch_req_t [N_LANES-1:0] i_req_info,
     output logic       [N_LANES-1:0] o_take,
 
-    // words returned, one per cycle
-    output logic               o_rd_valid,
-    output lane_t              o_rd_lane,
-    output logic               o_rd_cand,
-    output logic  [       1:0] o_rd_word,
-    output logic  [WORD_W-1:0] o_rd_data,
-    output logic               o_rd_last,
+    // Returned words, one per cycle
+    output logic                    o_rd_valid,
+    output lane_t                   o_rd_lane,
+    output logic                    o_rd_cand,
+    output logic  [DESC_WORD_W-1:0] o_rd_word,
+    output logic  [     WORD_W-1:0] o_rd_data,
+    output logic                    o_rd_last,
 
-    // stage requests to bcy_traj and bcy_locate
+    // Stage requests
     output logic        [N_LANES-1:0] o_traj_stage_valid,
     output logic        [N_LANES-1:0] o_traj_stage_cand,
     output traj_start_t [N_LANES-1:0] o_traj_stage,
@@ -36,12 +36,6 @@ module bcy_junction_fetch
 
   localparam int unsigned TBL_WORDS = DESC_DEPTH * DESC_WORDS;
   localparam int unsigned DESC_ADDR_W = $clog2(TBL_WORDS);
-  localparam int unsigned N_BANKS = 2;
-  localparam int unsigned WORD_IDX_W = 2;
-  localparam logic [1:0] WORD_GRID = 2'd0;
-  localparam logic [1:0] WORD_TRAJ = 2'd1;
-  localparam logic [1:0] WORD_ROWS = 2'd2;
-  localparam logic [1:0] WORD_SPLIT = 2'd3;
 
   // ==========================================================================
   // Table write port
@@ -71,24 +65,24 @@ module bcy_junction_fetch
   // Lane selection, oldest request first
   // ==========================================================================
 
-  logic                                     busy_r;
-  lane_t                                    lane_r;
-  fetch_req_t                               info_r;
-  logic                                     cand_r;
-  logic       [WORD_IDX_W-1:0]              word_r;
+  logic                                      busy_r;
+  lane_t                                     lane_r;
+  fetch_req_t                                info_r;
+  logic                                      cand_r;
+  logic       [DESC_WORD_W-1:0]              word_r;
 
-  logic                                     issue;
-  logic                                     stall;
-  logic                                     last_word;
-  logic                                     last_issue;
-  logic                                     pick;
-  logic                                     pick_found;
-  lane_t                                    pick_lane;
-  logic       [   N_LANES-1:0]              eligible;
-  logic       [   N_LANES-1:0]              req_r;
-  logic       [   N_LANES-1:0]              arrive;
-  logic       [   N_LANES-1:0][N_LANES-1:0] older_r;
-  logic       [   N_LANES-1:0][N_LANES-1:0] older;
+  logic                                      issue;
+  logic                                      stall;
+  logic                                      last_word;
+  logic                                      last_issue;
+  logic                                      pick;
+  logic                                      pick_found;
+  lane_t                                     pick_lane;
+  logic       [    N_LANES-1:0]              eligible;
+  logic       [    N_LANES-1:0]              req_r;
+  logic       [    N_LANES-1:0]              arrive;
+  logic       [    N_LANES-1:0][N_LANES-1:0] older_r;
+  logic       [    N_LANES-1:0][N_LANES-1:0] older;
 
   always_comb begin
     eligible = i_req;
@@ -184,7 +178,7 @@ module bcy_junction_fetch
         cand_r <= 1'b1;
         word_r <= '0;
       end else begin
-        word_r <= word_r + WORD_IDX_W'(1);
+        word_r <= word_r + DESC_WORD_W'(1);
       end
     end
   end
@@ -200,12 +194,12 @@ module bcy_junction_fetch
   // Descriptor banks
   // ==========================================================================
 
-  logic [DESC_ADDR_W-1:0]             rd_addr;
-  logic [    N_BANKS-1:0][WORD_W-1:0] bank_rdata;
+  logic [  DESC_ADDR_W-1:0]             rd_addr;
+  logic [N_TABLE_BANKS-1:0][WORD_W-1:0] bank_rdata;
 
   assign rd_addr = {(cand_r ? info_r.desc1 : info_r.desc0), word_r};
 
-  for (genvar b = 0; b < N_BANKS; b++) begin : g_bank
+  for (genvar b = 0; b < N_TABLE_BANKS; b++) begin : g_bank
     logic bank_we;
     logic bank_re;
 
@@ -229,12 +223,12 @@ module bcy_junction_fetch
   // Returned words
   // ==========================================================================
 
-  logic                   ret_valid_r;
-  lane_t                  ret_lane_r;
-  logic                   ret_cand_r;
-  logic  [WORD_IDX_W-1:0] ret_word_r;
-  logic                   ret_last_r;
-  logic                   ret_bank_r;
+  logic                    ret_valid_r;
+  lane_t                   ret_lane_r;
+  logic                    ret_cand_r;
+  logic  [DESC_WORD_W-1:0] ret_word_r;
+  logic                    ret_last_r;
+  logic                    ret_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -280,8 +274,8 @@ module bcy_junction_fetch
   grid_t       stage_grid_r;
   pos_t        stage_pos_r;
 
-  assign grid_word  = desc_t'({768'b0, o_rd_data});
-  assign traj_word  = desc_t'({512'b0, o_rd_data, 256'b0});
+  assign grid_word  = desc_t'(DESC_BITS'(o_rd_data) << (WORD_W * WORD_GRID));
+  assign traj_word  = desc_t'(DESC_BITS'(o_rd_data) << (WORD_W * WORD_TRAJ));
   assign stage_fire = o_rd_valid && (o_rd_word == WORD_TRAJ);
 
   always_ff @(posedge i_clk) begin

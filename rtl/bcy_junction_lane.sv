@@ -18,12 +18,12 @@ module bcy_junction_lane
     input logic                i_abort,
     input logic                i_abort_clear,
 
-    // command queue
+    // Command queue
     input  logic      i_push,
     input  lane_cmd_t i_cmd,
     output logic      o_full,
 
-    // checks against the other lanes
+    // Checks against the other lanes
     input  logic       [N_LANES-1:0] i_free_idle,
     input  logic       [N_LANES-1:0] i_free_hold,
     input  logic                     i_reserved,
@@ -32,43 +32,43 @@ module bcy_junction_lane
     output logic                     o_free_hold,
     output logic       [N_LANES-1:0] o_reserve,
 
-    // descriptor fetch and staging
-    output logic                    o_fetch_req,
-    output fetch_req_t              o_fetch,
-    input  logic                    i_fetch_take,
-    input  logic                    i_rd_valid,
-    input  logic                    i_rd_cand,
-    input  logic       [       1:0] i_rd_word,
-    input  logic       [WORD_W-1:0] i_rd_data,
-    input  logic                    i_rd_last,
-    input  logic                    i_traj_stage_sent,
-    input  logic                    i_traj_stage_done,
-    input  logic                    i_loc_stage_sent,
-    input  logic                    i_loc_stage_done,
+    // Descriptor fetch and staging
+    output logic                         o_fetch_req,
+    output fetch_req_t                   o_fetch,
+    input  logic                         i_fetch_take,
+    input  logic                         i_rd_valid,
+    input  logic                         i_rd_cand,
+    input  logic       [DESC_WORD_W-1:0] i_rd_word,
+    input  logic       [     WORD_W-1:0] i_rd_data,
+    input  logic                         i_rd_last,
+    input  logic                         i_traj_stage_sent,
+    input  logic                         i_traj_stage_done,
+    input  logic                         i_loc_stage_sent,
+    input  logic                         i_loc_stage_done,
 
-    // readout decisions
+    // Readout decisions
     input win_mark_t                                 i_mark,
     input result_t   [N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
     input logic      [N_DET-1:0]                     i_bcast_valid,
     input result_t   [N_DET-1:0]                     i_bcast,
 
-    // arbiter
+    // Arbiter
     output lane_req_t o_req,
     input  logic      i_grant,
     input  logic      i_drop,
 
-    // frame boundary
-    input  logic              i_traj_done,
-    input  logic              i_donor_idle,
-    input  logic              i_split_in,
-    output lane_act_t         o_act,
-    output logic              o_go_cand,
-    output lane_ctx_t         o_ctx,
-    output lane_state_e       o_state,
-    output logic        [1:0] o_bank_ref,
-    output logic              o_late_start,
+    // Frame boundary
+    input  logic                            i_traj_done,
+    input  logic                            i_donor_idle,
+    input  logic                            i_split_in,
+    output lane_act_t                       o_act,
+    output logic                            o_go_cand,
+    output lane_ctx_t                       o_ctx,
+    output lane_state_e                     o_state,
+    output logic        [N_TABLE_BANKS-1:0] o_bank_ref,
+    output logic                            o_late_start,
 
-    // faults
+    // Faults
     output logic   o_fault_valid,
     output fault_t o_fault,
     input  logic   i_fault_take
@@ -77,9 +77,6 @@ module bcy_junction_lane
   localparam int unsigned OCC_W = 2;
   localparam int unsigned N_CANDS = 2;
   localparam lane_t SELF = LANE_W'(LANE);
-  localparam logic [1:0] WORD_GRID = 2'd0;
-  localparam logic [1:0] WORD_ROWS = 2'd2;
-  localparam logic [1:0] WORD_SPLIT = 2'd3;
 
   typedef enum logic [2:0] {
     CMD_EMPTY,
@@ -428,9 +425,9 @@ module bcy_junction_lane
   logic  rd_here;
 
   assign rd_here       = i_rd_valid && (state_r == CMD_FETCH);
-  assign rd_desc_grid  = desc_t'({768'b0, i_rd_data});
-  assign rd_desc_rows  = desc_t'({256'b0, i_rd_data, 512'b0});
-  assign rd_desc_split = desc_t'({i_rd_data, 768'b0});
+  assign rd_desc_grid  = desc_t'(DESC_BITS'(i_rd_data) << (WORD_W * WORD_GRID));
+  assign rd_desc_rows  = desc_t'(DESC_BITS'(i_rd_data) << (WORD_W * WORD_ROWS));
+  assign rd_desc_split = desc_t'(DESC_BITS'(i_rd_data) << (WORD_W * WORD_SPLIT));
 
   always_ff @(posedge i_clk) begin
     if (rd_here && (i_rd_word == WORD_GRID)) begin
@@ -659,19 +656,19 @@ module bcy_junction_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fault_valid_r <= 1'b0;
-      fault_r       <= '{code: FLT_ILLEGAL_LANE, index: 8'(LANE)};
+      fault_r       <= '{code: FLT_ILLEGAL_LANE, index: FAULT_INDEX_W'(LANE)};
     end else if (pop && refuse_pop) begin
       fault_valid_r <= 1'b1;
-      fault_r       <= '{code: FLT_ILLEGAL_LANE, index: 8'(LANE)};
+      fault_r       <= '{code: FLT_ILLEGAL_LANE, index: FAULT_INDEX_W'(LANE)};
     end else if (check_fail && !i_abort && !i_abort_clear) begin
       fault_valid_r <= 1'b1;
-      fault_r       <= '{code: FLT_ILLEGAL_LANE, index: 8'(LANE)};
+      fault_r       <= '{code: FLT_ILLEGAL_LANE, index: FAULT_INDEX_W'(LANE)};
     end else if (lost && !i_abort && !i_abort_clear) begin
       fault_valid_r <= 1'b1;
-      fault_r       <= '{code: FLT_RESULT_LOST, index: 8'(cmd_r.arm.channel)};
+      fault_r       <= '{code: FLT_RESULT_LOST, index: FAULT_INDEX_W'(cmd_r.arm.channel)};
     end else if (no_decision && !go && !i_abort && !i_abort_clear) begin
       fault_valid_r <= 1'b1;
-      fault_r       <= '{code: FLT_ARM_NO_DECISION, index: 8'(LANE)};
+      fault_r       <= '{code: FLT_ARM_NO_DECISION, index: FAULT_INDEX_W'(LANE)};
     end else if (i_fault_take) begin
       fault_valid_r <= 1'b0;
     end
@@ -740,7 +737,7 @@ module bcy_junction_lane
   property p_lost_dropped;
     @(posedge i_clk) disable iff (!i_rst_n)
       o_fault_valid && (o_fault.code == FLT_RESULT_LOST) |->
-        armed && (o_fault.index == 8'(cmd_r.arm.channel)) && (state_r == CMD_EMPTY)
+        armed && (o_fault.index == FAULT_INDEX_W'(cmd_r.arm.channel)) && (state_r == CMD_EMPTY)
         && !o_req.valid;
   endproperty
   a_lost_dropped :

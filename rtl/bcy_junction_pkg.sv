@@ -19,6 +19,18 @@ package bcy_junction_pkg;
   localparam int unsigned PH_PRE = 15;
 
   // ==========================================================================
+  // Descriptor words
+  // ==========================================================================
+
+  localparam int unsigned DESC_WORD_W = $clog2(DESC_WORDS);
+  localparam int unsigned DESC_BITS = DESC_WORDS * WORD_W;
+
+  localparam logic [DESC_WORD_W-1:0] WORD_GRID = DESC_WORD_W'(0);
+  localparam logic [DESC_WORD_W-1:0] WORD_TRAJ = DESC_WORD_W'(1);
+  localparam logic [DESC_WORD_W-1:0] WORD_ROWS = DESC_WORD_W'(2);
+  localparam logic [DESC_WORD_W-1:0] WORD_SPLIT = DESC_WORD_W'(3);
+
+  // ==========================================================================
   // Types
   // ==========================================================================
 
