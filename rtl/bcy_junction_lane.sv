@@ -688,9 +688,10 @@ module bcy_junction_lane
   a_go_at_sample :
   assert property (p_go_at_sample);
 
-  // The late compare needs five cycles after the command is loaded
+  // The late flag is valid four cycles after the command is loaded and is
+  // taken in PH_PREP, two cycles before the start
   property p_late_settled;
-    @(posedge i_clk) disable iff (!i_rst_n) pop |=> !go [* 5];
+    @(posedge i_clk) disable iff (!i_rst_n) pop |=> !go [* 6];
   endproperty
   a_late_settled :
   assert property (p_late_settled);
