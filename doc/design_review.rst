@@ -120,7 +120,9 @@ are run by ``make test``, the formal proofs by ``make formal``.
 
 The pipelined table write bus, the timebase load, the clamp records, the
 command buffers, the lost-window rule and the photon counts were reviewed in
-the same way after they were specified. The findings are listed below.
+the same way after they were specified, and the corner cases of the first
+release were worked through the specification and the RTL before it was
+frozen. The findings are listed below.
 
 .. list-table:: Findings on later changes
    :header-rows: 1
@@ -139,28 +141,28 @@ the same way after they were specified. The findings are listed below.
    * - 20
      - Run 2's first window on a channel waits in the window buffer while an arm on it checks the channel's entry, which still holds a higher window number from run 1. The arm posts ``RESULT_LOST`` falsely, or starts on an old decision of the same number.
      - high
-     - Fixed with row 19, because an entry from an earlier run always holds an older number than the new run's windows.
+     - Fixed with row 19. Since row 29 the entry is read only for equality and only once the named window has left the window buffer, so an entry of an earlier run is never consulted.
      - top-level ``run_renumber`` case
    * - 21
      - A tick load lands about 4 ticks before a sample point while a lane is staged and granted for that sample point. The lane's start compare uses a copy of the tick that follows the load two cycles late, so the lane starts at once, where section 3.1 says it waits for the new tick.
      - medium
-     - The load takes effect seven cycles after its write, and the lane, TTL and cursor compares take copies of the tick that lead it, so every compare sees the load in its own cycle (interface specification, section 3.1).
-     - assertions ``a_tick_ahead``, ``a_sample_tick`` and ``a_lead_tick`` in ``tick_wrap``. No directed case loads the tick near a sample point yet.
+     - The load takes effect seven cycles after its write, and the lane, late-start, TTL and cursor compares take copies of the tick that lead it, so every compare sees the load in its own cycle (interface specification, section 3.1).
+     - top-level ``tick_load_edge`` case (a load in each of the six ticks up to a sample point, with a staged and granted lane, a waiting window and queued TTL events); assertions ``a_tick_ahead``, ``a_sample_tick`` and ``a_lead_tick``
    * - 22
      - A gate delay lowered between two back-to-back windows leaves the newer window's first intervals blind, and each of them is closed with a count of zero, which moves the SPRT towards DARK.
      - medium
-     - None in this release. Listed in the README known issues.
-     - not covered
+     - An interval that begins before the end of the channel's previous interval is blind. It counts nothing, does not update the SPRT and is not an open frame, and the window keeps its frames (interface specification, section 8.4).
+     - top-level ``gate_blind`` and ``cut_short`` cases; ``a_blind_no_count`` and ``a_blind_no_update`` of the bcy_readout_chan proof
    * - 23
-     - A ``BRANCH`` followed by a ``LANE_START`` reaches the first strobe of the selected primitive 66 to 83 cycles after the decision, over the 64-cycle limit.
+     - A ``BRANCH`` followed by a ``LANE_START`` reaches the first strobe of the selected primitive more than 64 cycles after the decision, because the command must first stage.
      - medium
-     - The limit is met by ``LANE_ARM``, which stages both candidates before the decision (45 cycles). The ``BRANCH`` path is listed in the README known issues.
-     - top-level ``arm`` case (arm path only)
+     - The 64-cycle limit applies to ``LANE_ARM``, which stages both candidates before the decision (45 cycles). The ``BRANCH`` path has its own bound of 84 cycles in section 12 of the interface specification.
+     - top-level ``arm`` case (45 cycles) and ``branch_strobe`` case (67 to 84 cycles over all 16 phases of the decision)
    * - 24
      - Eight lane commands leave the sequencer back to back for one sample point. Descriptor reads are one lane at a time, so the last lane is ready about 21 cycles after its own staging time and can miss the sample point, which the text did not bound.
      - medium
      - Descriptors are read oldest request first, and section 8.1 gives the tick by which each of several lanes is ready. A start later than its timestamp allows is counted in ``LATE_START`` and can post the ``LATE_START`` fault.
-     - not covered
+     - top-level ``lanes8_lead`` (all eight start in one frame) and ``lanes8_late`` (late starts counted and faulted) cases
    * - 25
      - Section 7.4 gave two completion times for a calibration load (4 and 5 cycles after its last read beat).
      - low
@@ -175,9 +177,29 @@ the same way after they were specified. The findings are listed below.
      - An abort while a lane plays the fill bank, with a load into that bank queued, and an arm dropped at a sample point while a swap waits for its reference, have no stated end of the bank reference.
      - low
      - Section 7.4 gives the last tick of every reference. Frozen lanes drop theirs at the abort's sample point, so a waiting swap applies there, and a dropped arm lets it apply at the sample point of the drop.
-     - not covered
+     - top-level ``abort_swap``, ``abort_load`` and ``arm_drop_swap`` cases
    * - 28
      - A burst of late commands of two kinds makes a unit owe 248 late faults, and the sequencer stalls on it, which section 6.1 did not state.
      - low
      - Section 6.1 now states the stall.
-     - not covered
+     - top-level ``late_owed`` case (the issue rate stays within the bound that the stall gives, and no late fault is lost beyond the dropped count)
+   * - 29
+     - An arm waits in its lane's queue while 512 later windows of its channel are issued and decided. Window 513 has the arm's window number modulo 256 and takes its entry, and the lane starts on window 513's decision. Separately, 252 aborts each drop a window of one channel from the window buffer, after which a window's entry holds an older number that compares as newer modulo 256.
+     - high
+     - Window numbers are compared only for equality. Every holder of a wait, branch or arm follows the pending marks of its channel, knows when its window has left the window buffer, and reads the entry only after that. A later mark on the same entry makes the reference lost (interface specification, sections 6.2 and 8.3).
+     - top-level ``arm_lost_many`` and ``window_drops`` cases; assertions ``a_exec_seen``, ``a_lane_head_seen`` and ``a_seen_entry_held`` in bcy_seq_window and bcy_junction_arm
+   * - 30
+     - An abort starts at the first sample point after the previous abort's clear, with every electrode already at its safe code. ``ABORT_DONE`` shows 17 ticks after the sample point, and a clear accepted then ends the abort before its own ramp has run.
+     - medium
+     - ``ABORT_DONE`` is set no earlier than tick ``16F + 34`` of an abort at ``16F``, after the first ramp frame has been computed, and a clear is ignored until then (interface specification, section 11).
+     - top-level ``abort_clear_early`` case (a clear in each of the first 20 ticks and at ``16F + 32`` ignored, at ``16F + 33`` accepted); abort-length checks of the bcy_fb proof
+   * - 31
+     - Section 8.4 did not say whether a window that decides in one of its last three frames stays open past its last frame, nor whether the interval cut short by an early decision counts as the channel's previous interval.
+     - low
+     - A window is never open after its last frame. An interval that has begun when its window's result is posted is the channel's previous interval, with its nominal end.
+     - top-level ``early_close`` and ``cut_short`` cases, each of which fails under the other reading in the reference model
+   * - 32
+     - With the sequencer halted, an instruction load is queued and ``CTRL.RUN`` is written before the load completes. The sequencer starts while instruction words are still being written and runs a partly loaded program.
+     - high
+     - ``CTRL.RUN`` is ignored while a load into the instruction memory is queued or in progress (interface specification, section 6.1).
+     - top-level ``run_load`` case; assertions ``a_imem_load_halted`` and ``a_imem_write_halted`` in bcy_regs_dma
