@@ -841,8 +841,10 @@ class Case:
     def window(self, ch, number, first, length, gate_delay=None):
         """Plans one window frame by frame and returns (result, tick).
 
-        The counting intervals follow the channel's previous window, the
-        window ends at its decision, and the expected result is recorded.
+        An interval that begins before the end of the channel's previous
+        one is blind and skipped. The window ends at its decision, and an
+        early decision leaves the next interval's end as the channel's.
+        The expected result is recorded.
         """
         z = self.zones[ch]
         g = z["gate_delay"] if gate_delay is None else gate_delay
@@ -851,8 +853,10 @@ class Case:
         result = None
         end = None
         for f in range(first, first + length):
-            start = max(16 * f + 41 + g, self.chan_end.get(ch, 0))
-            end = 16 * f + 57 + g
+            start = 16 * f + 41 + g
+            end = start + 16
+            if start < self.chan_end.get(ch, 0):
+                continue
             self.chan_end[ch] = end
             if not self.gate(ch, f):
                 continue
@@ -866,6 +870,8 @@ class Case:
             elif llr <= z["thr_dark"]:
                 result = RES_DARK
             if result is not None:
+                if f < first + length - 1:
+                    self.chan_end[ch] = end + 16
                 break
         if result is None:
             result = RES_UNDECIDED if opened else RES_TIMEOUT
@@ -1739,9 +1745,9 @@ def build_gate_delay(case):
                           bright=300, dark=-1, gate_delay=12)
 
     # Window 1 counts with a gate delay of 12, window 2 opens right after
-    # it with 0, committed in between. Window 2's first interval is cut to
-    # start where window 1's last one ends, so the two photons at +43 and
-    # +49 of frame f1 + 6 count once, in window 1.
+    # it with 0, committed in between. Window 2's first interval begins
+    # before window 1's last one ends, so it is blind, and the two photons
+    # at +43 and +49 of frame f1 + 6 count once, in window 1.
     f1 = g + 20
     case.action(16 * f1, 16 * f1 - 100, "WINDOW", a=ch, imm=6)
     case.action(16 * (f1 + 6), 16 * (f1 + 1), "WINDOW", a=ch, imm=6)

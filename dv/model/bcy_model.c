@@ -492,7 +492,6 @@ typedef struct {
   win_t   win[CHAN_SLOTS];  /* issue order */
   int     n;
   int64_t prev_end;         /* end tick of the channel's last interval */
-  int64_t cond_end;         /* end of the interval cut by a decision */
 } chan_t;
 
 /* A pulse that ZONE_COUNT counts. A pulse of the interval in progress at an
@@ -1950,17 +1949,28 @@ static int chan_held(chan_t *c, win_t **first)
 }
 
 /* A window leaves the sequencer once the channel holds fewer than two, at
- * the earliest in the tick in which a held window's result is posted */
+ * the earliest in the tick in which a held window's result is posted. A
+ * held window still undecided can post before a decided one, as a blind
+ * window after a long gate delay does, so the leave tick waits until no
+ * interval that ends before the decided post is left to count. */
 static int chan_room(int ch, int64_t now, int64_t *lo, int64_t *hi)
 {
+  chan_t *c = &M->chan[ch];
   win_t *first;
+  int i;
   *lo = now;
   *hi = now;
-  if (chan_held(&M->chan[ch], &first) < CHAN_PLACES) {
+  if (chan_held(c, &first) < CHAN_PLACES) {
     return 1;
   }
   if (!first) {
     return 0;
+  }
+  for (i = 0; i < c->n; i++) {
+    if (c->win[i].held && !c->win[i].decided &&
+        first->post_lo > now + 57) {
+      return 0;
+    }
   }
   *lo = imax64(now, first->post_lo);
   *hi = imax64(now, first->post_hi);
@@ -2150,9 +2160,6 @@ static void readout_frame(int64_t f)
       w->gate_delay = z->gate_delay;
       w->llr = 0;
       w->any_open = 0;
-      if (16 * f + 41 + w->gate_delay < c->cond_end) {
-        M->ambiguous++;
-      }
     }
     if (!w) {
       continue;
@@ -2163,7 +2170,6 @@ static void readout_frame(int64_t f)
       if (f == w->f_decided + 1 && f < w->f_open + w->length) {
         start = 16 * f + 41 + w->gate_delay;
         end = 16 * f + 57 + w->gate_delay;
-        c->cond_end = end;
         if (zone_gate(ch)) {
           count_pulses(ch, start, imin64(end, w->post_hi), w);
         }
@@ -2171,11 +2177,17 @@ static void readout_frame(int64_t f)
       continue;
     }
 
+    /* An interval that begins before the end of the channel's previous
+       one is blind. It counts nothing, leaves the SPRT and the previous
+       end alone, and is no open frame. */
     gate = zone_gate(ch);
     start = 16 * f + 41 + w->gate_delay;
     end = 16 * f + 57 + w->gate_delay;
     if (start < c->prev_end) {
-      start = c->prev_end;
+      if (f == w->f_open + w->length - 1) {
+        decide(ch, w, w->any_open ? RES_UNDECIDED : RES_TIMEOUT, f, end);
+      }
+      continue;
     }
     c->prev_end = end;
 
@@ -2194,6 +2206,12 @@ static void readout_frame(int64_t f)
         decide(ch, w, RES_BRIGHT, f, end);
       } else if (llr <= z->thr_dark) {
         decide(ch, w, RES_DARK, f, end);
+      }
+
+      /* The next interval has begun when the result is posted, so its
+         nominal end is the previous end for the next window */
+      if (w->decided && f < w->f_open + w->length - 1) {
+        c->prev_end = end + 16;
       }
     }
     if (!w->decided && f == w->f_open + w->length - 1) {
@@ -3170,6 +3188,7 @@ static void abort_start(int64_t frame)
       post_result(ch, w->number, RES_ABORTED, 16 * frame, 16 * frame + 4);
     }
     c->n = 0;
+    c->prev_end = 0;
   }
   for (ch = 0; ch < N_TTL; ch++) {
     M->ttl_qn[ch] = 0;
