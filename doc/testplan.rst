@@ -609,6 +609,16 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        ``READOUT_TIMEOUT`` of windows 1 to 4
      - 6.2, 8.5, 11
      - Passes
+   * - ``gate_blind``
+     - Gate delay lowered from 255 to 0 between back-to-back windows, photons
+       on the ticks around the first window's end, a window blind
+       throughout and one behind it, Poisson photons of a bright ion
+     - Decisions of windows whose blind intervals leave the SPRT alone and
+       are no open frames, TIMEOUT and ``READOUT_TIMEOUT`` for the blind
+       window, the previous interval kept across it, ``ZONE_COUNT`` read at
+       every photon
+     - 8.4, 8.5
+     - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
        commit, ``ACQUIRE_TIMEOUT``

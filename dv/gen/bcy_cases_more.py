@@ -2554,6 +2554,102 @@ def build_window_drops(case):
 
 
 # ============================================================================
+# Blind intervals after a lowered gate delay
+# ============================================================================
+
+def interval_photons(case, ch, first, count, pattern, start=41):
+    """One photon per offset of the pattern in each of count intervals
+    from frame first, cycling through the pattern frame by frame."""
+    for i in range(count):
+        for offset in pattern[i % len(pattern)]:
+            case.photon(ch, 16 * (first + i) + start + offset)
+
+
+def build_gate_blind(case):
+    g = case.f0 + 10
+    _, r0 = rest_lane(case, 0, 40, 51, 45)
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+
+    # Window A counts with a gate delay of 255 and window B opens in the
+    # frame after A's last with 0, committed in between. A's last interval
+    # ends at tick edge, so B's first 16 intervals are blind and B counts
+    # from edge + 1. The tick edge itself lies in no counting interval.
+    a = g + 20
+    last = a + 19
+    edge = 16 * last + 312
+    after = last + 17
+    wide = 255
+    chans = (6, 7, 8, 9, 10)
+    for ch in chans:
+        case.zones[ch] = G.parked_zone(case, 0, 45, w0=50, bright=1100,
+                                       dark=-700, gate_delay=wide)
+    case.zones[8]["thr_bright"] = 1200
+    case.zones[9]["thr_dark"] = -400
+    case.at_tick(16 * (a + 2) + 2,
+                 *[write(G.REG_ZONE_BASE + 64 * ch + 0x2C, 0)
+                   for ch in chans],
+                 write(G.REG_CTRL, G.CTRL_COMMIT))
+    for ch in chans:
+        case.action(16 * a, 16 * a - 100, "WINDOW", a=ch, imm=20)
+    for ch in (6, 7, 8, 10):
+        case.action(16 * (last + 1), 16 * a - 90, "WINDOW", a=ch, imm=24)
+
+    # A photon a frame on each channel, on the first, last or middle tick
+    # of A's intervals
+    spread = ((0,), (15,), (8,))
+    for ch in (6, 7, 8, 9):
+        interval_photons(case, ch, a, 19, spread, start=41 + wide)
+
+    # Channel 6 reaches A's threshold on the last tick of A's last
+    # interval. Channel 7 sits one photon below it, with a photon on the
+    # tick edge. Channel 8 has its B photons from B's first counting tick,
+    # and reaches B's threshold only if that one counts.
+    case.photon(6, edge - 15)
+    case.photon(6, edge - 1)
+    case.photon(7, edge - 12)
+    case.photon(7, edge)
+    case.photon(8, edge - 7)
+    interval_photons(case, 6, after, 8, ((7, 15), (6, 14)))
+    interval_photons(case, 7, after, 8, ((7, 15), (6, 14)))
+    interval_photons(case, 8, after, 8, ((0, 8), (2, 10)))
+    plan = {6: (G.RES_BRIGHT, G.RES_BRIGHT), 7: (G.RES_UNDECIDED,
+                                                 G.RES_BRIGHT),
+            8: (G.RES_UNDECIDED, G.RES_BRIGHT)}
+    for ch, (want_a, want_b) in sorted(plan.items()):
+        result, tick = case.window(ch, 1, a, 20, gate_delay=wide)
+        assert (result, tick) == (want_a, edge), (ch, result, tick)
+        result, tick = case.window(ch, 2, last + 1, 24, gate_delay=0)
+        assert (result, tick) == (want_b, 16 * (last + 24) + 57), \
+            (ch, result, tick)
+
+    # On channel 9 a 4-frame window B is blind throughout and ends
+    # TIMEOUT. It does not move the channel's previous interval, so window
+    # C, which leaves when B's result is posted, is blind up to A's end.
+    case.action(16 * (last + 1), 16 * a - 80, "WINDOW", a=9, imm=4)
+    case.action(16 * (last + 8), 16 * a - 70, "WINDOW", a=9, imm=12)
+    interval_photons(case, 9, after, 3, ((7, 15), (6, 14)))
+    case.photon(9, 16 * (last + 10) + 45)
+    result, tick = case.window(9, 1, a, 20, gate_delay=wide)
+    assert (result, tick) == (G.RES_UNDECIDED, edge), (result, tick)
+    result, tick = case.window(9, 2, last + 1, 4, gate_delay=0)
+    assert result == G.RES_TIMEOUT and tick == 16 * (last + 4) + 57
+    case.expect_fault(G.FLT_READOUT_TIMEOUT, 9, tick // 16,
+                      (tick + 6) // 16)
+    result, tick = case.window(9, 3, last + 8, 12, gate_delay=0)
+    assert result == G.RES_UNDECIDED, result
+
+    # Channel 10 sees a bright ion's Poisson photons across both windows
+    case.photons(10, [(case.frame_ps(a - 2, wide),
+                       case.frame_ps(last + 26), 1.6)], bursts=3)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.notes.append("A frames %d..%d, B counts from tick %d" %
+                      (a, last, edge + 1))
+    case.end_state.update({0: G.LANE_HOLD})
+    return last + 60
+
+
+# ============================================================================
 # Registration
 # ============================================================================
 
@@ -2592,6 +2688,7 @@ CASES = {
     "tick_load_edge": build_tick_load_edge,
     "arm_lost_many": build_arm_lost_many,
     "window_drops": build_window_drops,
+    "gate_blind": build_gate_blind,
 }
 
 
