@@ -619,6 +619,22 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        every photon
      - 8.4, 8.5
      - Passes
+   * - ``early_close``
+     - Decisions on the interval of a window's second or third last frame,
+       with the next window stamped for the frame after its last
+     - The next window opens in its stamp's frame and decides on its first
+       interval, so no window is open after its last frame
+     - 8.4
+     - Passes
+   * - ``cut_short``
+     - Early decisions on the second last interval, followed by a window
+       with a gate delay lowered from 12 or 16 to 0, and by one with the
+       same delay
+     - The first interval of the next window is blind when it begins before
+       the nominal end of the interval cut short, and counts when it begins
+       there
+     - 8.4, 8.5
+     - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
        commit, ``ACQUIRE_TIMEOUT``

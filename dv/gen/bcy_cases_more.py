@@ -2650,6 +2650,103 @@ def build_gate_blind(case):
 
 
 # ============================================================================
+# Early decisions in the last frames of a window
+# ============================================================================
+
+def build_early_close(case):
+    g = case.f0 + 10
+    _, r0 = rest_lane(case, 0, 40, 51, 45)
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+
+    # Window 1 of each channel runs frames w to last and decides BRIGHT on
+    # the interval of frame last - 1 (channel 11) or last - 2 (channel 12).
+    # Its result is posted after frame last + 1 begins, yet window 2,
+    # stamped for that frame, opens in it, because a window is never open
+    # after its last frame. Window 2 then decides on its first interval.
+    w = g + 20
+    last = w + 9
+    for ch, early in ((11, 1), (12, 2)):
+        case.zones[ch] = G.parked_zone(case, 0, 45, w0=0, bright=300,
+                                       dark=-1000)
+        case.action(16 * w, 16 * w - 100, "WINDOW", a=ch, imm=10)
+        case.action(16 * (last + 1), 16 * w - 90, "WINDOW", a=ch, imm=6)
+        for f in range(last - early - 2, last - early + 1):
+            case.photon(ch, 16 * f + 48)
+        for offset in (0, 7, 14):
+            case.photon(ch, 16 * (last + 1) + 41 + offset)
+        result, tick = case.window(ch, 1, w, 10)
+        assert (result, tick) == (G.RES_BRIGHT, 16 * (last - early) + 57)
+        assert tick + 3 > 16 * (last + 1) + 3
+        result, tick = case.window(ch, 2, last + 1, 6)
+        assert (result, tick) == (G.RES_BRIGHT, 16 * (last + 1) + 57)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: G.LANE_HOLD})
+    return last + 30
+
+
+# ============================================================================
+# The interval cut short by an early decision
+# ============================================================================
+
+def build_cut_short(case):
+    g = case.f0 + 10
+    _, r0 = rest_lane(case, 0, 40, 51, 45)
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+
+    # Window 1 decides BRIGHT on the interval of frame last - 1, so the
+    # interval of frame last has begun when the result is posted and its
+    # nominal end, tick cut, is the channel's previous end. Window 2 opens
+    # in frame last + 1. On channels 14 and 15 a commit lowers the gate
+    # delay to 0 before it opens, so its first interval begins at or after
+    # the decided interval's end but before cut, and is blind. On channel
+    # 16 the delay stays, and window 2's first interval begins at cut.
+    w = g + 20
+    last = w + 9
+    plan = ((14, 12, 0, 100), (15, 16, 0, 160), (16, 12, 12, 100))
+    case.at_tick(16 * (w + 2) + 2,
+                 write(G.REG_ZONE_BASE + 64 * 14 + 0x2C, 0),
+                 write(G.REG_ZONE_BASE + 64 * 15 + 0x2C, 0),
+                 write(G.REG_CTRL, G.CTRL_COMMIT))
+    for ch, before, after, weight in plan:
+        z = G.parked_zone(case, 0, 45, w0=10, bright=280, dark=-15,
+                          gate_delay=before)
+        z["w1"] = weight
+        case.zones[ch] = z
+        case.action(16 * w, 16 * w - 100, "WINDOW", a=ch, imm=10)
+        case.action(16 * (last + 1), 16 * w - 90, "WINDOW", a=ch, imm=6)
+
+        # One photon in frame w, then W0 alone until the interval of frame
+        # last - 1 brings the threshold
+        case.photon(ch, 16 * w + 48 + before)
+        level = weight - 10 - 70
+        need = -(-(280 - level + 10) // weight)
+        for i in range(need):
+            case.photon(ch, 16 * (last - 1) + 43 + before + 6 * i)
+        decided = 16 * (last - 1) + 57 + before
+        cut = decided + 16
+        start = 16 * (last + 1) + 41 + after
+        assert decided <= start < cut if after == 0 else start == cut
+
+        # Photons in window 2's first interval, after the latest post.
+        # Counted, they would reach the threshold there.
+        first = max(start, decided + 5)
+        for i in range(3):
+            if first + 6 * i < start + 16:
+                case.photon(ch, first + 6 * i)
+        result, tick = case.window(ch, 1, w, 10, gate_delay=before)
+        assert (result, tick) == (G.RES_BRIGHT, decided), (ch, result, tick)
+        result, tick = case.window(ch, 2, last + 1, 6, gate_delay=after)
+        want = (G.RES_DARK, 16 * (last + 3) + 57) if after == 0 else \
+            (G.RES_BRIGHT, start + 16)
+        assert (result, tick) == want, (ch, result, tick)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: G.LANE_HOLD})
+    return last + 30
+
+
+# ============================================================================
 # Registration
 # ============================================================================
 
@@ -2689,6 +2786,8 @@ CASES = {
     "arm_lost_many": build_arm_lost_many,
     "window_drops": build_window_drops,
     "gate_blind": build_gate_blind,
+    "early_close": build_early_close,
+    "cut_short": build_cut_short,
 }
 
 
