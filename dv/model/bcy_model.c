@@ -54,6 +54,7 @@
 #define WAIT_SLACK     2    /* frames around a request's first wait      */
 #define DMA_TICKS      3    /* DMA word, bound for fault windows         */
 #define SCRIPT_TICKS   12   /* register operation, same bound            */
+#define WRITE_SLACK    4    /* write accepted to performed, at most      */
 #define FAULT_DEPTH    32
 #define CMD_BUF_DEPTH  2    /* sequencer command buffer of each unit     */
 #define CHAN_PLACES    2    /* windows held by a readout channel         */
@@ -105,6 +106,7 @@ enum {
 
 /* Register offsets */
 #define REG_CTRL          0x0004
+#define REG_STATUS        0x0008
 #define REG_IRQ_ENABLE    0x0010
 #define REG_SEQ_START     0x0014
 #define REG_TICK_LOAD_LO  0x0024
@@ -118,6 +120,7 @@ enum {
 #define REG_RESULT_WMARK  0x006c
 #define REG_ACQ_TIMEOUT   0x0070
 #define REG_LATE_START_EN 0x0078
+#define REG_LANE_STATE    0x0080
 #define REG_ZONE_BASE     0x1000
 #define REG_TTL_BASE      0x2000
 
@@ -128,6 +131,14 @@ enum {
 #define CTRL_COMMIT       0x10
 #define CTRL_CLAMP_CLEAR  0x20
 #define CTRL_TICK_LOAD    0x40
+
+#define STATUS_ABORT      0x04
+#define STATUS_ABORT_DONE 0x08
+
+/* Abort timing of section 11 */
+#define ABORT_DONE_TICK   34   /* tick of ABORT_DONE in its ramp frame   */
+#define MAX_ABORTS        64
+#define NEVER             INT64_MAX
 
 /* ============================================================================
  * Helpers
@@ -519,6 +530,18 @@ typedef struct {
   int64_t width;
 } ttl_evt_t;
 
+/* One abort from its request to its clear. The clear ends it in a tick
+ * from end_lo to end_hi, and first_cmd holds the tick in which each lane
+ * next takes a command after that. */
+typedef struct {
+  int64_t req;
+  int64_t start;
+  int64_t done;
+  int64_t end_lo;
+  int64_t end_hi;
+  int64_t first_cmd[N_LANES];
+} abort_rec_t;
+
 typedef struct {
   int64_t addr;
   int     length;
@@ -571,7 +594,8 @@ typedef struct {
   int       dma_count;
   int       dma_discard;
   int64_t   dma_err_addr;    /* host byte address answered with an error */
-  int64_t   write_hi;        /* latest tick of the write being applied */
+  int64_t   write_lo;        /* earliest and latest tick of the write */
+  int64_t   write_hi;        /* being applied */
   int       dma_err_used;
   int       seq_start;
   int       acq_timeout;
@@ -652,6 +676,9 @@ typedef struct {
   int       aborted;
   int64_t   abort_frame;
   int       abort_done;
+  int64_t   abort_done_tick;
+  abort_rec_t aborts[MAX_ABORTS];
+  int       n_aborts;
 
   /* outputs */
   int16_t  *out_code;
@@ -894,21 +921,30 @@ static int read_regs(void)
       case 'Q':
         r.kind = BCY_OP_POP_RESULTS;
         break;
-      case 'X':
-        if (sscanf(line, " X %lld %x %x", &v, &a, &b) != 3) goto bad;
-        r.kind = BCY_OP_WRITE_AT;
-        r.addr = (int)a;
-        r.data = (int)b;
-        r.value = v;
-        time = v - 2;
-        since = 0;
-        break;
       case 'T':
         if (sscanf(line, " T %lld", &v) != 1) goto bad;
         r.kind = BCY_OP_TIME;
         r.value = v;
         time = v;
         since = -1;
+        break;
+      case 'X':
+        if (sscanf(line, " X %lld %x %x", &v, &a, &b) != 3) goto bad;
+        r.kind = BCY_OP_WRITE_AT;
+        r.value = v;
+        r.addr = (int)a;
+        r.data = (int)b;
+        time = v;
+        since = 0;
+        break;
+      case 'Y':
+        if (sscanf(line, " Y %lld %x %x", &v, &a, &b) != 3) goto bad;
+        r.kind = BCY_OP_READ_AT;
+        r.value = v;
+        r.addr = (int)a;
+        r.mask = (int)b;
+        time = v;
+        since = 0;
         break;
       default:
         goto bad;
@@ -1339,7 +1375,8 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
         M->abort_req = 1;
         M->abort_req_tick = tick;
       }
-      if ((v & CTRL_ABORT_CLEAR) && M->aborted && M->abort_done) {
+      if ((v & CTRL_ABORT_CLEAR) && M->aborted && M->abort_done &&
+          tick >= M->abort_done_tick) {
         abort_clear();
       }
       if ((v & CTRL_HALT) && M->seq_running) {
@@ -1417,10 +1454,15 @@ static void script_advance(int64_t tick, int setup)
     if (setup ? r->time >= 0 : r->time >= tick) {
       return;
     }
-    if (r->kind == BCY_OP_WRITE || r->kind == BCY_OP_WRITE_AT) {
+    if (r->kind == BCY_OP_WRITE) {
+      M->write_lo = imax64(r->time, 0);
       M->write_hi = imax64(r->time, 0) + 2 + r->late;
       reg_write(r->addr, (uint32_t)r->data,
                 setup ? 0 : imax64(r->time, 0) + 2, setup);
+    } else if (r->kind == BCY_OP_WRITE_AT) {
+      M->write_lo = r->time;
+      M->write_hi = r->time;
+      reg_write(r->addr, (uint32_t)r->data, r->time, 0);
     }
     M->next_reg++;
   }
@@ -2252,6 +2294,10 @@ static void window_mask(const desc_t *d, uint64_t *m)
 static void lane_push(int l, const lane_cmd_t *c)
 {
   lane_t *ln = &M->lane[l];
+  abort_rec_t *a = M->n_aborts > 0 ? &M->aborts[M->n_aborts - 1] : NULL;
+  if (a && a->end_lo != NEVER && a->first_cmd[l] == NEVER) {
+    a->first_cmd[l] = c->arrive;
+  }
   ln->queue[ln->qcount++] = *c;
 }
 
@@ -3012,8 +3058,12 @@ static void frame_datapath(int64_t frame)
         done = 0;
       }
     }
-    if (done) {
+    if (done && !M->abort_done) {
       M->abort_done = 1;
+      M->abort_done_tick = 16 * frame + ABORT_DONE_TICK;
+      if (M->n_aborts > 0) {
+        M->aborts[M->n_aborts - 1].done = M->abort_done_tick;
+      }
     }
     M->out_active[frame] = 0;
     return;
@@ -3144,7 +3194,21 @@ static void abort_start(int64_t frame)
   M->abort_req = 0;
   M->aborted = 1;
   M->abort_done = 0;
+  M->abort_done_tick = NEVER;
   M->abort_frame = frame;
+  if (M->n_aborts < MAX_ABORTS) {
+    abort_rec_t *a = &M->aborts[M->n_aborts++];
+    a->req = M->abort_req_tick;
+    a->start = 16 * frame;
+    a->done = NEVER;
+    a->end_lo = NEVER;
+    a->end_hi = NEVER;
+    for (l = 0; l < N_LANES; l++) {
+      a->first_cmd[l] = NEVER;
+    }
+  } else {
+    warn("more than %d aborts", MAX_ABORTS);
+  }
   M->seq_running = 0;
   memset(M->cmd_buf_n, 0, sizeof M->cmd_buf_n);
   memset(M->cmd_buf_leave, 0, sizeof M->cmd_buf_leave);
@@ -3216,6 +3280,10 @@ static void abort_clear(void)
   }
   M->aborted = 0;
   M->abort_done = 0;
+  if (M->n_aborts > 0) {
+    M->aborts[M->n_aborts - 1].end_lo = M->write_lo + 1;
+    M->aborts[M->n_aborts - 1].end_hi = M->write_hi + 1 + WRITE_SLACK;
+  }
 }
 
 /* ============================================================================
@@ -3626,6 +3694,62 @@ int bcy_model_fault_dropped(void)
 }
 
 int bcy_model_aborted(void) { return M ? M->aborted : 0; }
+
+/* STATUS.ABORT and ABORT_DONE, and LANE_STATE in and right after an
+ * abort, for a read whose address is accepted in tick. The read shows the
+ * state of the next tick. Bits are known only away from the ticks that
+ * the block fixes within a range: an abort's request and start, and the
+ * end of a clear that the script times within a few ticks. */
+int bcy_model_reg_read(int addr, int64_t tick, int *known)
+{
+  int64_t s = tick + 1;
+  int value = 0;
+  int i;
+  *known = 0;
+  if (!M) {
+    return 0;
+  }
+  if (addr == REG_STATUS) {
+    *known = STATUS_ABORT | STATUS_ABORT_DONE;
+    for (i = 0; i < M->n_aborts; i++) {
+      const abort_rec_t *a = &M->aborts[i];
+      if (s > a->req - 16 && s < a->start + 2) {
+        *known &= ~STATUS_ABORT;
+      }
+      if (s >= a->end_lo && s <= a->end_hi) {
+        *known = 0;
+      }
+      if (s >= a->start + 2 && s < a->end_lo) {
+        value |= STATUS_ABORT;
+        if (s >= a->done) {
+          value |= STATUS_ABORT_DONE;
+        }
+      }
+    }
+    if (M->abort_req && s > M->abort_req_tick - 16) {
+      *known = 0;
+    }
+    return value & *known;
+  }
+  if (addr >= REG_LANE_STATE && addr < REG_LANE_STATE + 4 * N_LANES &&
+      addr % 4 == 0) {
+    int l = (addr - REG_LANE_STATE) / 4;
+    for (i = 0; i < M->n_aborts; i++) {
+      const abort_rec_t *a = &M->aborts[i];
+      int64_t next = i + 1 < M->n_aborts ? M->aborts[i + 1].req - 16
+                     : M->abort_req ? M->abort_req_tick - 16 : NEVER;
+      if (s >= a->start + 2 && s < a->end_lo) {
+        *known = 0xf;
+        return LANE_ABORT;
+      }
+      if (s > a->end_hi && s < imin64(next, a->first_cmd[l])) {
+        *known = 0xf;
+        return LANE_IDLE;
+      }
+    }
+  }
+  return 0;
+}
 
 /* A pulse seen at tick t is in every read accepted from tick t + 1 on */
 int bcy_model_zone_count(int channel, int64_t tick)

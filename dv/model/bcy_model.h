@@ -28,6 +28,7 @@ extern "C" {
 #define BCY_OP_TIME          4            /* T tick                         */
 #define BCY_OP_POP_RESULTS   5            /* Q                              */
 #define BCY_OP_WRITE_AT      6            /* X tick addr data               */
+#define BCY_OP_READ_AT       7            /* Y tick addr mask               */
 
 /* ============================================================================
  * Case
@@ -105,6 +106,10 @@ int         bcy_model_clamp_sticky(int word);
 int         bcy_model_late_count(void);
 int         bcy_model_late_start_count(void);
 int         bcy_model_aborted(void);
+
+/* Register value that a read accepted in tick returns, with the bits the
+ * model knows in known (STATUS abort bits and LANE_STATE around aborts) */
+int         bcy_model_reg_read(int addr, int64_t tick, int *known);
 
 /* ZONE_COUNT of a channel for a read accepted in tick, from the pulses
  * counted for certain, and the pulses of an interval in progress at an

@@ -20,6 +20,7 @@ localparam int BCY_OP_IDLE = 3;
 localparam int BCY_OP_TIME = 4;
 localparam int BCY_OP_POP_RESULTS = 5;
 localparam int BCY_OP_WRITE_AT = 6;
+localparam int BCY_OP_READ_AT = 7;
 
 // ============================================================================
 // Case
@@ -121,6 +122,11 @@ import "DPI-C" function int bcy_model_clamp_sticky(input int word);
 import "DPI-C" function int bcy_model_late_count();
 import "DPI-C" function int bcy_model_late_start_count();
 import "DPI-C" function int bcy_model_aborted();
+import "DPI-C" function int bcy_model_reg_read(
+  input  int     addr,
+  input  longint tick,
+  output int     known
+);
 import "DPI-C" function int bcy_model_fault_kept();
 import "DPI-C" function int bcy_model_fault_dropped();
 import "DPI-C" function int bcy_model_zone_count(

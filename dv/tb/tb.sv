@@ -831,7 +831,7 @@ module tb;
     wait_cycle_of(at - WRITE_AT_LEAD, epoch);
     snoop_write(addr, data);
     u_axil.write(addr, data, resp, done, 1'b1);
-    if (!done) begin
+    if (!done || reset_count != epoch) begin
       return;
     end
     check(resp == RESP_OKAY, $sformatf("write 0x%04h: response %0d", addr, resp));
@@ -907,9 +907,70 @@ module tb;
                 "script line %0d: set-up still running at tick %0d, due by %0d", i, tick, value));
           wait_cycle_of(value, epoch);
         end
+        BCY_OP_READ_AT: begin
+          timed = 1'b1;
+          read_at(i, value, REG_ADDR_W'(addr), mask, epoch);
+        end
         default: fail($sformatf("script line %0d: unknown operation %0d", i, kind));
       endcase
     end
+  endtask
+
+  // A read accepted in tick at, compared under mask with the value that
+  // the model gives for that tick. Every bit of the mask must be one the
+  // model knows there.
+  task automatic read_at(input int line, input longint at, input logic [REG_ADDR_W-1:0] addr,
+                         input logic [31:0] mask, input int unsigned epoch);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    bit          done;
+    int          expected;
+    int          known;
+    longint      accepted;
+    check(longint'(tick) + 1 <= at, $sformatf(
+          "script line %0d: read due in tick %0d, still busy at tick %0d", line, at, tick));
+    wait_cycle_of(at, epoch);
+    u_axil.read(addr, data, resp, done, 1'b1);
+    if (!done || reset_count != epoch) begin
+      return;
+    end
+    accepted = read_accept_tick();
+    check(resp == RESP_OKAY && accepted == at, $sformatf(
+          "script line %0d: read 0x%04h accepted in tick %0d, due in %0d, answered %0d",
+          line,
+          addr,
+          accepted,
+          at,
+          resp
+          ));
+    expected = bcy_model_reg_read(int'(addr), accepted, known);
+    check((mask & ~32'(known)) == 0, $sformatf(
+          "script line %0d: model knows bits %s of 0x%04h in tick %0d, asked for %s",
+          line,
+          hex32(
+              32'(known)
+          ),
+          addr,
+          accepted,
+          hex32(
+              mask
+          )
+          ));
+    check((data & mask) == (32'(expected) & mask), $sformatf(
+          "script line %0d: 0x%04h reads %s in tick %0d, model %s under mask %s",
+          line,
+          addr,
+          hex32(
+              data
+          ),
+          accepted,
+          hex32(
+              32'(expected)
+          ),
+          hex32(
+              mask
+          )
+          ));
   endtask
 
   // Pop both queues dry
