@@ -54,7 +54,7 @@
 #define WAIT_SLACK     2    /* frames around a request's first wait      */
 #define DMA_TICKS      3    /* DMA word, bound for fault windows         */
 #define SCRIPT_TICKS   12   /* register operation, same bound            */
-#define WRITE_SLACK    4    /* write accepted to performed, at most      */
+#define WRITE_SLACK    4    /* write response delay, same bound          */
 #define FAULT_DEPTH    32
 #define CMD_BUF_DEPTH  2    /* sequencer command buffer of each unit     */
 #define CHAN_PLACES    2    /* windows held by a readout channel         */
@@ -530,11 +530,12 @@ typedef struct {
   int64_t width;
 } ttl_evt_t;
 
-/* One abort from its request to its clear. The clear ends it in a tick
- * from end_lo to end_hi, and first_cmd holds the tick in which each lane
- * next takes a command after that. */
+/* One abort from its request to its clear. STATUS.ABORT is clear from a
+ * tick between end_lo and end_hi, the lanes are IDLE from the tick after,
+ * and first_cmd holds the tick in which each lane next takes a command. */
 typedef struct {
   int64_t req;
+  int64_t req_margin;
   int64_t start;
   int64_t done;
   int64_t end_lo;
@@ -596,6 +597,7 @@ typedef struct {
   int64_t   dma_err_addr;    /* host byte address answered with an error */
   int64_t   write_lo;        /* earliest and latest tick of the write */
   int64_t   write_hi;        /* being applied */
+  int       write_exact;     /* performed in write_lo, timed by the script */
   int       dma_err_used;
   int       seq_start;
   int       acq_timeout;
@@ -673,6 +675,7 @@ typedef struct {
   /* abort */
   int       abort_req;
   int64_t   abort_req_tick;
+  int       abort_req_exact; /* requested by a write timed to the cycle */
   int       aborted;
   int64_t   abort_frame;
   int       abort_done;
@@ -1374,9 +1377,10 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
       if ((v & CTRL_ABORT) && !M->aborted && !M->abort_req) {
         M->abort_req = 1;
         M->abort_req_tick = tick;
+        M->abort_req_exact = M->write_exact;
       }
       if ((v & CTRL_ABORT_CLEAR) && M->aborted && M->abort_done &&
-          tick >= M->abort_done_tick) {
+          tick + 1 >= M->abort_done_tick) {
         abort_clear();
       }
       if ((v & CTRL_HALT) && M->seq_running) {
@@ -1457,11 +1461,13 @@ static void script_advance(int64_t tick, int setup)
     if (r->kind == BCY_OP_WRITE) {
       M->write_lo = imax64(r->time, 0);
       M->write_hi = imax64(r->time, 0) + 2 + r->late;
+      M->write_exact = 0;
       reg_write(r->addr, (uint32_t)r->data,
                 setup ? 0 : imax64(r->time, 0) + 2, setup);
     } else if (r->kind == BCY_OP_WRITE_AT) {
       M->write_lo = r->time;
       M->write_hi = r->time;
+      M->write_exact = 1;
       reg_write(r->addr, (uint32_t)r->data, r->time, 0);
     }
     M->next_reg++;
@@ -3199,6 +3205,8 @@ static void abort_start(int64_t frame)
   if (M->n_aborts < MAX_ABORTS) {
     abort_rec_t *a = &M->aborts[M->n_aborts++];
     a->req = M->abort_req_tick;
+    a->req_margin = M->abort_req_exact ? 0 : 16;
+    M->abort_req_exact = 0;
     a->start = 16 * frame;
     a->done = NEVER;
     a->end_lo = NEVER;
@@ -3281,8 +3289,9 @@ static void abort_clear(void)
   M->aborted = 0;
   M->abort_done = 0;
   if (M->n_aborts > 0) {
-    M->aborts[M->n_aborts - 1].end_lo = M->write_lo + 1;
-    M->aborts[M->n_aborts - 1].end_hi = M->write_hi + 1 + WRITE_SLACK;
+    M->aborts[M->n_aborts - 1].end_lo = M->write_lo + 2;
+    M->aborts[M->n_aborts - 1].end_hi = M->write_hi + 2 +
+                                        (M->write_exact ? 0 : WRITE_SLACK);
   }
 }
 
@@ -3698,7 +3707,7 @@ int bcy_model_aborted(void) { return M ? M->aborted : 0; }
 /* STATUS.ABORT and ABORT_DONE, and LANE_STATE in and right after an
  * abort, for a read whose address is accepted in tick. The read shows the
  * state of the next tick. Bits are known only away from the ticks that
- * the block fixes within a range: an abort's request and start, and the
+ * the model places within a range: an abort's request and start, and the
  * end of a clear that the script times within a few ticks. */
 int bcy_model_reg_read(int addr, int64_t tick, int *known)
 {
@@ -3713,10 +3722,10 @@ int bcy_model_reg_read(int addr, int64_t tick, int *known)
     *known = STATUS_ABORT | STATUS_ABORT_DONE;
     for (i = 0; i < M->n_aborts; i++) {
       const abort_rec_t *a = &M->aborts[i];
-      if (s > a->req - 16 && s < a->start + 2) {
+      if (s > a->req - a->req_margin && s < a->start + 2) {
         *known &= ~STATUS_ABORT;
       }
-      if (s >= a->end_lo && s <= a->end_hi) {
+      if (s >= a->end_lo && s < a->end_hi) {
         *known = 0;
       }
       if (s >= a->start + 2 && s < a->end_lo) {
@@ -3736,9 +3745,9 @@ int bcy_model_reg_read(int addr, int64_t tick, int *known)
     int l = (addr - REG_LANE_STATE) / 4;
     for (i = 0; i < M->n_aborts; i++) {
       const abort_rec_t *a = &M->aborts[i];
-      int64_t next = i + 1 < M->n_aborts ? M->aborts[i + 1].req - 16
-                     : M->abort_req ? M->abort_req_tick - 16 : NEVER;
-      if (s >= a->start + 2 && s < a->end_lo) {
+      int64_t next = i + 1 < M->n_aborts ? M->aborts[i + 1].start
+                     : M->abort_req ? M->abort_req_tick : NEVER;
+      if (s >= a->start + 2 && s <= a->end_lo) {
         *known = 0xf;
         return LANE_ABORT;
       }

@@ -810,11 +810,9 @@ module tb;
   // Cycles from the start of a write to the tick in which it is performed
   localparam longint WRITE_AT_LEAD = 1;
 
-  // A write is performed in the tick before its response is first offered.
-  // The master takes the response as soon as it is offered to a write
-  // without random delays.
+  // A write is performed in the tick before its response is first offered
   function automatic longint write_performed_tick();
-    return longint'(u_axil.b_cycle) - (longint'(cycles) - longint'(tick)) - 1;
+    return longint'(u_axil.b_first_cycle) - (longint'(cycles) - longint'(tick)) - 1;
   endfunction
 
   // A write performed in exactly one tick, for rules that count cycles

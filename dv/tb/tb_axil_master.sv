@@ -45,6 +45,7 @@ module tb_axil_master
   longint unsigned w_cycle;
   longint unsigned ar_cycle;
   longint unsigned b_cycle;
+  longint unsigned b_first_cycle;
 
   // Count of each AW/W order, for the coverage report
   int unsigned     order_count          [3];
@@ -166,9 +167,11 @@ module tb_axil_master
     int unsigned b_wait;
     bit          aw_done;
     bit          w_done;
+    bit          b_seen;
     bit          jitter;
 
     jitter     = random_timing && !write_immediate;
+    b_seen     = 1'b0;
     write_done = 1'b0;
     write_resp = RESP_SLVERR;
     order      = jitter ? rnd(3) : 0;
@@ -200,6 +203,10 @@ module tb_axil_master
         clear();
         return;
       end
+      if (i_bvalid && !b_seen) begin
+        b_seen        = 1'b1;
+        b_first_cycle = cycle;
+      end
       if (o_awvalid && i_awready) begin
         aw_done  = 1'b1;
         aw_cycle = cycle;
@@ -225,6 +232,10 @@ module tb_axil_master
       if (!i_rst_n) begin
         clear();
         return;
+      end
+      if (i_bvalid && !b_seen) begin
+        b_seen        = 1'b1;
+        b_first_cycle = cycle;
       end
       if (o_bready && i_bvalid) begin
         break;
