@@ -2747,6 +2747,113 @@ def build_cut_short(case):
 
 
 # ============================================================================
+# CTRL.ABORT_CLEAR in the first cycles of an abort
+# ============================================================================
+
+STATUS_ABORT = 0x04
+STATUS_ABORT_DONE = 0x08
+ABORT_DONE_TICK = 34
+
+
+def write_at(tick, addr, data):
+    """A write whose address and data are accepted in tick."""
+    return "X %d %04x %08x" % (tick, addr, data)
+
+
+def read_at(tick, addr, mask):
+    """A read accepted in tick, compared with the model under mask."""
+    return "Y %d %04x %08x" % (tick, addr, mask)
+
+
+def build_abort_clear_early(case):
+    prog = case.prog
+    status = (G.REG_STATUS, STATUS_ABORT | STATUS_ABORT_DONE)
+    clear = (G.REG_CTRL, G.CTRL_ABORT_CLEAR)
+    run = (G.REG_CTRL, G.CTRL_RUN)
+    stop = (G.REG_CTRL, G.CTRL_ABORT)
+
+    # Nothing is ever evaluated, so every code rests on its safe code of
+    # zero, and each abort's first ramp frame is already done. ABORT_DONE
+    # then rises in tick 34 of the abort's frame, and a clear is accepted
+    # when performed in tick 33 or later.
+    for c in case.cal:
+        c["safe"] = 0
+    ch = 3
+    case.zones[ch] = G.zone(0, G.elec_x(60), G.elec_x(62), 1 << 40)
+    case.ttl_safe.update({20: 0, 21: 1})
+
+    # A first run opens a window and moves two TTL channels off their safe
+    # levels, and CTRL.ABORT lands before sample point 16 * abort. Every
+    # later run opens a window again.
+    first = case.f0 + 10
+    prog.wait_time(16 * (first + 3))
+    stamp = prog.cursor
+    prog.emit("WINDOW", a=ch, imm=100)
+    prog.emit("TTL", a=20, b=1)
+    prog.emit("TTL", a=21, b=0)
+    prog.emit("HALT")
+    again = len(prog.code)
+    prog.emit("WINDOW", a=ch, imm=100)
+    prog.emit("HALT")
+    abort = first + 8
+    case.at_tick(16 * first + 2, write(G.REG_SEQ_START, again))
+    case.at_tick(16 * abort - 12, write(*stop))
+    case.expect.append("ttl 20 1 %d %d" % (stamp, stamp))
+    case.expect.append("ttl 20 0 %d %d" % (16 * abort, 16 * abort + 4))
+    case.expect.append("ttl 21 1 %d %d" % (16 * abort, 16 * abort + 4))
+
+    # Each abort is a list of (tick in the abort's frame, operation). The
+    # first three read STATUS on both sides of tick 33 and clear in tick 32
+    # and later, and start the next abort four frames on. The fourth is
+    # cleared in tick 33, the earliest, and the next abort starts at the
+    # next sample point but two, while the codes still show the ramp of
+    # the one before done. Each of the 20 aborts after it is cleared in
+    # tick k, which is ignored, and again in tick 33, and so starts the
+    # next. Operations are spaced by the ticks that each takes.
+    lanes = [(lane_state(lane), 0xF) for lane in range(G.N_LANES)]
+    plans = [
+        [(28, "Y", lanes[0]), (32, "Y", status), (37, "X", clear),
+         (39, "Y", status), (43, "Y", lanes[0]), (48, "X", run),
+         (51, "X", stop)],
+        [(27, "Y", status), (32, "X", clear), (34, "Y", status),
+         (39, "X", clear), (41, "Y", status), (45, "Y", lanes[1]),
+         (50, "X", run), (53, "X", stop)],
+        [(29, "Y", status), (33, "Y", status), (38, "X", clear),
+         (40, "Y", status), (44, "Y", lanes[2]), (49, "X", run),
+         (52, "X", stop)],
+        [(28, "Y", lanes[3]), (33, "X", clear), (35, "Y", status),
+         (40, "X", run), (43, "X", stop)]]
+    sweep = 20
+    for k in range(sweep):
+        after = status if k % 2 == 0 else lanes[k % G.N_LANES]
+        plan = [(k, "X", clear), (k + 3, "Y", status),
+                (k + 7, "Y", lanes[k % G.N_LANES]), (33, "X", clear),
+                (35, "Y", after)]
+        if k < sweep - 1:
+            plan += [(40, "X", run), (43, "X", stop)]
+        else:
+            plan += [(39, "Y", lanes[0])]
+        plans.append(plan)
+
+    ops = []
+    for number, plan in enumerate(plans):
+        base = 16 * abort
+        for tick, kind, (addr, value) in plan:
+            if kind == "X":
+                ops.append(write_at(base + tick, addr, value))
+            else:
+                ops.append(read_at(base + tick, addr, value))
+        case.expect.append("result %d %d %d %d" % (ch, number + 1,
+                                                  G.RES_ABORTED, base))
+        if plan[-1][2] == stop:
+            abort += plan[-1][0] // 16 + 1
+    case.at_tick(16 * (first + 8) + 20, *ops)
+    case.aborted = 0
+    case.end_state.update({lane: G.LANE_IDLE for lane in range(G.N_LANES)})
+    return abort + 20
+
+
+# ============================================================================
 # Registration
 # ============================================================================
 
@@ -2788,6 +2895,7 @@ CASES = {
     "gate_blind": build_gate_blind,
     "early_close": build_early_close,
     "cut_short": build_cut_short,
+    "abort_clear_early": build_abort_clear_early,
 }
 
 
