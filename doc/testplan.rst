@@ -636,14 +636,16 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - 8.4, 8.5
      - Passes
    * - ``abort_clear_early``
-     - Twenty aborts with every electrode on its safe code, a
-       ``CTRL.ABORT_CLEAR`` accepted in each of the first 20 ticks after
-       the abort's sample point, a second clear from tick ``16F + 34``
+     - Aborts with every electrode on its safe code, most of them starting
+       at the first sample point after the clear of the one before. A
+       ``CTRL.ABORT_CLEAR`` performed in each of the first 20 ticks after
+       the sample point, in tick ``16F + 32`` and from ``16F + 33`` on
      - ``STATUS.ABORT`` and ``LANE_STATE`` still in the abort after each
        early clear, ``ABORT_DONE`` first read set by a read accepted in
-       tick ``16F + 33``, the second clear ending the abort with every
-       lane IDLE, one ABORTED result per abort and the TTL safe levels
-     - 9.1, 11
+       tick ``16F + 33``, the clear from tick ``16F + 33`` ending the abort
+       with every lane IDLE, one ABORTED result per abort and the TTL safe
+       levels
+     - 3.1, 11
      - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a

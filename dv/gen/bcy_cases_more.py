@@ -2676,7 +2676,7 @@ def build_early_close(case):
             case.photon(ch, 16 * (last + 1) + 41 + offset)
         result, tick = case.window(ch, 1, w, 10)
         assert (result, tick) == (G.RES_BRIGHT, 16 * (last - early) + 57)
-        assert tick + 3 > 16 * (last + 1) + 3
+        assert tick > 16 * (last + 1)
         result, tick = case.window(ch, 2, last + 1, 6)
         assert (result, tick) == (G.RES_BRIGHT, 16 * (last + 1) + 57)
     case.emit_issued()
@@ -2752,11 +2752,10 @@ def build_cut_short(case):
 
 STATUS_ABORT = 0x04
 STATUS_ABORT_DONE = 0x08
-ABORT_DONE_TICK = 34
 
 
 def write_at(tick, addr, data):
-    """A write whose address and data are accepted in tick."""
+    """A write performed in tick."""
     return "X %d %04x %08x" % (tick, addr, data)
 
 
@@ -2803,13 +2802,13 @@ def build_abort_clear_early(case):
     case.expect.append("ttl 21 1 %d %d" % (16 * abort, 16 * abort + 4))
 
     # Each abort is a list of (tick in the abort's frame, operation). The
-    # first three read STATUS on both sides of tick 33 and clear in tick 32
+    # first three read STATUS on both sides of tick 33, clear in tick 32
     # and later, and start the next abort four frames on. The fourth is
     # cleared in tick 33, the earliest, and the next abort starts at the
-    # next sample point but two, while the codes still show the ramp of
-    # the one before done. Each of the 20 aborts after it is cleared in
-    # tick k, which is ignored, and again in tick 33, and so starts the
-    # next. Operations are spaced by the ticks that each takes.
+    # first sample point after the clear, while the last ramp still shows
+    # done. Each of the 20 aborts after it is cleared in tick k, which is
+    # ignored, and again in tick 33, and starts the next in the same way.
+    # Operations are spaced by the ticks that each takes.
     lanes = [(lane_state(lane), 0xF) for lane in range(G.N_LANES)]
     plans = [
         [(28, "Y", lanes[0]), (32, "Y", status), (37, "X", clear),

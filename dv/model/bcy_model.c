@@ -59,6 +59,7 @@
 #define CMD_BUF_DEPTH  2    /* sequencer command buffer of each unit     */
 #define CHAN_PLACES    2    /* windows held by a readout channel         */
 #define CHAN_SLOTS     4
+#define END_AHEAD      57   /* sample point to the earliest interval end */
 
 enum {
   KIND_LINEAR, KIND_APPROACH, KIND_PASS, KIND_EXIT, KIND_SPLIT, KIND_MERGE
@@ -135,7 +136,7 @@ enum {
 #define STATUS_ABORT      0x04
 #define STATUS_ABORT_DONE 0x08
 
-/* Abort timing of section 11 */
+/* Abort */
 #define ABORT_DONE_TICK   34   /* tick of ABORT_DONE in its ramp frame   */
 #define MAX_ABORTS        64
 #define NEVER             INT64_MAX
@@ -2016,7 +2017,7 @@ static int chan_room(int ch, int64_t now, int64_t *lo, int64_t *hi)
   }
   for (i = 0; i < c->n; i++) {
     if (c->win[i].held && !c->win[i].decided &&
-        first->post_lo > now + 57) {
+        first->post_lo > now + END_AHEAD) {
       return 0;
     }
   }
