@@ -38,7 +38,10 @@ The testbench is made of the modules listed below.
        DPI-C imports
    * - ``tb_axil_master``
      - AXI4-Lite master. Write address and data go together, address first or
-       data first at random, with random byte strobes and response delays
+       data first at random, with random byte strobes and response delays.
+       Transfers timed to the cycle go without random timing, and the
+       master records the tick of every handshake and of the first write
+       response
    * - ``tb_host_mem``
      - AXI4 host memory slave. Sparse 256-bit words fetched from the model's
        host image, random ``arready``, first-beat latency and gaps, and one
