@@ -138,7 +138,6 @@ enum {
 
 /* Abort */
 #define ABORT_DONE_TICK   34   /* tick of ABORT_DONE in its ramp frame   */
-#define MAX_ABORTS        64
 #define NEVER             INT64_MAX
 
 /* ============================================================================
@@ -681,8 +680,9 @@ typedef struct {
   int64_t   abort_frame;
   int       abort_done;
   int64_t   abort_done_tick;
-  abort_rec_t aborts[MAX_ABORTS];
+  abort_rec_t *aborts;
   int       n_aborts;
+  int       cap_aborts;
 
   /* outputs */
   int16_t  *out_code;
@@ -3195,6 +3195,7 @@ static void frame_datapath(int64_t frame)
 
 static void abort_start(int64_t frame)
 {
+  abort_rec_t *a;
   int l;
   int ch;
   int e;
@@ -3203,20 +3204,18 @@ static void abort_start(int64_t frame)
   M->abort_done = 0;
   M->abort_done_tick = NEVER;
   M->abort_frame = frame;
-  if (M->n_aborts < MAX_ABORTS) {
-    abort_rec_t *a = &M->aborts[M->n_aborts++];
-    a->req = M->abort_req_tick;
-    a->req_margin = M->abort_req_exact ? 0 : 16;
-    M->abort_req_exact = 0;
-    a->start = 16 * frame;
-    a->done = NEVER;
-    a->end_lo = NEVER;
-    a->end_hi = NEVER;
-    for (l = 0; l < N_LANES; l++) {
-      a->first_cmd[l] = NEVER;
-    }
-  } else {
-    warn("more than %d aborts", MAX_ABORTS);
+  M->aborts = (abort_rec_t *)grow(M->aborts, &M->cap_aborts, M->n_aborts,
+                                  sizeof *M->aborts);
+  a = &M->aborts[M->n_aborts++];
+  a->req = M->abort_req_tick;
+  a->req_margin = M->abort_req_exact ? 0 : 16;
+  M->abort_req_exact = 0;
+  a->start = 16 * frame;
+  a->done = NEVER;
+  a->end_lo = NEVER;
+  a->end_hi = NEVER;
+  for (l = 0; l < N_LANES; l++) {
+    a->first_cmd[l] = NEVER;
   }
   M->seq_running = 0;
   memset(M->cmd_buf_n, 0, sizeof M->cmd_buf_n);
@@ -3419,6 +3418,7 @@ void bcy_model_close(void)
   free(M->results);
   free(M->edges);
   free(M->faults);
+  free(M->aborts);
   free(M);
   M = NULL;
 }
