@@ -2406,8 +2406,9 @@ static int64_t take_tick(const lane_t *ln, int64_t tick)
   return imax64(imax64(ln->queue[0].arrive, tick), ln->take_from);
 }
 
-/* Takes the queue head into staging, or refuses it. A refused or lost
- * command is dropped once its descriptor words have been read. */
+/* Takes the queue head into staging, or refuses it. A command for a
+ * reserved split partner or merge donor is refused as it is taken, and any
+ * other refused or lost command once its descriptor words have been read. */
 static void lane_take(int l, int64_t tick)
 {
   lane_t *ln = &M->lane[l];
@@ -2423,9 +2424,17 @@ static void lane_take(int l, int64_t tick)
             (size_t)(ln->qcount - 1) * sizeof(lane_cmd_t));
     ln->qcount--;
 
+    /* Reserved lane: refused in its take tick without the port. The lane
+       takes its next command when its fault is offered, two ticks later. */
     if (ln->reserved_by >= 0) {
-      refuse = 1;
+      post_fault(FLT_ILLEGAL_LANE, l, frame,
+                 imax64(frame + 2, (at + 1 + FAULT_TICKS) / 16 + 1));
+      stage_drop(ln);
+      ln->take_from = at + 2;
+      ln->ask_by = ln->take_from + STAGE_ASK;
+      return;
     }
+
     memset(s, 0, sizeof *s);
     s->cmd = c;
     /* staging that starts at the sample point of a swap latches the bank
@@ -2445,7 +2454,7 @@ static void lane_take(int l, int64_t tick)
         M->ambiguous++;
       }
     }
-    if (!refuse && c.op != LCMD_RELEASE) {
+    if (c.op != LCMD_RELEASE) {
       get_desc(s->bank, c.desc_a, &s->cand[0]);
       s->ncand = 1;
       if (c.op == LCMD_ARM) {
