@@ -117,6 +117,7 @@ enum {
 #define REG_DMA_LENGTH    0x0038
 #define REG_DMA_DEST      0x003c
 #define REG_DMA_PUSH      0x0040
+#define REG_DMA_STATUS    0x0044
 #define REG_ABORT_ENABLE  0x0060
 #define REG_RESULT_WMARK  0x006c
 #define REG_ACQ_TIMEOUT   0x0070
@@ -135,6 +136,9 @@ enum {
 
 #define STATUS_ABORT      0x04
 #define STATUS_ABORT_DONE 0x08
+#define STATUS_DMA_BUSY   0x40
+#define DMA_STATUS_COUNT  0x07
+#define DMA_STATUS_BUSY   0x10
 
 /* Abort */
 #define ABORT_DONE_TICK   34   /* tick of ABORT_DONE in its ramp frame   */
@@ -598,6 +602,8 @@ typedef struct {
   int64_t   write_lo;        /* earliest and latest tick of the write */
   int64_t   write_hi;        /* being applied */
   int       write_exact;     /* performed in write_lo, timed by the script */
+  int       imem_pending;    /* instruction loads that hold off CTRL.RUN */
+  int       imem_push_op;    /* script line that pushed the latest one */
   int       dma_err_used;
   int       seq_start;
   int       acq_timeout;
@@ -916,6 +922,22 @@ static int read_regs(void)
         r.addr = (int)a;
         r.mask = (int)b;
         r.data = (int)c;
+        break;
+      case 'L':
+        if (sscanf(line, " L %lld %x %x", &v, &a, &b) != 3) goto bad;
+        r.kind = BCY_OP_LOAD_END;
+        r.value = v;
+        r.addr = (int)a;
+        r.data = (int)b;
+        break;
+      case 'B':
+        if (sscanf(line + 1, " %x %x %x %llx", &a, &b, &c,
+                   (unsigned long long *)&v) != 4) goto bad;
+        r.kind = BCY_OP_RANGE;
+        r.addr = (int)a;
+        r.mask = (int)b;
+        r.data = (int)c;
+        r.value = v;
         break;
       case 'I':
         if (sscanf(line, " I %lld", &v) != 1) goto bad;
@@ -1320,6 +1342,31 @@ static void tick_load_due(int64_t limit)
   }
 }
 
+/* The model does not time the DMA, so a RUN written while an instruction
+ * load is queued is only judged when the testbench holds that load's last
+ * beat for a later L line. Any other such RUN fails the case. */
+static int imem_load_held(void)
+{
+  int dest = TBL_IMEM;
+  int j;
+  for (j = M->imem_push_op + 1; j < M->n_regs; j++) {
+    const reg_op_t *r = &M->regs[j];
+    if (r->kind == BCY_OP_LOAD_END) {
+      return 1;
+    }
+    if (r->kind != BCY_OP_WRITE) {
+      continue;
+    }
+    if (r->addr == REG_DMA_DEST) {
+      dest = r->data & 7;
+    } else if (r->addr == REG_DMA_PUSH && !(r->data & 1) &&
+               dest == TBL_IMEM) {
+      return 0;
+    }
+  }
+  return 0;
+}
+
 static void zone_write(int ch, int off, uint32_t v)
 {
   zone_t *z = &M->zone_sh[ch];
@@ -1398,7 +1445,13 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
           M->load_value = M->tick_load;
         }
       } else if ((v & CTRL_RUN) && !M->seq_running && !M->aborted) {
-        seq_run(tick);
+        if (M->imem_pending == 0) {
+          seq_run(tick);
+        } else if (!imem_load_held()) {
+          set_error("regs.txt line %d: CTRL.RUN while a load into the "
+                    "instruction memory may have left the queue",
+                    M->next_reg + 1);
+        }
       }
       break;
     case REG_TICK_LOAD_LO:
@@ -1434,6 +1487,10 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
         d->bank = (M->dma_dest >> 4) & 1;
         d->first = (M->dma_dest >> 16) & 0x1fff;
         d->push_hi = M->write_hi;
+        if (!d->swap && d->table == TBL_IMEM) {
+          M->imem_pending++;
+          M->imem_push_op = M->next_reg;
+        }
       }
       dma_service(frame, setup, 0);
       break;
@@ -1459,7 +1516,12 @@ static void script_advance(int64_t tick, int setup)
     if (setup ? r->time >= 0 : r->time >= tick) {
       return;
     }
-    if (r->kind == BCY_OP_WRITE) {
+    if (r->kind == BCY_OP_WRITE || r->kind == BCY_OP_LOAD_END) {
+      /* an L line performed after the load's completion tick finds
+         every instruction load gone */
+      if (r->kind == BCY_OP_LOAD_END && r->value >= 1) {
+        M->imem_pending = 0;
+      }
       M->write_lo = imax64(r->time, 0);
       M->write_hi = imax64(r->time, 0) + 2 + r->late;
       M->write_exact = 0;
@@ -1470,6 +1532,13 @@ static void script_advance(int64_t tick, int setup)
       M->write_hi = r->time;
       M->write_exact = 1;
       reg_write(r->addr, (uint32_t)r->data, r->time, 0);
+    } else if (r->kind == BCY_OP_POLL &&
+               ((r->addr == REG_DMA_STATUS &&
+                 (r->mask & DMA_STATUS_COUNT) == DMA_STATUS_COUNT &&
+                 (r->data & DMA_STATUS_COUNT) == 0) ||
+                (r->addr == REG_STATUS && (r->mask & STATUS_DMA_BUSY) &&
+                 !(r->data & STATUS_DMA_BUSY)))) {
+      M->imem_pending = 0;
     }
     M->next_reg++;
   }
@@ -3471,6 +3540,10 @@ int bcy_model_open(const char *case_dir)
   M->clear_frame = -2;
 
   run_model();
+  if (model_error[0]) {
+    fprintf(stderr, "bcy_model: %s\n", model_error);
+    return -1;
+  }
 
   qsort(M->results, (size_t)M->n_results, sizeof *M->results, cmp_result);
   qsort(M->edges, (size_t)M->n_edges, sizeof *M->edges, cmp_edge);

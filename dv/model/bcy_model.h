@@ -29,6 +29,8 @@ extern "C" {
 #define BCY_OP_POP_RESULTS   5            /* Q                              */
 #define BCY_OP_WRITE_AT      6            /* X tick addr data               */
 #define BCY_OP_READ_AT       7            /* Y tick addr mask               */
+#define BCY_OP_LOAD_END      8            /* L offset addr data             */
+#define BCY_OP_RANGE         9            /* B addr mask low high           */
 
 /* ============================================================================
  * Case

@@ -21,6 +21,8 @@ localparam int BCY_OP_TIME = 4;
 localparam int BCY_OP_POP_RESULTS = 5;
 localparam int BCY_OP_WRITE_AT = 6;
 localparam int BCY_OP_READ_AT = 7;
+localparam int BCY_OP_LOAD_END = 8;
+localparam int BCY_OP_RANGE = 9;
 
 // ============================================================================
 // Case
