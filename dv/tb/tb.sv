@@ -637,6 +637,7 @@ module tb;
   logic            [31:0] dma_addr_lo;
   logic            [31:0] dma_addr_hi;
   logic            [31:0] dma_length;
+  logic            [31:0] dma_dest;
   longint unsigned        dma_words_pushed;
   longint                 run_by;
   longint                 dma_hold_addr;
@@ -796,6 +797,7 @@ module tb;
       REG_DMA_ADDR_LO: dma_addr_lo = data;
       REG_DMA_ADDR_HI: dma_addr_hi = data;
       REG_DMA_LENGTH: dma_length = data;
+      REG_DMA_DEST: dma_dest = data;
       REG_DMA_PUSH: begin
         if (field(data, "BCY_DMA_PUSH_SWAP") == 0) begin
           words = int'(field(dma_length, "BCY_DMA_LENGTH_WORDS"));
@@ -838,6 +840,110 @@ module tb;
           write_performed_tick(), at));
   endtask
 
+  // Hold the last beat of an instruction load that a later L line waits
+  // for, before the push can start the load
+  function automatic void hold_for_load_end(input int line, input logic [31:0] push);
+    logic [31:0] dest;
+    int          words;
+    int          kind;
+    int          addr;
+    int          data;
+    int          mask;
+    longint      value;
+    if (field(push, "BCY_DMA_PUSH_SWAP") != 0 ||
+        field(dma_dest, "BCY_DMA_DEST_TABLE") != 32'(header("BCY_TABLE_IMEM"))) begin
+      return;
+    end
+    dest = dma_dest;
+    for (int j = line + 1; j < bcy_model_reg_count(); j++) begin
+      void'(bcy_model_reg_op(j, kind, addr, data, mask, value));
+      if (kind == BCY_OP_LOAD_END) begin
+        words = int'(field(dma_length, "BCY_DMA_LENGTH_WORDS"));
+        check(words > 0, $sformatf("script line %0d: an L line waits for a load of no word", j));
+        u_host.hold_addr = longint'({dma_addr_hi, dma_addr_lo} & ~64'h1f) + 32 * longint'(words - 1);
+        u_host.hold_release = 1'b0;
+        u_host.hold_waiting = 1'b0;
+        u_host.hold_accept_cycle = -1;
+        return;
+      end
+      if (kind != BCY_OP_WRITE) begin
+        continue;
+      end
+      if (REG_ADDR_W'(addr) == REG_DMA_DEST) begin
+        dest = data;
+      end else if (REG_ADDR_W'(addr) == REG_DMA_PUSH && field(data, "BCY_DMA_PUSH_SWAP") == 0 &&
+                   field(dest, "BCY_DMA_DEST_TABLE") == 32'(header("BCY_TABLE_IMEM"))) begin
+        return;
+      end
+    end
+  endfunction
+
+  // L line: releases the held last beat of the instruction load and writes
+  // so that the write is performed in tick C + offset, where C is 5 cycles
+  // after that beat is accepted. The write's latency is taken from a CTRL
+  // write of zero just before, which changes nothing.
+  task automatic load_end_write(input int line, input logic [REG_ADDR_W-1:0] addr,
+                                input logic [31:0] data, input longint offset,
+                                input int unsigned epoch);
+    longint unsigned limit;
+    longint          call_tick;
+    longint          latency;
+    longint          accept;
+    longint          target;
+    logic    [  1:0] resp;
+    bit              done;
+
+    if (u_host.hold_addr < 0) begin
+      fail($sformatf("script line %0d: no instruction load is held for it", line));
+      return;
+    end
+    limit = cycles + POLL_LIMIT;
+    while (!u_host.hold_waiting && reset_count == epoch && cycles <= limit) begin
+      @(posedge clk);
+    end
+    if (!u_host.hold_waiting) begin
+      fail($sformatf("script line %0d: the last beat at 0x%016h was never requested", line,
+                     u_host.hold_addr));
+      return;
+    end
+
+    // Latency
+    @(posedge clk);
+    call_tick = longint'(tick);
+    u_axil.write(REG_CTRL, 32'h0, resp, done, 1'b1);
+    @(negedge clk);
+    latency = write_performed_tick() - call_tick;
+
+    // Completion tick
+    @(posedge clk);
+    u_host.hold_release = 1'b1;
+    while (u_host.hold_accept_cycle < 0 && reset_count == epoch) begin
+      @(posedge clk);
+    end
+    accept = u_host.hold_accept_cycle - (longint'(cycles) - longint'(tick));
+    target = accept + 5 + offset - latency;
+    check(longint'(tick) <= target, $sformatf(
+          "script line %0d: a write takes %0d ticks, too long to be performed in tick %0d",
+          line, latency, accept + 5 + offset));
+    while (longint'(tick) < target && reset_count == epoch) begin
+      @(posedge clk);
+    end
+
+    snoop_write(addr, data);
+    u_axil.write(addr, data, resp, done, 1'b1);
+    @(negedge clk);
+    if (reset_count != epoch) begin
+      return;
+    end
+    check(done && resp == RESP_OKAY, $sformatf(
+          "script line %0d: write 0x%04h answered %0d", line, addr, resp));
+    check(write_performed_tick() == accept + 5 + offset, $sformatf(
+          "script line %0d: write performed in tick %0d, the load completes in tick %0d, wanted %0d",
+          line, write_performed_tick(), accept + 5, accept + 5 + offset));
+    $display("load end: script line %0d, last beat accepted in tick %0d, write performed in tick %0d",
+             line, accept, write_performed_tick());
+  endtask
+
   task automatic run_script(input int unsigned epoch);
     int count;
     bit timed;
@@ -854,6 +960,9 @@ module tb;
       case (kind)
         BCY_OP_WRITE: begin
           snoop_write(REG_ADDR_W'(addr), data);
+          if (REG_ADDR_W'(addr) == REG_DMA_PUSH) begin
+            hold_for_load_end(i, data);
+          end
           reg_write(REG_ADDR_W'(addr), data);
           // The model's start frames hold only if the set-up starts the
           // sequencer in time
@@ -888,6 +997,29 @@ module tb;
               break;
             end
           end
+        end
+        BCY_OP_RANGE: begin
+          reg_read(REG_ADDR_W'(addr), rdata);
+          check((rdata & mask) >= 32'(data) && (rdata & mask) <= 32'(value), $sformatf(
+                "script line %0d: 0x%04h reads %s, expected %s to %s under mask %s",
+                i,
+                addr,
+                hex32(
+                    rdata
+                ),
+                hex32(
+                    data
+                ),
+                hex32(
+                    32'(value)
+                ),
+                hex32(
+                    mask
+                )
+                ));
+        end
+        BCY_OP_LOAD_END: begin
+          load_end_write(i, REG_ADDR_W'(addr), data, value, epoch);
         end
         BCY_OP_IDLE: begin
           repeat (int'(value)) @(posedge clk);
@@ -1455,6 +1587,7 @@ module tb;
     dma_addr_lo     = '0;
     dma_addr_hi     = '0;
     dma_length      = '0;
+    dma_dest        = '0;
     dac_ready_tick  = -1;
     line_check      = 1'b0;
     run_by          = -1;

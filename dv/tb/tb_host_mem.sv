@@ -57,6 +57,13 @@ module tb_host_mem
   longint                       err_addr = -1;
   logic            [       1:0] err_resp = RESP_SLVERR;
 
+  // The beat at hold_addr is offered only after hold_release, with no gap,
+  // so the testbench can place the end of a load on a tick of its choice
+  longint                       hold_addr = -1;
+  bit                           hold_release = 1'b0;
+  bit                           hold_waiting = 1'b0;
+  longint                       hold_accept_cycle = -1;
+
   // Statistics
   int unsigned                  bursts;
   longint unsigned              beats;
@@ -74,6 +81,7 @@ module tb_host_mem
   int unsigned                  outstanding;
   int unsigned                  beat_index;
   longint unsigned              cycle;
+  longint                       offered_addr;
 
   initial begin
     bursts          = 0;
@@ -84,6 +92,7 @@ module tb_host_mem
     outstanding     = 0;
     beat_index      = 0;
     cycle           = 0;
+    offered_addr    = -1;
     o_arready       = 1'b0;
     o_rvalid        = 1'b0;
     o_rdata         = '0;
@@ -144,6 +153,10 @@ module tb_host_mem
   function automatic void restart();
     range_lo.delete();
     range_hi.delete();
+    hold_addr         = -1;
+    hold_release      = 1'b0;
+    hold_waiting      = 1'b0;
+    hold_accept_cycle = -1;
     bursts          = 0;
     beats           = 0;
     error_beats     = 0;
@@ -194,6 +207,10 @@ module tb_host_mem
 
     taken = o_rvalid && i_rready;
     if (taken) begin
+      if (hold_addr >= 0 && offered_addr == hold_addr) begin
+        hold_accept_cycle = longint'(cycle);
+        hold_addr         = -1;
+      end
       if (o_rlast) begin
         void'(pending.pop_front());
         outstanding--;
@@ -206,9 +223,18 @@ module tb_host_mem
     if (o_rvalid && !taken) begin
       return;
     end
-    if (pending.size() > 0 && pending[0].ready_cycle <= cycle && !chance(r_gap_pct)) begin
+    if (pending.size() > 0 && pending[0].ready_cycle <= cycle &&
+        longint'(pending[0].addr + longint'(beat_index) * BEAT_BYTES) == hold_addr &&
+        !hold_release) begin
+      hold_waiting = 1'b1;
+      o_rvalid <= 1'b0;
+      o_rlast  <= 1'b0;
+    end else if (pending.size() > 0 && pending[0].ready_cycle <= cycle &&
+                 (hold_release && longint'(pending[0].addr + longint'(beat_index) * BEAT_BYTES)
+                  == hold_addr || !chance(r_gap_pct))) begin
       longint unsigned addr;
       addr = pending[0].addr + longint'(beat_index) * BEAT_BYTES;
+      offered_addr = longint'(addr);
       o_rvalid <= 1'b1;
       o_rdata  <= word_at(addr);
       o_rlast  <= (beat_index == pending[0].beats - 1);
