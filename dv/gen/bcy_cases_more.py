@@ -2856,6 +2856,116 @@ def build_abort_clear_early(case):
 # Registration
 # ============================================================================
 
+# ============================================================================
+# CTRL.RUN during an instruction load
+# ============================================================================
+
+def instr_word(op, **fields):
+    prog = G.Program()
+    prog.emit(op, **fields)
+    return prog.words()[0]
+
+
+def image_words(instrs):
+    """Instruction memory words of a list of instructions, two a word."""
+    if len(instrs) % 2:
+        instrs = instrs + [0]
+    return [instrs[i] | (instrs[i + 1] << G.H["INSTR_BITS"])
+            for i in range(0, len(instrs), 2)]
+
+
+def build_run_load(case):
+    g = case.f0 + 10
+    prog = case.prog
+    _, r0 = rest_lane(case, 0, 40, 51, 45)
+
+    # First run: one TTL edge and a halt
+    prog.wait_time(16 * g)
+    prog.emit("TTL", a=40, b=1)
+    case.expect.append("ttl 40 1 %d %d" % (prog.cursor, prog.cursor))
+    halted = prog.emit("HALT")
+
+    # The second program starts at part2. The set-up image holds an edge on
+    # TTL 42 there, the long load the same program with TTL 41, and the
+    # one-word load that follows it the edge on TTL 43, so the edge shows
+    # which image the run took.
+    while len(prog.code) < 16:
+        prog.emit("NOP")
+    part2 = len(prog.code)
+    check = 16 * (g + 10) + 2
+    filler = 1024
+    imem_words = G.IMEM_WORDS
+    second = check + 12 * 20 + 3 * (filler + imem_words) + 2000
+    start = (second + 12 * 8 + 600) // 16 * 16
+    prog.wait_time(start)
+    prog.emit("TTL", a=43, b=1)
+    case.expect.append("ttl 43 1 %d %d" % (prog.cursor, prog.cursor))
+    rest = start // 16 + 20
+    prog.emit("DELAY", imm=16 * rest - prog.cursor)
+    prog.emit("LANE_START", a=0, b=r0)
+    settle = case.lane_cmd(0, "LANE_START", 16 * rest, issue=16 * rest,
+                           desc=r0, start=rest)
+    case.actions = []
+    prog.emit("DELAY", imm=16 * (settle + 2) - 16 * rest)
+    prog.emit("TTL", a=43, b=0)
+    edge = 16 * (settle + 2)
+    case.expect.append("ttl 43 0 %d %d" % (edge, edge))
+    halted2 = prog.emit("HALT")
+
+    instrs = prog.words()
+    case.imem_patch = {part2: instr_word("TTL", a=42, b=1),
+                       part2 + 1: instr_word("HALT")}
+    long_image = list(instrs)
+    long_image[part2 + 1] = instr_word("TTL", a=41, b=1)
+    long_image += [0] * (2 * imem_words - len(long_image))
+    fix_word = image_words(instrs[part2:part2 + 2])
+
+    completed = setup_loads(case)
+    shift = G.H["DMA_STATUS_COMPLETED_SHIFT"]
+    status = STATUS_RUNNING | STATUS_HALTED
+    dma_idle = G.H["DMA_STATUS_COUNT_MASK"] | G.H["DMA_STATUS_BUSY_MASK"]
+    busy = G.H["DMA_STATUS_BUSY_MASK"]
+
+    def still_halted():
+        return [read(G.REG_STATUS, status, STATUS_HALTED),
+                read(REG_SEQ_PC, 0x3FFF, halted)]
+
+    # RUN while the long load waits behind a load of table 5 into the fill
+    # bank, which writes nothing, then while its words land, then in the
+    # tick in which it completes. Each is ignored.
+    case.at_tick(check,
+                 *still_halted(),
+                 write(G.REG_SEQ_START, part2),
+                 dict(table=5, bank=0, first=0, data=[0] * filler),
+                 dict(table=G.TBL_IMEM, bank=0, first=0,
+                      data=image_words(long_image)),
+                 write(G.REG_CTRL, G.CTRL_RUN),
+                 *still_halted(),
+                 "P %04x %08x %08x" % (G.REG_DMA_STATUS,
+                                       G.H["DMA_STATUS_COMPLETED_MASK"],
+                                       ((completed + 1) & 0xFF) << shift),
+                 write(G.REG_CTRL, G.CTRL_RUN),
+                 *still_halted(),
+                 read(G.REG_DMA_STATUS, busy, busy),
+                 "L 0 %04x %08x" % (G.REG_CTRL, G.CTRL_RUN),
+                 *still_halted(),
+                 read(G.REG_DMA_STATUS,
+                      dma_idle | G.H["DMA_STATUS_COMPLETED_MASK"],
+                      ((completed + 2) & 0xFF) << shift))
+
+    # RUN in the tick after a one-word load completes starts the program
+    # that the load finished
+    case.at_tick(second,
+                 dict(table=G.TBL_IMEM, bank=0, first=part2 // 2,
+                      data=fix_word),
+                 "L 1 %04x %08x" % (G.REG_CTRL, G.CTRL_RUN),
+                 read(G.REG_STATUS, status, STATUS_RUNNING))
+    case.at_tick(edge + 64, read(G.REG_STATUS, status, STATUS_HALTED),
+                 read(REG_SEQ_PC, 0x3FFF, halted2))
+    case.end_state.update({0: G.LANE_HOLD})
+    return edge // 16 + 20
+
+
 CASES = {
     "seq_faults": build_seq_faults,
     "ttl_late": build_ttl_late,
@@ -2895,6 +3005,7 @@ CASES = {
     "early_close": build_early_close,
     "cut_short": build_cut_short,
     "abort_clear_early": build_abort_clear_early,
+    "run_load": build_run_load,
 }
 
 

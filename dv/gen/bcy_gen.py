@@ -23,6 +23,7 @@ N_DET = 32
 COEF_ROWS = 1024
 SEG_DEPTH = 1024
 DESC_DEPTH = 256
+IMEM_WORDS = 8192
 ONE_UM = 1 << 48
 Q_COEF = 256
 MAX_SWING = 1024
@@ -536,6 +537,7 @@ class Case:
         self.chan_end = {}
         self.setup_words = 0
         self.setup_ops = 0
+        self.imem_patch = {}
 
     # ------------------------------------------------------------------
     # Tables
@@ -947,6 +949,8 @@ class Case:
 
         if with_imem:
             imem = self.prog.words()
+            for index, word in self.imem_patch.items():
+                imem[index] = word
             if len(imem) % 2:
                 imem.append(0)
             load(TBL_IMEM, 0, [imem[i] | (imem[i + 1] << H["INSTR_BITS"])
