@@ -1000,6 +1000,8 @@ module tb;
         end
         BCY_OP_RANGE: begin
           reg_read(REG_ADDR_W'(addr), rdata);
+          $display("script line %0d: 0x%04h reads %s, range %s to %s", i, addr, hex32(rdata),
+                   hex32(data), hex32(32'(value)));
           check((rdata & mask) >= 32'(data) && (rdata & mask) <= 32'(value), $sformatf(
                 "script line %0d: 0x%04h reads %s, expected %s to %s under mask %s",
                 i,
