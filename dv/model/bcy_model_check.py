@@ -257,6 +257,7 @@ def check_case(model, checks, case_dir):
     want_results = []
     want_edges = []
     want_faults = []
+    fault_groups = []
     want_end = {}
     free = set()
     branch_edges = []
@@ -272,6 +273,8 @@ def check_case(model, checks, case_dir):
             branch_edges.append(v)
         elif kind == "fault":
             want_faults.append(v)
+        elif kind == "faults":
+            fault_groups.append(v)
         elif kind == "end":
             want_end[v[0]] = v[1]
         elif kind == "state":
@@ -342,7 +345,22 @@ def check_case(model, checks, case_dir):
                  % (name, edges, want_edges, branch_edges, missing,
                     edges_left))
 
-    # faults in order, each model window inside the planned one
+    # Faults of a planned group are only counted, and the rest come in
+    # order, each model window inside the planned one
+    grouped = [0] * len(fault_groups)
+    ordered = []
+    for got in faults:
+        for i, (code, index, _, lo, hi) in enumerate(fault_groups):
+            if got[:2] == [code, index] and lo <= got[2] and got[3] <= hi:
+                grouped[i] += 1
+                break
+        else:
+            ordered.append(got)
+    for (code, index, count, lo, hi), seen in zip(fault_groups, grouped):
+        checks.check(seen == count, "%s: %d faults of code %d index %d in "
+                     "frames %d to %d, planned %d" % (name, seen, code,
+                                                      index, lo, hi, count))
+    faults = ordered
     same = len(faults) == len(want_faults)
     for got, want in zip(faults, want_faults):
         same &= got[:2] == want[:2] and want[2] <= got[2] and \
