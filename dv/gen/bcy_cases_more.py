@@ -2966,6 +2966,101 @@ def build_run_load(case):
     return edge // 16 + 20
 
 
+# ============================================================================
+# Late faults owed by the sequencer
+# ============================================================================
+
+OWED_MAX = 248
+TTL_OWED_MAX = 12
+
+
+def issued_bound(start, at, burst_first):
+    """Highest SEQ_PC that a read at tick at can show while pairs of one
+    late release and one late TTL event issue from tick start. Each pair
+    posts three faults, the arbiter accepts one a tick, the sequencer and
+    TTL units owe at most 2 * 248 and 12 of them, and up to two commands of
+    each kind wait in the buffers with the faults of their last ticks not
+    yet raised."""
+    ticks = at + 16 - start
+    pairs = (ticks + 2 * OWED_MAX + TTL_OWED_MAX + 4 + 6 + 6) // 3
+    return burst_first + 2 * pairs + 4
+
+
+def build_late_owed(case):
+    g = case.f0 + 10
+    prog = case.prog
+    channels = list(range(50, 58))
+
+    # One late event a time on each burst channel, 64 ticks apart. Their
+    # LATE_CMD and LATE_TTL fill the fault queue in a known order and set
+    # every channel, so the burst moves no pin.
+    tick = 16 * g + 4
+    prefill = channels * 2 + channels[:1]
+    for i, ch in enumerate(prefill):
+        late_emit(prog, tick, 200, "TTL", a=ch, b=1)
+        queued = tick + 3
+        case.expect_fault(G.FLT_LATE_CMD, 2, queued // 16, queued // 16 + 1)
+        case.expect_fault(G.FLT_LATE_TTL, ch, queued // 16,
+                          (queued + G.TTL_LEAD) // 16 + 1)
+        if ch not in prefill[:i]:
+            case.expect.append("ttl %d 1 %d %d" % (ch, queued,
+                                                   queued + G.TTL_LEAD))
+        tick += 64
+
+    # The burst alternates a late release of an idle lane with a late TTL
+    # event, so every pair posts three faults against one accepted a tick
+    pairs = 2400
+    burst = (tick + 400) // 16 * 16
+    prog.wait_time(burst)
+    prog.emit("DELAY", imm=-4000)
+    prog.cursor -= 4000
+    first = len(prog.code)
+    for i in range(pairs):
+        prog.emit("LANE_RELEASE", a=i % 8)
+        prog.emit("TTL", a=channels[i % 8], b=1)
+    after = len(prog.code)
+    start = burst + 2
+
+    # Each read must find the sequencer held back by the owed faults, and
+    # still moving
+    for delta in (2400, 4800):
+        at = start + delta
+        hi = issued_bound(start, at, first)
+        lo = first + 2 * (delta // 6)
+        assert hi < first + delta and hi < after
+        case.at_tick(at, "B %04x %08x %08x %08x" % (REG_SEQ_PC, 0x3FFF, lo,
+                                                    hi))
+        case.notes.append("SEQ_PC at tick %d in %d..%d" % (at, lo, hi))
+
+    # Every burst fault is dropped by the full queue and only counted
+    end = burst + 2 * 3 * pairs + 1000
+    for index, count in ((0, pairs), (2, pairs)):
+        case.expect.append("faults %d %d %d %d %d" % (
+            G.FLT_LATE_CMD, index, count, burst // 16, end // 16 + 1))
+    for ch in channels:
+        case.expect.append("faults %d %d %d %d %d" % (
+            G.FLT_LATE_TTL, ch, pairs // len(channels), burst // 16,
+            end // 16 + 1))
+
+    # Once every owed fault is accepted the sequencer runs on time again
+    prog.wait_time(end)
+    prog.emit("TTL", a=58, b=1)
+    case.expect.append("ttl 58 1 %d %d" % (prog.cursor, prog.cursor))
+    halted = prog.emit("HALT")
+    late_cmds = len(prefill) + 2 * pairs
+    late_ttls = len(prefill) + pairs
+    faults = 2 * len(prefill) + 3 * pairs
+    done = end + 200
+    case.at_tick(done,
+                 read(REG_LATE_COUNT, 0xFFFFFFFF, (late_ttls << 16) | late_cmds),
+                 read(G.H["REG_FAULT_INFO"], 0x00FFFFFF,
+                      (G.FAULT_DEPTH << 16) | (faults - G.FAULT_DEPTH)),
+                 read(G.REG_STATUS, STATUS_RUNNING | STATUS_HALTED,
+                      STATUS_HALTED),
+                 read(REG_SEQ_PC, 0x3FFF, halted))
+    return done // 16 + 20
+
+
 CASES = {
     "seq_faults": build_seq_faults,
     "ttl_late": build_ttl_late,
@@ -3006,6 +3101,7 @@ CASES = {
     "cut_short": build_cut_short,
     "abort_clear_early": build_abort_clear_early,
     "run_load": build_run_load,
+    "late_owed": build_late_owed,
 }
 
 
