@@ -650,6 +650,32 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        levels
      - 3.1, 11
      - Passes
+   * - ``run_load``
+     - With the sequencer halted, an 8,192-word load into the instruction
+       memory queued behind a 1,024-word load of table 5, with
+       ``CTRL.RUN`` written while it waits, while its words land and in
+       the tick in which it completes. Then a one-word load that changes
+       the program, and ``CTRL.RUN`` in the tick after it completes
+     - ``STATUS`` halted and ``SEQ_PC`` on the ``HALT`` after each ignored
+       write, no TTL edge from the set-up image or the long load's image,
+       ``DMA_STATUS`` busy during the load and empty after it, and the
+       program of the one-word load running from the accepted write. The
+       testbench places both writes on their ticks exactly
+     - 6.1, 7.4, 13
+     - Passes
+   * - ``late_owed``
+     - 17 late TTL events that fill the fault queue, then 2,400 pairs of a
+       late ``LANE_RELEASE`` of an idle lane and a late TTL event issued
+       back to back, so each pair posts three faults against one accepted
+       a tick
+     - ``SEQ_PC`` 2,400 and 4,800 ticks into the burst at least one pair
+       per 6 ticks on, and no further than one accepted fault a tick
+       allows with 248 ``LATE_CMD`` faults owed by each unit and 12
+       ``LATE_TTL`` faults owed by the TTL unit. ``LATE_COUNT``,
+       ``FAULT_INFO`` with 32 queued and every other fault dropped, and a
+       TTL event on its tick once every fault is accepted
+     - 6.1, 8.6, 10
+     - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
        commit, ``ACQUIRE_TIMEOUT``
