@@ -204,6 +204,8 @@ module tb_host_mem
 
   task automatic next_beat();
     bit taken;
+    bit due;
+    bit held;
 
     taken = o_rvalid && i_rready;
     if (taken) begin
@@ -223,15 +225,13 @@ module tb_host_mem
     if (o_rvalid && !taken) begin
       return;
     end
-    if (pending.size() > 0 && pending[0].ready_cycle <= cycle &&
-        longint'(pending[0].addr + longint'(beat_index) * BEAT_BYTES) == hold_addr &&
-        !hold_release) begin
+    due  = pending.size() > 0 && pending[0].ready_cycle <= cycle;
+    held = due && longint'(pending[0].addr + longint'(beat_index) * BEAT_BYTES) == hold_addr;
+    if (held && !hold_release) begin
       hold_waiting = 1'b1;
       o_rvalid <= 1'b0;
       o_rlast  <= 1'b0;
-    end else if (pending.size() > 0 && pending[0].ready_cycle <= cycle &&
-                 (hold_release && longint'(pending[0].addr + longint'(beat_index) * BEAT_BYTES)
-                  == hold_addr || !chance(r_gap_pct))) begin
+    end else if (due && (held || !chance(r_gap_pct))) begin
       longint unsigned addr;
       addr = pending[0].addr + longint'(beat_index) * BEAT_BYTES;
       offered_addr = longint'(addr);
