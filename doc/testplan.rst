@@ -676,6 +676,15 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        TTL event on its tick once every fault is accepted
      - 6.1, 8.6, 10
      - Passes
+   * - ``refuse_reserved``
+     - A ``LANE_START`` for the reserved partner of a playing split, issued
+       one tick ahead of a ``LANE_START`` for an idle lane whose ready tick
+       ``E + 17`` falls exactly on the sample point of its stamp
+     - ``ILLEGAL_LANE`` for the partner, the second lane starting at that
+       sample point and no late start, so the refused command used no
+       port time
+     - 8.1, 8.3
+     - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
        commit, ``ACQUIRE_TIMEOUT``

@@ -2853,6 +2853,50 @@ def build_abort_clear_early(case):
 
 
 # ============================================================================
+# A command refused for a reserved split partner
+# ============================================================================
+
+def build_refuse_reserved(case):
+    g = case.f0 + 10
+    prog = case.prog
+    x = G.elec_x
+    shp = G.span_shape(case, "split0", 96, 119, 96, 119)
+    part_end = x(113)
+    sp = G.prim(case, shp, "split", G.glide(x(107.5), x(101), 60),
+                part=(108, 119, part_end))
+    _, stray = rest_lane(case, 1, 130, 141, 135)
+    _, r2 = rest_lane(case, 2, 150, 161, 155)
+    settle = case.lane_cmd(0, "SPLIT", 16 * g, desc=sp, partner=1, start=g)
+    case.emit_issued()
+
+    # A WAIT_TIME resolving at W issues a start for lane 1, which lane 0's
+    # split still reserves, and one for lane 2 right behind it. Lane 1 is
+    # refused as it takes the command and reads no descriptor word, so
+    # lane 2 reads its three words from W + 6 and is ready at W + 25, the
+    # sample point S. Had lane 1 read its words, lane 2 would start at
+    # S + 1 and count as a late start.
+    start = g + 30
+    wait = 16 * start - 25
+    prog.wait_time(wait)
+    prog.emit("LANE_START", a=1, b=stray)
+    prog.emit("LANE_START", a=2, b=r2)
+    case.lane_cmd(1, "LANE_START", wait + G.ISSUE_LATENCY, issue=wait,
+                  desc=stray)
+    case.actions.pop()
+    done = case.lane_cmd(2, "LANE_START", wait + G.ISSUE_LATENCY,
+                         issue=wait, desc=r2, start=start)
+    case.actions.pop()
+    case.expect_fault(G.FLT_ILLEGAL_LANE, 1, start - 2, start)
+    assert settle > start + 2
+    prog.emit("HALT")
+
+    case.sets.append((1, settle, part_end))
+    case.end_pos[1] = part_end
+    case.end_state.update({0: G.LANE_HOLD, 1: G.LANE_HOLD, 2: G.LANE_HOLD})
+    return max(done, settle) + 20
+
+
+# ============================================================================
 # Registration
 # ============================================================================
 
@@ -3102,6 +3146,7 @@ CASES = {
     "abort_clear_early": build_abort_clear_early,
     "run_load": build_run_load,
     "late_owed": build_late_owed,
+    "refuse_reserved": build_refuse_reserved,
 }
 
 
