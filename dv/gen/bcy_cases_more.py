@@ -42,6 +42,16 @@ def read(addr, mask, value):
     return "R %04x %08x %08x" % (addr, mask, value)
 
 
+def write_at(tick, addr, data):
+    """A write performed in tick."""
+    return "X %d %04x %08x" % (tick, addr, data)
+
+
+def read_at(tick, addr, mask):
+    """A read accepted in tick, compared with the model under mask."""
+    return "Y %d %04x %08x" % (tick, addr, mask)
+
+
 def lane_state(lane):
     return G.REG_LANE_STATE + 4 * lane
 
@@ -2355,8 +2365,7 @@ def build_tick_load_edge(case):
                      write(REG_TICK_LOAD_LO, value & 0xFFFFFFFF),
                      write(REG_TICK_LOAD_HI, (value >> 32) & 0xFFFFFFFF))
         case.timed.append((load - LOAD_TICKS - 2, [
-            "X %d %04x %08x" % (load - LOAD_TICKS, G.REG_CTRL,
-                                CTRL_TICK_LOAD)]))
+            write_at(load - LOAD_TICKS, G.REG_CTRL, CTRL_TICK_LOAD)]))
         case.notes.append("load %d: cycle %d, %d ticks before frame %d, "
                           "count %+d" % (run, load, k, frame, new - offset))
         offset = new
@@ -2490,8 +2499,7 @@ def build_window_drops(case):
         # The run is written in an exact tick, so that its ABORT executes
         # in the frame before the abort's sample point
         case.timed.append((16 * (abort - 1), [
-            "X %d %04x %08x" % (16 * (abort - 1) + 2, G.REG_CTRL,
-                                G.CTRL_RUN)]))
+            write_at(16 * (abort - 1) + 2, G.REG_CTRL, G.CTRL_RUN)]))
         for _ in range(2):
             numbers += 1
             case.expect.append("result %d %d %d %d" % (
@@ -2752,16 +2760,6 @@ def build_cut_short(case):
 
 STATUS_ABORT = 0x04
 STATUS_ABORT_DONE = 0x08
-
-
-def write_at(tick, addr, data):
-    """A write performed in tick."""
-    return "X %d %04x %08x" % (tick, addr, data)
-
-
-def read_at(tick, addr, mask):
-    """A read accepted in tick, compared with the model under mask."""
-    return "Y %d %04x %08x" % (tick, addr, mask)
 
 
 def build_abort_clear_early(case):
