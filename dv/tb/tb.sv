@@ -880,18 +880,12 @@ module tb;
 
   // L line: releases the held last beat of the instruction load and writes
   // so that the write is performed in tick C + offset, where C is 5 cycles
-  // after that beat is accepted. The write's latency is taken from a CTRL
-  // write of zero just before, which changes nothing.
+  // after that beat is accepted
   task automatic load_end_write(input int line, input logic [REG_ADDR_W-1:0] addr,
                                 input logic [31:0] data, input longint offset,
                                 input int unsigned epoch);
     longint unsigned limit;
-    longint          call_tick;
-    longint          latency;
     longint          accept;
-    longint          target;
-    logic    [  1:0] resp;
-    bit              done;
 
     if (u_host.hold_addr < 0) begin
       fail($sformatf("script line %0d: no instruction load is held for it", line));
@@ -907,39 +901,17 @@ module tb;
       return;
     end
 
-    // Latency
-    @(posedge clk);
-    call_tick = longint'(tick);
-    u_axil.write(REG_CTRL, 32'h0, resp, done, 1'b1);
-    @(negedge clk);
-    latency = write_performed_tick() - call_tick;
-
     // Completion tick
     @(posedge clk);
     u_host.hold_release = 1'b1;
     while (u_host.hold_accept_cycle < 0 && reset_count == epoch) begin
       @(posedge clk);
     end
-    accept = u_host.hold_accept_cycle - (longint'(cycles) - longint'(tick));
-    target = accept + 5 + offset - latency;
-    check(longint'(tick) <= target, $sformatf(
-          "script line %0d: a write takes %0d ticks, too long to be performed in tick %0d",
-          line, latency, accept + 5 + offset));
-    while (longint'(tick) < target && reset_count == epoch) begin
-      @(posedge clk);
-    end
-
-    snoop_write(addr, data);
-    u_axil.write(addr, data, resp, done, 1'b1);
-    @(negedge clk);
     if (reset_count != epoch) begin
       return;
     end
-    check(done && resp == RESP_OKAY, $sformatf(
-          "script line %0d: write 0x%04h answered %0d", line, addr, resp));
-    check(write_performed_tick() == accept + 5 + offset, $sformatf(
-          "script line %0d: write performed in tick %0d, the load completes in tick %0d, wanted %0d",
-          line, write_performed_tick(), accept + 5, accept + 5 + offset));
+    accept = u_host.hold_accept_cycle - (longint'(cycles) - longint'(tick));
+    write_at(addr, data, accept + 5 + offset, line, epoch);
     $display("load end: script line %0d, last beat accepted in tick %0d, write performed in tick %0d",
              line, accept, write_performed_tick());
   endtask
