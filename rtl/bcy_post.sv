@@ -279,7 +279,14 @@ module bcy_post
   // Ramp done
   // ==========================================================================
 
-  logic ramp_done_r;
+  // Ramp slots of a frame fanned out before this abort began can still set
+  // the settled flags, so done also waits until a whole ramp frame of this
+  // abort has left the pipelines.
+  localparam int unsigned RAMP_AGE = HORNER_LAT + POST_LAT + N_SLOTS;
+
+  logic             ramp_done_r;
+  logic [AGE_W-1:0] abort_age_r;
+  logic             abort_aged;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,8 +296,18 @@ module bcy_post
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_abort) begin
+      abort_age_r <= '0;
+    end else if (!abort_aged) begin
+      abort_age_r <= abort_age_r + AGE_W'(1);
+    end
+  end
+
+  assign abort_aged = (abort_age_r == AGE_W'(RAMP_AGE));
+
   // A restart moves every last code, so the flag drops in its own cycle
-  assign o_ramp_done = ramp_done_r && i_abort && !i_restart;
+  assign o_ramp_done = ramp_done_r && abort_aged && i_abort && !i_restart;
 
   // ==========================================================================
   // Assertions
@@ -315,8 +332,6 @@ module bcy_post
   // Done needs a whole ramp frame of this abort. Its last slot leaves
   // FIRST_OUT + N_SLOTS - 1 cycles after the fan-out cycle, and the flag is
   // registered once more.
-  localparam int unsigned RAMP_AGE = HORNER_LAT + POST_LAT + N_SLOTS;
-
   logic [RAMP_AGE-1:0] abort_history_r;
 
   always_ff @(posedge i_clk) begin
