@@ -65,12 +65,8 @@ ARGS.collision.48    := $(FORMAL_CHECKERS)
 ARGS.photon_gate.49  := $(FORMAL_CHECKERS)
 
 # Runs that fail today and are listed in the README's known issues; they
-# run and are reported, but do not fail the suite. In abort_clear_early
-# every register read and result matches the model, but the RTL assertion
-# a_done_after_ramp_frame of bcy_post fires for 16 ticks after each clear
-# accepted in tick 16F + 33 of an abort that ignored a clear in its first
-# 20 ticks.
-KNOWN_FAIL     := top_abort_clear_early.133
+# run and are reported, but do not fail the suite
+KNOWN_FAIL     :=
 
 CASES          := $(sort $(basename $(TOP_RUNS)))
 CASE_FILES     := $(foreach c,$(CASES),$(BUILD)/cases/$(c)/case.txt)
