@@ -892,6 +892,8 @@ module tb_scoreboard
   // Each decision to the first strobe of the next start of a lane in
   // branch_lanes, by the phase of the decision in its frame. The start
   // frames themselves are checked against the model with the other starts.
+  localparam int BRANCH_START_LIMIT = 84;
+
   function automatic void measure_branch_starts();
     longint lowest [16];
     longint highest[16];
@@ -946,6 +948,9 @@ module tb_scoreboard
         latency = first + STROBE_TICK - decisions[i].tick;
         note($sformatf("decision at tick %0d, phase %0d, result %0d: lane %0d strobes %0d cycles later",
                        decisions[i].tick, phase, decisions[i].result, lane, latency));
+        check(latency <= BRANCH_START_LIMIT, $sformatf(
+              "decision at tick %0d to the first strobe of lane %0d after BRANCH: %0d cycles",
+              decisions[i].tick, lane, latency));
         if (count[phase] == 0 || latency < lowest[phase]) begin
           lowest[phase] = latency;
         end
@@ -986,8 +991,8 @@ module tb_scoreboard
       end
     end
     check(phases == 16, $sformatf("decisions seen in %0d of the 16 phases of a frame", phases));
-    $display("latency: decision to the strobe of a LANE_START after BRANCH, %0d measured, %0d to %0d cycles",
-             total, low, high);
+    $display("latency: decision to the strobe of a LANE_START after BRANCH, %0d measured, %0d to %0d cycles (limit %0d)",
+             total, low, high, BRANCH_START_LIMIT);
   endfunction
 
   function automatic void report_frames();
