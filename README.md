@@ -8,6 +8,11 @@ gates 32 photon-counting channels by each ion's planned position, and feeds
 readout decisions back into a timestamped timeline. The RTL is
 SystemVerilog for one clock of 575 MHz on ASAP7.
 
+This is release 1.0. The `ID` register reads `0x4243_0100`: the block code
+`0x4243` in bits 31:16, the major version 1 in bits 15:8 and the minor
+version 0 in bits 7:0 (interface specification, section 9.2, and
+`include/bcy_iss_regs.h`).
+
 ## Block diagram
 
 ```
@@ -115,30 +120,43 @@ fresh clone with `JOBS=3`, on an 8-core machine shared with other jobs.
 - Lane state machines for linear, approach, junction-pass, exit, split and
   merge primitives, armed starts on a readout decision, atomic grants with
   oldest-first arbitration, the convoy rule, deadlock detection and an
-  acquire timeout. Descriptors are read oldest request first, with a bound
-  on when each of several lanes is ready, and late lane starts are counted
-  and can post a fault.
+  acquire timeout. Descriptors are read oldest request first, with a stated
+  bound on when each of several lanes is ready. A start later than its
+  timestamp is counted in `LATE_START` and can post a fault.
 - Two-tap pre-emphasis, gain and offset, round to nearest, window and step
   clamps with sticky flags, counts and one fault per rise of a sticky flag,
-  and an abort ramp to safe
-  codes under the step limit.
+  and an abort ramp to safe codes under the step limit.
 - 12 DAC streams of two-channel beats with a pair index, skid buffering, one
   update strobe per frame, and underrun detection with a restart of the step
   reference from the applied codes.
-- 32 photon-counting channels gated by lane position and speed, counting
-  intervals that never overlap, an SPRT with inclusive thresholds, and a
-  running count of counted pulses per channel (`ZONE_COUNT`).
+- 32 photon-counting channels gated by lane position and speed. Counting
+  intervals never overlap, an interval that would overlap the previous one
+  is skipped without touching the SPRT, the SPRT has inclusive thresholds,
+  and `ZONE_COUNT` keeps a running count of counted pulses per channel.
 - Timeline sequencer with 16K instructions, 64-bit timestamps, waits on time,
   trigger and numbered readout windows, branches, four loop counters and
-  two-entry command buffers per unit kind. A wait, branch or arm that names
-  a lost window posts `RESULT_LOST`. The timebase can be loaded while the
-  sequencer is halted.
+  two-entry command buffers per unit kind. A wait, branch or arm acts on its
+  own window's decision or posts `RESULT_LOST`, however many windows pass in
+  between. The timebase can be loaded while the sequencer is halted, and
+  every compare sees the new tick from the cycle the load takes effect.
 - 64 TTL outputs with calibrated delays, scheduled at timestamp plus delay.
 - AXI4-Lite registers with shadows applied at a frame boundary, result and
   fault queues, interrupt, and an AXI4 DMA that fills double-banked tables
   and swaps banks in order, cancelling a swap after a failed load. Table
   words pass a register stage at the DMA and at each table unit, and a swap
   or the end of a load waits for the writes still in those stages.
+  `CTRL.RUN` is ignored while a load into the instruction memory is queued.
+
+## Not in this release
+
+The following features of the requirements are later work and are not
+contained in release 1.0:
+
+- two-pole line-filter compensation,
+- run-time time scaling of primitives,
+- a crosstalk-compensation matrix between neighboring electrodes,
+- closed-loop endpoint correction from a camera centroid input,
+- multi-chip timestamp synchronization.
 
 ## Measured results
 
