@@ -15,6 +15,7 @@ prep -top bcy_regs_dma_rd
 read_slang -D SYNTHESIS --top bcy_regs_dma_rd rtl/bcy_pkg.sv rtl/bcy_tbl_stage.sv build/survivors/eqy/M15_bcy_regs_dma_rd.sv
 prep -top bcy_regs_dma_rd
 
-[strategy sat]
-use sat
+# Not the sat strategy, which passes every partition that holds a flop
+[strategy sby]
+use sby
 depth 10

@@ -16,6 +16,7 @@ prep -top bcy_readout
 read_slang -D SYNTHESIS --blackboxed-module bcy_readout_chan --top bcy_readout rtl/bcy_pkg.sv rtl/bcy_sync.sv rtl/bcy_readout_sprt.sv rtl/bcy_readout_chan.sv build/survivors/eqy/M16_bcy_readout.sv
 prep -top bcy_readout
 
-[strategy sat]
-use sat
+# Not the sat strategy, which passes every partition that holds a flop
+[strategy sby]
+use sby
 depth 10
