@@ -236,8 +236,8 @@ formal:
 # Units whose own tests pass; their rows of the mutant table run
 MUTANT_UNITS   := regs,seq,junction,traj,locate,horner,post,dacout,readout,fb,ttl
 
-# Survivors listed in the README's known issues; reported, not failed
-MUTANT_KNOWN   := M32
+# Survivors waived in the mutant README; reported, not failed
+MUTANT_KNOWN   :=
 
 mutants: cases
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) \
