@@ -473,11 +473,14 @@ number of grid rows (segments + 1) and ``k`` is the lane's knot index.
 ``abort`` from bcy_fb rises on the clock edge at the end of a sample-point
 cycle and stays high until ``abort_clear``. Frames whose fan-out cycle sees
 ``abort`` high are ramp frames in bcy_post. Each post pipeline sets a settled
-flag per electrode when a ramp record of this abort reaches its safe code
-unclamped, and clears the flags while ``abort`` is low and at a restart.
-``ramp_done`` is the registered AND of the flags, so it rises no earlier
-than ``N_SLOTS + HORNER_LAT + POST_LAT`` (33) cycles after ``abort``, when
-the first ramp frame's last slot has left bcy_post.
+flag per electrode when a ramp record reaches its safe code unclamped, and
+clears the flags while ``abort`` is low and at a restart. The ramp records
+of a frame fanned out during the previous abort can still arrive after a new
+abort has begun, when the new one starts within a frame of the previous
+clear, and they set the flags again. ``ramp_done`` is therefore the
+registered AND of the flags, held low until ``abort`` has been high for
+``N_SLOTS + HORNER_LAT + POST_LAT`` (33) cycles, when the first ramp frame of
+this abort has left bcy_post and has rewritten every flag.
 
 bcy_fb counts the cycles since ``abort`` rose, and ``abort_done`` is set
 only while that count has reached the same 33 and ``ramp_done`` is set. A
