@@ -133,7 +133,7 @@ def main():
                 break
         rows.extend(chosen)
 
-    start = len(existing) + 1
+    start = max((int(row.split("\t")[0][1:]) for row in existing), default=0) + 1
     with table.open("a" if existing else "w") as out:
         if not existing:
             out.write(HEADER)
