@@ -93,7 +93,8 @@ equivalence commands are kept in `tools/tools.mk`, and tools/README.rst says
 which tool runs each step.
 
 The targets are listed below. The run times are those of a first run from a
-fresh clone with `JOBS=3`, on an 8-core machine shared with other jobs.
+fresh clone with `JOBS=3`, and for the implementation targets those of the
+release runs, on an 8-core machine shared with other jobs.
 
 | Target | Runs | Run time |
 |---|---|---|
@@ -103,11 +104,11 @@ fresh clone with `JOBS=3`, on an 8-core machine shared with other jobs.
 | `make test` | Unit and top-level tests in the simulator, and the testbench built in Verilator | 14 min |
 | `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) | 10 min |
 | `make formal` | SymbiYosys proofs of ownership, ordering, single counting and progress (formal/README.rst) | 3 min |
-| `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test | not measured |
-| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | not measured |
-| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | not measured |
-| `make equiv` | Each routed unit netlist proved equal to its RTL | not measured |
-| `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | not measured |
+| `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test | 4 min |
+| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 25 min |
+| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 19 min a unit |
+| `make equiv` | Each routed unit netlist proved equal to its RTL | under 6 min a unit |
+| `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | 3 min after `make synth` |
 
 ## Features
 
@@ -174,10 +175,10 @@ in each row. Targets are the customer's figures.
 | Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
 | Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run | yes | `make test` |
-| RTL line coverage (after exclusions) | at least 90% | COVLINE | yes | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | COVBRANCH | yes | `make coverage` |
-| Test plan cover points hit | every one | COVPOINTS | yes | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most two waived | 28 of 31 killed, 3 proved equivalent (M15, M16, M32), none waived | yes | `make mutants` |
+| RTL line coverage (after exclusions) | at least 90% | 99.4% (3,230 of 3,249 lines) | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 97.8% (1,153 of 1,179 branches) | yes | `make coverage` |
+| Test plan cover points hit | every one | 65 of 65 | yes | `make coverage` |
+| Mutants killed or proved equivalent | every one, at most two waived | 28 of 32 killed, 3 proved equivalent (M15, M16, M32), 1 waived (M34, dv/mutants/README.rst) | yes | `make mutants` |
 | Formal proofs | every job | 7 of 7 jobs pass: ownership, oldest first and progress (4 lanes), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order | yes | `make formal` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +96.8 ps timing report, +262 ps layout estimate, 0 failing endpoints; 1,140,698 cells | yes | `make synth` |
 | Worst path between units (synthesis of the top) | at least 100 ps where an output is driven through logic | +245.1 ps; every one of 27 outputs driven through logic at least +259.8 ps | yes | `make synth` |
