@@ -227,7 +227,6 @@ module bcy_fb
   // + POST_LAT cycles after the abort rises, and its done flag is registered
   // once more. Done is held off until then, so no clear can overtake the
   // abort in any unit whatever the ramp flag shows.
-  localparam int unsigned RAMP_AGE = N_SLOTS + HORNER_LAT + POST_LAT;
   localparam int unsigned AGE_W = $clog2(RAMP_AGE + 1);
 
   logic             abort_req;

@@ -57,6 +57,9 @@ package bcy_pkg;
   localparam int unsigned PH_FANOUT = 1;
   localparam int unsigned HORNER_LAT = 12;
   localparam int unsigned POST_LAT = 9;
+
+  // Cycles from the abort's rise until the first ramp frame has left bcy_post
+  localparam int unsigned RAMP_AGE = N_SLOTS + HORNER_LAT + POST_LAT;
   localparam int unsigned STROBE_OFFSET = 40;
   localparam int unsigned ISSUE_LATENCY = 12;
   localparam int unsigned DET_LATENCY = 3;

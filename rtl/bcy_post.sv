@@ -33,7 +33,7 @@ module bcy_post
   localparam int unsigned CAL_WORD_W = $clog2(CAL_WORDS);
   localparam int unsigned PAIR_W = PIPE_W - 1;
   // The restart age spans every record still in flight
-  localparam int unsigned AGE_W = $clog2(HORNER_LAT + POST_LAT + N_SLOTS + 1);
+  localparam int unsigned AGE_W = $clog2(RAMP_AGE + 1);
   localparam int unsigned CLAMP_COUNT_W = EVENT_COUNT_W;
   localparam int unsigned CLAMPS_W = PIPE_W + 1;
   localparam int unsigned FIRST_IN = PH_FANOUT + HORNER_LAT;
@@ -282,8 +282,6 @@ module bcy_post
   // Ramp slots of a frame fanned out before this abort began can still set
   // the settled flags, so done also waits until a whole ramp frame of this
   // abort has left the pipelines.
-  localparam int unsigned RAMP_AGE = HORNER_LAT + POST_LAT + N_SLOTS;
-
   logic             ramp_done_r;
   logic [AGE_W-1:0] abort_age_r;
   logic             abort_aged;
@@ -304,7 +302,7 @@ module bcy_post
     end
   end
 
-  assign abort_aged = (abort_age_r == AGE_W'(RAMP_AGE));
+  assign abort_aged  = (abort_age_r == AGE_W'(RAMP_AGE));
 
   // A restart moves every last code, so the flag drops in its own cycle
   assign o_ramp_done = ramp_done_r && abort_aged && i_abort && !i_restart;
