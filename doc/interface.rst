@@ -283,8 +283,8 @@ truncation named in this section is a floor.
      - 24-bit signed, Q16.8 code units
    * - Horner value ``h``
      - signed, 12 fraction bits (Q.12 code units)
-   * - FIR taps ``f0``, ``f1``
-     - 18-bit signed, Q3.15
+   * - FIR taps ``f0``, ``f1``, ``f2``
+     - 21-bit signed, Q6.15
    * - Gain
      - 16-bit unsigned, Q1.15
    * - Offset, window limits, safe code, DAC code
@@ -319,10 +319,14 @@ and zero for a lane that is not moving. A segment may change the sign of
 ``d1``, so a trajectory may reverse inside a segment.
 
 With ``S`` steps in all, frames ``F0`` to ``F0 + S`` are the trajectory frames,
-frame ``F0 + S`` is the endpoint frame and ``F0 + S + 1`` is the settle frame,
-which evaluates the lane's electrodes once more at the endpoint. From
-``F0 + S + 2`` the lane evaluates nothing until its next start, which can take
-effect at that sample point at the earliest.
+frame ``F0 + S`` is the endpoint frame, and ``F0 + S + 1`` and ``F0 + S + 2`` are
+the two settle frames, which evaluate the lane's electrodes twice more at the
+endpoint. The second of them is the last settle frame, and "the settle frame"
+of a rule means it. From ``F0 + S + 3`` the lane evaluates nothing until its
+next start, which can take effect at that sample point at the earliest. Two
+settle frames are needed because the three-tap pre-emphasis of section 4.5
+reaches its resting code only when both previous Horner values of an
+electrode equal its endpoint value.
 
 4.3 Locate
 ----------
@@ -372,20 +376,32 @@ Each pipeline evaluates the row's coefficients with 12 guard bits::
 4.5 Post-processing
 -------------------
 
-Calibration is taken from the bank given in section 7.4. With the previous
-evaluated Horner value ``hp`` of the same electrode::
+Calibration is taken from the bank given in section 7.4. Each electrode keeps
+its two previous evaluated Horner values ``hp1`` (the latest) and ``hp2``, and a
+history depth ``n`` of 0, 1 or 2 that counts how many of them are present. A
+missing value is replaced by the oldest one present, and by ``h`` itself at
+depth 0. Every product and sum below is exact, so the single shift is the
+only truncation before the gain::
 
-    if history invalid:  hp = h
-    y  = (f0 * h + f1 * hp) >>> 15
+    if n == 0:  hp1 = h,   hp2 = h
+    if n == 1:  hp2 = hp1
+    y  = (f0 * h + f1 * hp1 + f2 * hp2) >>> 15
     z  = ((gain * y) >>> 15) + (offset << 12)
     r  = (z + 2048) >>> 12                        (round half up)
     c1 = min(max(r, min_code), max_code)          (window clamp if c1 != r)
     c2 = min(max(c1, last - step), last + step)   (step clamp if c2 != c1)
-    code = c2, last = c2, hp = h, history valid
+    code = c2, last = c2, hp2 = hp1, hp1 = h, n = min(n + 1, 2)
+
+The stored taps must sum to exactly one in their format,
+``f0 + f1 + f2 = 2^15``, so that a constant ``h`` gives a constant ``y = h`` at
+every depth. The block does not check the sum. Codes from taps with another
+sum are still computed exactly as given above, but the waveform bound of
+section 4.6 holds only for taps that sum to one. With ``f2 = 0`` every code is
+the code of a two-tap filter ``f0 * h + f1 * hp1``.
 
 An electrode that is not evaluated in a frame is sent with ``last`` and keeps
-its history. After an abort every history is invalid. ``last`` is reset to
-zero and every history is invalid after reset. Should ``last`` lie outside the
+its history and depth. After an abort every depth is 0. ``last`` is reset to
+zero and every depth is 0 after reset. Should ``last`` lie outside the
 window after a calibration change, the step limit wins and the code moves
 toward the window by at most ``step`` per frame.
 
@@ -457,8 +473,8 @@ table codes and word addresses are listed below.
      - ``desc * 4 + w`` for word ``w`` (0 to 3)
    * - 4
      - Calibration
-     - 96 per bank
-     - ``e / 2``, even electrode in bits 127:0
+     - 192 per bank
+     - electrode ``e``, in bits 155:0
 
 5.2 Coefficient row
 -------------------
@@ -545,22 +561,35 @@ All other bits are reserved and must be zero.
 
    * - Bits
      - Field
-   * - 17:0
+   * - 20:0
      - ``f0``
-   * - 35:18
+   * - 41:21
      - ``f1``
-   * - 51:36
+   * - 62:42
+     - ``f2``
+   * - 63
+     - Zero
+   * - 79:64
      - Gain
-   * - 67:52
+   * - 95:80
      - Offset
-   * - 83:68
+   * - 111:96
      - Window minimum code
-   * - 99:84
+   * - 127:112
      - Window maximum code
-   * - 115:100
+   * - 143:128
      - Safe code
-   * - 127:116
+   * - 155:144
      - Step limit
+   * - 255:156
+     - Zero
+
+The taps cancel a board line filter with two real poles ``p1`` and ``p2`` per
+electrode when ``f0 = 1 / ((1 - p1)(1 - p2))``, ``f1 = -(p1 + p2) * f0`` and
+``f2 = p1 * p2 * f0``. The format holds both poles up to 0.75 (``f0 = 16``,
+``f1 = -24``, ``f2 = 9``). Taps rounded one by one need not sum to one, so
+software rounds ``f0`` and ``f2`` and sets ``f1 = 2^15 - f0 - f2``. A single-pole
+filter has ``p2 = 0`` and ``f2 = 0``.
 
 5.6 Instructions
 ----------------
@@ -1001,7 +1030,7 @@ frame ``F``, and tick ``16(F + 1) + 1`` after an abort that takes effect at
 The calibration-valid flag (``STATUS.CAL_VALID``) is set by the first swap
 whose new playing bank has received a calibration load since reset that
 completed without an error. The length and first word of that load are not
-checked, so software must load all 96 words of a bank before its swap. A
+checked, so software must load all 192 words of a bank before its swap. A
 failed calibration load into a bank withdraws the earlier ones into that
 bank.
 Until it is set, no underrun is detected and an abort holds every code. Its
@@ -1523,7 +1552,7 @@ shadowed register.
    * - 0x0000
      - ID
      - RO
-     - 31:16 BLOCK (0x4243), 15:8 MAJOR (1), 7:0 MINOR (0), so the register reads 0x4243_0100
+     - 31:16 BLOCK (0x4243), 15:8 MAJOR (1), 7:0 MINOR (1), so the register reads 0x4243_0101
    * - 0x0004
      - CTRL
      - WO

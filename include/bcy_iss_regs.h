@@ -131,9 +131,9 @@
 #define BCY_ID_MINOR_MASK           0x000000FFu
 #define BCY_ID_BLOCK                0x4243u
 #define BCY_ID_MAJOR                1
-#define BCY_ID_MINOR                0
-#define BCY_ID_VALUE                0x42430100u
-#define BCY_ID_RESET                0x42430100u
+#define BCY_ID_MINOR                1
+#define BCY_ID_VALUE                0x42430101u
+#define BCY_ID_RESET                0x42430101u
 
 /* CTRL (write only, reads zero) */
 #define BCY_CTRL_RUN_SHIFT          0
@@ -469,10 +469,10 @@
 #define BCY_DESC_COUNT              256
 #define BCY_DESC_BITS               1024
 
-/* Calibration: word e / 2 per bank, even electrode in bits 127:0 */
-#define BCY_CAL_WORDS               96
-#define BCY_CAL_PER_WORD            2
-#define BCY_CAL_BITS                128
+/* Calibration: word e per bank, in bits 155:0 */
+#define BCY_CAL_WORDS               192
+#define BCY_CAL_PER_WORD            1
+#define BCY_CAL_BITS                156
 
 /* ============================================================================
  * Coefficient row (96 bits)
@@ -558,25 +558,29 @@
 #define BCY_KIND_MERGE              5
 
 /* ============================================================================
- * Calibration of one electrode (128 bits)
+ * Calibration of one electrode (156 bits of a 256-bit word)
  * ============================================================================
  */
 
+/* Taps are Q6.15 signed, and f0 + f1 + f2 must equal 1 << 15 */
+#define BCY_CAL_FIR_FRAC            15
 #define BCY_CAL_F0_SHIFT            0
-#define BCY_CAL_F0_WIDTH            18
-#define BCY_CAL_F1_SHIFT            18
-#define BCY_CAL_F1_WIDTH            18
-#define BCY_CAL_GAIN_SHIFT          36
+#define BCY_CAL_F0_WIDTH            21
+#define BCY_CAL_F1_SHIFT            21
+#define BCY_CAL_F1_WIDTH            21
+#define BCY_CAL_F2_SHIFT            42
+#define BCY_CAL_F2_WIDTH            21
+#define BCY_CAL_GAIN_SHIFT          64
 #define BCY_CAL_GAIN_WIDTH          16
-#define BCY_CAL_OFFSET_SHIFT        52
+#define BCY_CAL_OFFSET_SHIFT        80
 #define BCY_CAL_OFFSET_WIDTH        16
-#define BCY_CAL_MIN_SHIFT           68
+#define BCY_CAL_MIN_SHIFT           96
 #define BCY_CAL_MIN_WIDTH           16
-#define BCY_CAL_MAX_SHIFT           84
+#define BCY_CAL_MAX_SHIFT           112
 #define BCY_CAL_MAX_WIDTH           16
-#define BCY_CAL_SAFE_SHIFT          100
+#define BCY_CAL_SAFE_SHIFT          128
 #define BCY_CAL_SAFE_WIDTH          16
-#define BCY_CAL_STEP_SHIFT          116
+#define BCY_CAL_STEP_SHIFT          144
 #define BCY_CAL_STEP_WIDTH          12
 
 /* ============================================================================

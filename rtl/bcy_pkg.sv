@@ -84,7 +84,7 @@ package bcy_pkg;
   localparam int unsigned DESC_DEPTH = 256;
   localparam int unsigned DESC_IDX_W = 8;
   localparam int unsigned DESC_WORDS = 4;
-  localparam int unsigned CAL_WORDS = N_ELEC / 2;
+  localparam int unsigned CAL_WORDS = N_ELEC;
 
   // ==========================================================================
   // Number formats
@@ -100,7 +100,7 @@ package bcy_pkg;
   localparam int unsigned DAC_DATA_W = 2 * CODE_W;
   localparam int unsigned RECIP_W = 32;
   localparam int unsigned SHIFT_W = 7;
-  localparam int unsigned FIR_W = 18;
+  localparam int unsigned FIR_W = 21;
   localparam int unsigned FIR_FRAC = 15;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned GAIN_FRAC = 15;
@@ -188,14 +188,17 @@ package bcy_pkg;
     pos_t        d1;
   } seg_row_t;
 
-  // Calibration of one electrode, two per word (electrodes 2w and 2w+1)
+  // Calibration of one electrode, one per word (electrode e in word e)
   typedef struct packed {
+    logic [99:0]             reserved;
     logic [STEP_W-1:0]       step;
     code_t                   safe;
     code_t                   code_max;
     code_t                   code_min;
     code_t                   offset;
     logic [GAIN_W-1:0]       gain;
+    logic                    pad;
+    logic signed [FIR_W-1:0] fir2;
     logic signed [FIR_W-1:0] fir1;
     logic signed [FIR_W-1:0] fir0;
   } cal_t;
@@ -556,7 +559,7 @@ package bcy_pkg;
 
   localparam logic [15:0] ID_BLOCK = 16'h4243;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [7:0] ID_MINOR = 8'd1;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // ==========================================================================
