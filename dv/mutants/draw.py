@@ -5,7 +5,8 @@
 #
 # Lines are drawn with shuf from a fixed random source, so a draw can be
 # repeated. Each drawn line gets the first operator of the list below that
-# applies to it. A later draw only appends rows.
+# applies to it. A later draw only appends rows. With --since, only the lines
+# added or changed after that revision are drawn from.
 
 import argparse
 import pathlib
@@ -70,6 +71,22 @@ def candidates(path):
     return rows
 
 
+def changed_lines(revision):
+    """Line numbers, per file, added or changed in rtl/ since revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl/"],
+                          capture_output=True, text=True, check=True).stdout
+    changed = {}
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            new = re.search(r"\+(\d+)(?:,(\d+))?", line.split("@@")[1])
+            first, count = int(new.group(1)), int(new.group(2) or 1)
+            changed.setdefault(path, set()).update(range(first, first + count))
+    return changed
+
+
 def unit_of(path):
     name = path.stem
     for unit in ("regs", "seq", "junction", "traj", "locate", "horner", "post",
@@ -95,7 +112,9 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--tests", default="dv/mutants/tests.txt")
+    parser.add_argument("--since", help="draw only from lines changed after this revision")
     args = parser.parse_args()
+    only = changed_lines(args.since) if args.since else None
 
     tests = {}
     for line in pathlib.Path(args.tests).read_text().splitlines():
@@ -113,6 +132,8 @@ def main():
         if unit is None:
             continue
         for number, text, old, new in candidates(path):
+            if only is not None and number not in only.get(str(path), ()):
+                continue
             kind = "control" if CONTROL.search(text) else "data"
             pool[kind].append(f"{path}\t{number}\t{unit}\t{old}\t{new}")
 
