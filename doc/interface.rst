@@ -410,31 +410,98 @@ Every clamp of an evaluated code is recorded as given in section 10.1.
 4.6 Accuracy budget
 -------------------
 
-The double-precision reference evaluates the stored spline at the exact
-position, ``t = (x - x0) / P - k`` with ``k`` the segment that contains ``x``,
-applies the same history rule, taps, gain and offset in double precision
-and compares the result, before rounding, with the code. The error of ``u``
-is at most ``2^-20``, so the error before rounding is at most
-``(|f0| + |f1|) * gain * s * 2^-20`` from the fraction plus about
-``8 * 2^-12`` codes from the truncations, where ``s = |b| + 2|c| + 3|d|`` is the
-swing per segment in codes. The tests use ``s <= 1024`` codes,
-``|f0| + |f1| <= 3`` and ``gain <= 1``, which bounds the error before rounding
-by 0.005 codes. Every code is then within 1 LSB, and a code differs from the
-round-to-nearest value only when the exact value lies within that error of a
-rounding boundary.
+The double-precision reference evaluates the stored spline, that is the
+Q16.8 coefficients of the row, at the exact position
+``t = (x - x0) / P - k``, where ``k`` is the segment that contains ``x``. It
+applies the history rule of section 4.5 and the stored taps, gain and offset
+in double precision. The reference is not rounded, and each code is
+compared with it. Every evaluated code that is not clamped must lie within
+1 LSB of the reference, and at least 99.5% of these codes must equal the
+reference rounded half up.
 
-The taps cancel a board line filter with one pole ``p`` per electrode when
-``f0 = 1 / (1 - p)`` and ``f1 = -p / (1 - p)``. Passed through a filter of unit
-gain at DC with ``p = -f1 / f0``, the codes of every frame must give the
-planned voltage ``gain * h + offset`` of the electrode, with ``h`` the spline at
-the exact position and no pre-emphasis, within 0.55 LSB. Rounding to 16 bits
-after the taps adds at most 0.5 LSB and the arithmetic 0.005, which the
-filter passes with a gain of at most 1, and the Q16.8 coefficients differ
-from the unrounded spline by at most 0.008 codes. The tests use taps that sum
-to exactly one, which makes the filter the exact inverse of the taps, and
-``p <= 0.5`` follows from ``|f0| + |f1| <= 3``. A code without history or a clamped code enters the
-filter as an unshaped step, so its electrode is not compared in that frame
-and the 23 after it, leaving less than ``2^-25`` of the step (0.002 LSB).
+The error before rounding has the two terms given in the table below, with
+the swing per segment ``s = |b| + 2|c| + 3|d|`` in codes and the tap sum
+``F = (|f0| + |f1| + |f2|) / 2^15``. For the taps of two poles (section 5.5)
+``F`` is ``(1 + p1)(1 + p2) / ((1 - p1)(1 - p2))``, which is 9 with both
+poles at 0.5.
+
+.. list-table:: Error before rounding
+   :header-rows: 1
+
+   * - Term
+     - Bound in codes
+     - Cause
+   * - Fraction
+     - ``F * gain * s * 2^-20``
+     - Error of ``u``
+   * - Truncation
+     - ``(3 * F * gain + gain + 1) * 2^-12``
+     - Three Horner shifts, the tap shift and the gain shift
+
+Rounding ``u`` to nearest leaves at most ``2^-21``, and the reciprocal,
+rounded down, adds less than ``N * 2^-31``. In the last ``2^-21`` of a
+segment ``u`` is held at ``2^20 - 1`` (section 4.3), up to ``2^-20`` below
+the exact fraction. The error of ``u`` is therefore below ``2^-20``, and it
+comes close to that bound at the end of a segment. Each Horner shift lowers
+``h`` by less than ``2^-12``, and the earlier two are scaled by ``u`` before
+the next, so ``h`` is low by less than ``3 * 2^-12``.
+
+With both poles at 0.5, a gain of at most 1 and ``s`` up to 1,024 codes, the
+fraction term is below 0.0088 codes and the truncation term below 0.0071,
+so every code lies within 0.516 LSB of the reference. A code differs from
+the reference rounded half up only when the reference lies closer to a
+rounding boundary than the error, so the share that differs is close to the
+mean error. That mean is about 0.0008 codes at ``s = 1,024``, so about
+0.08% of the codes differ, and the accuracy target holds for swings up to
+1,024 codes per segment. A shortfall is corrected with a finer ``u`` in the
+locator and the Horner pipelines, never with a smaller swing.
+
+The taps cancel a board line filter with two real poles per electrode::
+
+    H(z) = (1 - p1)(1 - p2) / ((1 - p1 z^-1)(1 - p2 z^-1))
+
+Here ``p1`` and ``p2`` lie in ``[0, 1)``, and the taps are given in
+section 5.5. The codes of every electrode, passed through ``H`` with the
+poles that its taps were computed from, must give the planned voltage
+``gain * h + offset`` within 0.55 LSB in every frame, where ``h`` is the
+unrounded spline at the exact position without pre-emphasis. The terms of
+this bound for poles up to 0.5 and a gain of at most 1 are listed in the
+table below.
+
+.. list-table:: Line filter error
+   :header-rows: 1
+
+   * - Term
+     - Bound in LSB
+     - Cause
+   * - Rounding
+     - 0.5
+     - Rounding to 16 bits
+   * - Arithmetic
+     - 0.016
+     - Error before rounding, from the table above
+   * - Coefficients
+     - 0.008
+     - Q16.8 coefficients against the unrounded spline
+   * - Taps
+     - ``2^-15 * gain * dh``
+     - Rounding of ``f0`` and ``f2``, with ``dh`` the largest change of
+       ``h`` from one frame to the next
+
+The impulse response of ``H`` is positive and sums to one, so ``H`` passes
+an error with a gain of at most 1. The stored ``f0`` and ``f2`` are each
+within ``2^-16`` of their exact values, and ``f1`` completes the sum to one,
+so the stored taps cancel ``H`` except for a filter of zero gain at DC. The
+bound holds while ``gain * h`` changes by at most 850 codes from one frame
+to the next. It holds only for taps that sum to one, because every
+``2^-15`` of excess moves a resting electrode at code 30,000 by 0.92 LSB.
+
+A clamped code, and a code at history depth 0 or 1, enter ``H`` as a step
+that the taps have not shaped. Their electrode is not compared in the frame
+of such a code and in the 27 frames after it, 28 frames in all. In the
+first frame compared, less than ``2^-25`` of the step is still missing from
+the output of a double pole at 0.5, and less for any other pair of poles up
+to 0.5. That is 0.002 LSB of a full-scale step.
 
 5 Tables
 ========
