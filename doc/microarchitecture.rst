@@ -918,3 +918,54 @@ two words are ORed, and the read data is offered in ``A + 3``. A read of
 ``FAULT_POP`` or ``RESULT_POP`` pops its queue in ``A + 2``, after the head
 has been registered, and a ``TICK_LO`` read latches the upper half of the
 tick for ``TICK_HI``. The address decode is shared from bcy_regs_pkg.
+
+13 Precision of the code path
+=============================
+
+The error of a code before rounding arises in bcy_locate and bcy_horner.
+bcy_post adds only its tap shift and gain shift, because its pre-emphasis
+products and sums are exact. The budget is given in the interface
+specification, section 4.6. The widths that set it are listed in the table
+below.
+
+.. list-table:: Widths of the code path
+   :header-rows: 1
+
+   * - Quantity
+     - Module
+     - Width
+     - Parameter
+   * - Reciprocal ``recip``
+     - Descriptor, bcy_locate_lane
+     - 32 bits, top bit set
+     - ``RECIP_W``
+   * - Product ``dx * recip``
+     - bcy_locate_lane
+     - 96 bits, exact
+     - ``T_W``
+   * - Fraction ``u``
+     - bcy_locate_lane
+     - 20 bits, rounded half up
+     - ``U_W``
+   * - Horner products
+     - bcy_horner_pipe
+     - Operand times each 10-bit half of ``u``, exact
+     - ``U_HALF``
+   * - Horner value ``h``
+     - bcy_horner_pipe
+     - 30 bits with 12 fraction bits
+     - ``H_W``, ``GUARD_BITS``
+
+A finer fraction is made with a larger ``U_W`` in bcy_pkg, kept even because
+bcy_horner_pipe multiplies by the two halves of ``u``. The fraction and round
+bit of bcy_locate_lane, the ``u`` field of ``loc_t``, the multiplier halves
+and the Horner shifts follow the parameter, and the formulas of the
+interface specification, sections 4.3 and 4.4, change with it. The
+reciprocal adds less than ``N * 2^-31`` to the error of ``u``, which is half
+an ulp of ``u`` for the longest grid of 1,023 segments. Every extra bit of
+``u`` therefore needs one more bit of reciprocal, in the descriptor and in
+the product, unless grids are kept shorter. More guard bits widen ``h`` and
+the pre-emphasis products of bcy_post. With both poles at 0.5 and a swing of
+1,024 codes per segment, two more bits of ``u`` lower the mean error before
+rounding from 0.00075 to 0.00047 codes, and two more guard bits with them
+lower it to 0.00019 codes.
