@@ -12,6 +12,7 @@ module bcy_horner
     input  owner_t      [ N_ELEC-1:0] i_owner,
     input  lane_ctx_t   [N_LANES-1:0] i_lane_ctx,
     input  loc_t        [N_LANES-1:0] i_loc,
+    output htag_t       [N_PIPES-1:0] o_htag,
     output hslot_t      [N_PIPES-1:0] o_hslot
 );
 
@@ -22,6 +23,7 @@ module bcy_horner
   localparam int unsigned COEF_WORD_W = 2 * $bits(coef_row_t);
   localparam int unsigned WORD_ADDR_W = $clog2(COEF_WORDS);
   localparam int unsigned FIRST_OUT = PH_FANOUT + HORNER_LAT;
+  localparam int unsigned FIRST_TAG = PH_FANOUT + HTAG_LAT;
 
   // ==========================================================================
   // Issue slot
@@ -127,6 +129,7 @@ module bcy_horner
         .i_wr_bank (pipe_wr_bank_r[p]),
         .i_wr_word (pipe_wr_word_r[p]),
         .i_wr_data (pipe_wr_data_r[p]),
+        .o_htag    (o_htag[p]),
         .o_hslot   (o_hslot[p])
     );
   end
@@ -156,7 +159,45 @@ module bcy_horner
   assign hslot_due_slot = SLOT_W'(i_time.phase - PHASE_W'(FIRST_OUT));
   assign hslot_due      = (warm_r == WARM_W'(FIRST_OUT)) && (hslot_due_slot < SLOT_W'(N_SLOTS));
 
+  logic              htag_due;
+  logic [SLOT_W-1:0] htag_due_slot;
+
+  assign htag_due_slot = SLOT_W'(i_time.phase - PHASE_W'(FIRST_TAG));
+  assign htag_due      = (warm_r == WARM_W'(FIRST_OUT)) && (htag_due_slot < SLOT_W'(N_SLOTS));
+
   for (genvar p = 0; p < N_PIPES; p++) begin : g_check
+    property p_htag_schedule;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (warm_r == WARM_W'(FIRST_OUT)) |-> (o_htag[p].valid == htag_due);
+    endproperty
+    a_htag_schedule :
+    assert property (p_htag_schedule);
+
+    property p_htag_slot;
+      @(posedge i_clk) disable iff (!i_rst_n) o_htag[p].valid |-> (o_htag[p].slot == htag_due_slot);
+    endproperty
+    a_htag_slot :
+    assert property (p_htag_slot);
+
+    // The tag names the record that leaves HORNER_LAT - HTAG_LAT cycles later
+    htag_t record_tag;
+
+    always_comb begin
+      record_tag.valid = o_hslot[p].valid;
+      record_tag.eval  = o_hslot[p].eval;
+      record_tag.bank  = o_hslot[p].bank;
+      record_tag.slot  = o_hslot[p].slot;
+    end
+
+    property p_htag_record;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (warm_r == WARM_W'(FIRST_OUT)) |-> (record_tag == $past(
+          o_htag[p], HORNER_LAT - HTAG_LAT
+      ));
+    endproperty
+    a_htag_record :
+    assert property (p_htag_record);
+
     property p_hslot_schedule;
       @(posedge i_clk) disable iff (!i_rst_n) o_hslot[p].valid == hslot_due;
     endproperty

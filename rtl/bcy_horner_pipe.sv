@@ -20,6 +20,7 @@ module bcy_horner_pipe
     input  logic                        i_wr_bank,
     input  logic      [WORD_ADDR_W-1:0] i_wr_word,
     input  logic      [COEF_WORD_W-1:0] i_wr_data,
+    output htag_t                       o_htag,
     output hslot_t                      o_hslot
 );
 
@@ -53,12 +54,7 @@ module bcy_horner_pipe
   localparam int unsigned PROD3_W = S2_W + PART_W;
   localparam int unsigned SUM3_W = S2_W + U_W + 2;
 
-  typedef struct packed {
-    logic              valid;
-    logic              eval;
-    logic              bank;
-    logic [SLOT_W-1:0] slot;
-  } tag_t;
+  typedef htag_t tag_t;
 
   // ==========================================================================
   // Owner select (issue cycle)
@@ -130,6 +126,8 @@ module bcy_horner_pipe
       ctx_tag_r <= ctx_tag_nxt;
     end
   end
+
+  assign o_htag = ctx_tag_r;
 
   // Stride N + 1 only matters modulo the row count
   always_ff @(posedge i_clk) begin

@@ -56,6 +56,8 @@ package bcy_pkg;
   localparam int unsigned PH_SAMPLE = 0;
   localparam int unsigned PH_FANOUT = 1;
   localparam int unsigned HORNER_LAT = 12;
+  // The slot tag of an evaluation leaves bcy_horner this many cycles after issue
+  localparam int unsigned HTAG_LAT = 2;
   localparam int unsigned POST_LAT = 9;
 
   // Cycles from the abort's rise until the first ramp frame has left bcy_post
@@ -424,6 +426,14 @@ package bcy_pkg;
   // ==========================================================================
   // Frame datapath records
   // ==========================================================================
+
+  // Slot of a Horner evaluation, two cycles after it is issued
+  typedef struct packed {
+    logic              valid;
+    logic              eval;
+    logic              bank;
+    logic [SLOT_W-1:0] slot;
+  } htag_t;
 
   // Horner result of one slot
   typedef struct packed {

@@ -127,6 +127,7 @@ module bcy_top
   loc_t        [       N_LANES-1:0]                     loc;
 
   // Frame datapath
+  htag_t       [       N_PIPES-1:0]                     htag;
   hslot_t      [       N_PIPES-1:0]                     hslot;
   pslot_t      [       N_PIPES-1:0]                     pslot;
   logic                                                 dac_restart;
@@ -412,6 +413,7 @@ module bcy_top
       .i_owner   (owner),
       .i_lane_ctx(lane_ctx),
       .i_loc     (loc),
+      .o_htag    (htag),
       .o_hslot   (hslot)
   );
 

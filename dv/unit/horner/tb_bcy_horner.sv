@@ -30,6 +30,7 @@ module tb_bcy_horner;
   owner_t      [ N_ELEC-1:0] owner;
   lane_ctx_t   [N_LANES-1:0] lane_ctx;
   loc_t        [N_LANES-1:0] loc;
+  htag_t       [N_PIPES-1:0] htag;
   hslot_t      [N_PIPES-1:0] hslot;
 
   initial clk = 1'b0;
@@ -60,6 +61,7 @@ module tb_bcy_horner;
       .i_owner   (owner),
       .i_lane_ctx(lane_ctx),
       .i_loc     (loc),
+      .o_htag    (htag),
       .o_hslot   (hslot)
   );
 
@@ -80,10 +82,11 @@ module tb_bcy_horner;
     loc_t [N_LANES-1:0]      loc;
   } frame_rec_t;
 
-  coef_ref_t   coef       [2]       [N_PIPES][COEF_ROWS];
-  frame_rec_t  frames     [longint];
+  coef_ref_t   coef        [2]       [N_PIPES][COEF_ROWS];
+  frame_rec_t  frames      [longint];
 
   int unsigned passed;
+  int unsigned tags_passed;
   int unsigned failed;
   int unsigned prints;
   int unsigned evaluated;
@@ -183,10 +186,46 @@ module tb_bcy_horner;
     end
   endfunction
 
+  // The tag of slot s of frame F leaves at tick 16F + 3 + s
+  function automatic void check_tag(input tick_t now);
+    longint frame;
+    int     slot;
+    frame = (longint'(now) - 3) >>> PHASE_W;
+    slot  = int'((longint'(now) - 3) % longint'(FRAME_CYCLES));
+    if (longint'(now) < 3 || !frames.exists(frame)) begin
+      return;
+    end
+    for (int p = 0; p < N_PIPES; p++) begin
+      owner_t own;
+      htag_t  want;
+      want = '0;
+      if (slot >= N_SLOTS) begin
+        if (htag[p].valid !== 1'b0) begin
+          fail($sformatf("frame %0d pipe %0d idle slot %0d: tag valid set", frame, p, slot));
+        end
+        continue;
+      end
+      own        = frames[frame].owner[N_PIPES*slot+p];
+      want.valid = 1'b1;
+      want.slot  = SLOT_W'(slot);
+      if (own.valid) begin
+        want.eval = frames[frame].ctx[own.lane].eval;
+        want.bank = frames[frame].ctx[own.lane].bank;
+      end
+      if (htag[p] !== want) begin
+        fail($sformatf(
+             "frame %0d pipe %0d slot %0d: tag %b, expected %b", frame, p, slot, htag[p], want));
+      end else begin
+        tags_passed++;
+      end
+    end
+  endfunction
+
   initial begin
     forever begin
       @(negedge clk);
       if (rst_n) begin
+        check_tag(tick);
         check_cycle(tick);
       end
     end
@@ -385,17 +424,18 @@ module tb_bcy_horner;
   // ==========================================================================
 
   initial begin
-    rst_n      = 1'b0;
-    tbl_wr     = '0;
-    owner      = '0;
-    lane_ctx   = '0;
-    loc        = '0;
-    passed     = 0;
-    failed     = 0;
-    prints     = 0;
-    evaluated  = 0;
-    u_zero     = 0;
-    u_max_seen = 0;
+    rst_n       = 1'b0;
+    tbl_wr      = '0;
+    owner       = '0;
+    lane_ctx    = '0;
+    loc         = '0;
+    passed      = 0;
+    tags_passed = 0;
+    failed      = 0;
+    prints      = 0;
+    evaluated   = 0;
+    u_zero      = 0;
+    u_max_seen  = 0;
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
@@ -425,8 +465,9 @@ module tb_bcy_horner;
 
     $display("tb_bcy_horner: %0d evaluated codes, %0d with u = 0, %0d with u at its largest",
              evaluated, u_zero, u_max_seen);
+    $display("tb_bcy_horner: %0d slot tags checked", tags_passed);
     $display("tb_bcy_horner: %0d passed, %0d failed", passed, failed);
-    if (failed != 0 || evaluated == 0) begin
+    if (failed != 0 || evaluated == 0 || tags_passed == 0) begin
       $fatal(1, "tb_bcy_horner: %0d checks failed", failed);
     end
     $finish;
