@@ -34,6 +34,7 @@ rtl/bcy_locate.sv
 rtl/bcy_horner_pipe.sv
 rtl/bcy_horner.sv
 rtl/bcy_post_calc.sv
+rtl/bcy_post_hist.sv
 rtl/bcy_post_pipe.sv
 rtl/bcy_post.sv
 rtl/bcy_dacout.sv

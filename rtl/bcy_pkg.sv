@@ -59,6 +59,9 @@ package bcy_pkg;
   // The slot tag of an evaluation leaves bcy_horner this many cycles after issue
   localparam int unsigned HTAG_LAT = 2;
   localparam int unsigned POST_LAT = 9;
+  // bcy_post reads the taps and history of a slot this many cycles before
+  // its Horner value arrives
+  localparam int unsigned HIST_LEAD = 4;
 
   // Cycles from the abort's rise until the first ramp frame has left bcy_post
   localparam int unsigned RAMP_AGE = N_SLOTS + HORNER_LAT + POST_LAT;
@@ -104,6 +107,9 @@ package bcy_pkg;
   localparam int unsigned SHIFT_W = 7;
   localparam int unsigned FIR_W = 21;
   localparam int unsigned FIR_FRAC = 15;
+  // Sum of the three taps, and f1 * hp1 + f2 * hp2 at full width
+  localparam int unsigned FIR_SUM_W = FIR_W + 2;
+  localparam int unsigned HIST_TERM_W = FIR_W + HVAL_W + 1;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned GAIN_FRAC = 15;
   localparam int unsigned STEP_W = 12;

@@ -11,6 +11,7 @@ module bcy_post
     input  tbl_wr_t                         i_tbl_wr,
     input  logic                            i_bank,
     input  logic                            i_cal_valid,
+    input  htag_t       [      N_PIPES-1:0] i_htag,
     input  hslot_t      [      N_PIPES-1:0] i_hslot,
     output pslot_t      [      N_PIPES-1:0] o_pslot,
     input  logic                            i_abort,
@@ -31,13 +32,15 @@ module bcy_post
 
   localparam int unsigned CAL_BITS = $bits(cal_t);
   localparam int unsigned CAL_WORD_W = $clog2(CAL_WORDS);
-  localparam int unsigned PAIR_W = PIPE_W - 1;
   // The restart age spans every record still in flight
   localparam int unsigned AGE_W = $clog2(RAMP_AGE + 1);
   localparam int unsigned CLAMP_COUNT_W = EVENT_COUNT_W;
   localparam int unsigned CLAMPS_W = PIPE_W + 1;
-  localparam int unsigned FIRST_IN = PH_FANOUT + HORNER_LAT;
   localparam int unsigned FIRST_OUT = PH_FANOUT + HORNER_LAT + POST_LAT;
+
+  // Register stages from the tag input to the history read
+  localparam int unsigned TAG_STAGES = HORNER_LAT - HTAG_LAT - HIST_LEAD;
+  localparam int unsigned FLAG_LEAD = HORNER_LAT - HIST_LEAD;
 
   typedef struct packed {
     logic ramp;
@@ -55,6 +58,7 @@ module bcy_post
   frame_flags_t                  frame_r;
   frame_flags_t [HORNER_LAT-1:0] frame_line_r;
   frame_flags_t                  frame_in;
+  frame_flags_t                  frame_ahead;
 
   always_comb begin
     frame_cur = frame_r;
@@ -73,28 +77,31 @@ module bcy_post
     end
   end
 
-  assign frame_in = frame_line_r[HORNER_LAT-1];
+  assign frame_in    = frame_line_r[HORNER_LAT-1];
+  assign frame_ahead = frame_line_r[FLAG_LEAD-1];
 
   logic unused_time;
-  assign unused_time = ^{i_time.sample, i_time.tick};
+  assign unused_time = ^{i_time.sample, i_time.tick, frame_ahead.bank, frame_ahead.cal_ok};
 
-  // Slot of the Horner record due in the next cycle, decoded a cycle ahead
-  // because it addresses the history of every pipeline
-  logic              next_valid_r;
-  logic [SLOT_W-1:0] next_slot_r;
-  logic [SLOT_W-1:0] next_slot_nxt;
+  // ==========================================================================
+  // Horner tags
+  // ==========================================================================
 
-  assign next_slot_nxt = SLOT_W'(i_time.phase - PHASE_W'(FIRST_IN - 2));
+  // Tags wait here until HIST_LEAD cycles before their Horner values. The
+  // later read leaves 12 cycles between the history write of a slot and
+  // its read for the next frame.
+  htag_t [TAG_STAGES-1:0][N_PIPES-1:0] htag_line_r;
+  htag_t [   N_PIPES-1:0]              htag_ahead;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_valid_r <= 1'b0;
-      next_slot_r  <= '0;
+      htag_line_r <= '0;
     end else begin
-      next_valid_r <= next_slot_nxt < SLOT_W'(N_SLOTS);
-      next_slot_r  <= next_slot_nxt;
+      htag_line_r <= {htag_line_r[TAG_STAGES-2:0], i_htag};
     end
   end
+
+  assign htag_ahead = htag_line_r[TAG_STAGES-1];
 
   // ==========================================================================
   // Restart age
@@ -152,7 +159,7 @@ module bcy_post
   logic [N_PIPES-1:0]              out_hold;
   logic [ SLOT_W-1:0]              out_slot;
 
-  // Word w holds electrodes 2w and 2w + 1, which share a slot on two pipes
+  // Word e holds electrode e, which is pipe e % 16 and slot e / 16
   for (genvar p = 0; p < N_PIPES; p++) begin : g_pipe
     code_t [N_SLOTS-1:0] pipe_applied;
 
@@ -166,9 +173,9 @@ module bcy_post
     ) u_pipe (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
+        .i_htag        (htag_ahead[p]),
+        .i_htag_ramp   (frame_ahead.ramp),
         .i_hslot       (i_hslot[p]),
-        .i_next_valid  (next_valid_r),
-        .i_next_slot   (next_slot_r),
         .i_ramp        (frame_in.ramp),
         .i_ramp_bank   (frame_in.bank),
         .i_cal_ok      (frame_in.cal_ok),
@@ -176,10 +183,10 @@ module bcy_post
         .i_restart     (i_restart),
         .i_restart_age (restart_age_r),
         .i_applied     (pipe_applied),
-        .i_cal_wr_valid(cal_wr_valid_r && (cal_wr_word_r[PAIR_W-1:0] == PAIR_W'(p / 2))),
+        .i_cal_wr_valid(cal_wr_valid_r && (cal_wr_word_r[PIPE_W-1:0] == PIPE_W'(p))),
         .i_cal_wr_bank (cal_wr_bank_r),
-        .i_cal_wr_slot (SLOT_W'(cal_wr_word_r >> PAIR_W)),
-        .i_cal_wr_data (cal_t'(cal_wr_data_r[(p%2)*CAL_BITS+:CAL_BITS])),
+        .i_cal_wr_slot (SLOT_W'(cal_wr_word_r >> PIPE_W)),
+        .i_cal_wr_data (cal_t'(cal_wr_data_r[CAL_BITS-1:0])),
         .i_clamp_clear (i_clamp_clear),
         .i_take        (take[p]),
         .i_out_hold    (out_hold[p]),
@@ -313,7 +320,7 @@ module bcy_post
 
 `ifndef SYNTHESIS
   localparam int unsigned WARM_W = $clog2(FIRST_OUT + 1);
-  localparam int unsigned READ_SPAN = 7;
+  localparam int unsigned READ_SPAN = HIST_LEAD + 7;
 
   // Cycles since reset, saturating, so that a tick loaded below FIRST_OUT
   // does not switch the schedule check off
@@ -404,8 +411,8 @@ module bcy_post
   a_count_monotonic :
   assert property (p_count_monotonic);
 
-  // Banks read by the records in flight, from the filter read to the limit
-  // read six cycles later
+  // Banks read by the records in flight, from the tap read ahead to the
+  // limit read READ_SPAN - 1 cycles later
   logic [N_TABLE_BANKS-1:0]                    bank_read;
   logic [    READ_SPAN-2:0][N_TABLE_BANKS-1:0] bank_read_r;
   logic [N_TABLE_BANKS-1:0]                    bank_in_flight;
@@ -413,10 +420,10 @@ module bcy_post
   always_comb begin
     bank_read = '0;
     for (int p = 0; p < N_PIPES; p++) begin
-      if (i_hslot[p].valid && frame_in.ramp) begin
-        bank_read[frame_in.bank] = 1'b1;
-      end else if (i_hslot[p].valid && i_hslot[p].eval) begin
-        bank_read[i_hslot[p].bank] = 1'b1;
+      if (htag_ahead[p].valid && frame_ahead.ramp) begin
+        bank_read[frame_ahead.bank] = 1'b1;
+      end else if (htag_ahead[p].valid && htag_ahead[p].eval) begin
+        bank_read[htag_ahead[p].bank] = 1'b1;
       end
     end
     bank_in_flight = bank_read;

@@ -5,32 +5,34 @@
 module bcy_post_calc
   import bcy_pkg::*;
 #(
-    localparam int unsigned R_W = GAIN_W + FIR_W + HVAL_W + 2 - FIR_FRAC - GAIN_FRAC - GUARD_BITS
+    localparam int unsigned R_W = GAIN_W + FIR_W + HVAL_W + 3 - FIR_FRAC - GAIN_FRAC - GUARD_BITS
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_live,
-    input  hval_t                    i_h,
-    input  hval_t                    i_hp,
-    input  logic signed [ FIR_W-1:0] i_fir0,
-    input  logic signed [ FIR_W-1:0] i_fir1,
-    input  logic        [GAIN_W-1:0] i_gain,
-    input  code_t                    i_offset,
-    output logic signed [   R_W-1:0] o_r
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_live,
+    input  hval_t                         i_h,
+    input  logic signed [  FIR_SUM_W-1:0] i_tap,
+    input  logic signed [HIST_TERM_W-1:0] i_term,
+    input  logic        [     GAIN_W-1:0] i_gain,
+    input  code_t                         i_offset,
+    output logic signed [        R_W-1:0] o_r
 );
 
   // ==========================================================================
   // Parameters and types
   // ==========================================================================
 
-  // h is cut into six 6-bit pieces so that each FIR product is an 18x7 array
+  // h is cut into six 6-bit pieces so that each FIR product is a 23x7 array
   localparam int unsigned N_H_PIECES = 6;
   localparam int unsigned H_PIECE_W = HVAL_W / N_H_PIECES;
-  localparam int unsigned FP_W = FIR_W + H_PIECE_W + 1;
-  localparam int unsigned Y_W = FIR_W + HVAL_W + 1 - FIR_FRAC;
+  localparam int unsigned FP_W = FIR_SUM_W + H_PIECE_W + 1;
 
-  // y is cut into pieces of 14, 14 and 12 bits for the gain products
-  localparam int unsigned Y_PIECE_W = 14;
+  // The three FIR products stay below 3 * 2^55 together, which needs 58
+  // bits, so y needs 43 and keeps one spare sign bit for a_y_fits
+  localparam int unsigned Y_W = FIR_W + HVAL_W + 2 - FIR_FRAC;
+
+  // y is cut into pieces of 15, 15 and 14 bits for the gain products
+  localparam int unsigned Y_PIECE_W = 15;
   localparam int unsigned Y_TOP_W = Y_W - 2 * Y_PIECE_W;
   localparam int unsigned GP_W = GAIN_W + Y_PIECE_W;
 
@@ -56,29 +58,28 @@ module bcy_post_calc
   typedef logic signed [H_PIECE_W:0] h_piece_t;
   typedef logic signed [FP_W-1:0] fir_prod_t;
 
-  h_piece_t               h_piece     [N_H_PIECES];
-  h_piece_t               hp_piece    [N_H_PIECES];
+  // The history term comes in resolved from bcy_post_hist, so the only
+  // product after the Horner result is the current tap times h
+  h_piece_t                      h_piece     [N_H_PIECES];
 
-  fir_prod_t              fp_cur_r    [N_H_PIECES];
-  fir_prod_t              fp_hist_r   [N_H_PIECES];
-  logic      [GAIN_W-1:0] fp_gain_r;
-  code_t                  fp_offset_r;
+  fir_prod_t                     fp_cur_r    [N_H_PIECES];
+  logic signed [HIST_TERM_W-1:0] fp_term_r;
+  logic        [     GAIN_W-1:0] fp_gain_r;
+  code_t                         fp_offset_r;
 
   // Low pieces are unsigned, the top piece carries the sign
   always_comb begin
     for (int i = 0; i < N_H_PIECES - 1; i++) begin
-      h_piece[i]  = $signed({1'b0, i_h[i*H_PIECE_W+:H_PIECE_W]});
-      hp_piece[i] = $signed({1'b0, i_hp[i*H_PIECE_W+:H_PIECE_W]});
+      h_piece[i] = $signed({1'b0, i_h[i*H_PIECE_W+:H_PIECE_W]});
     end
-    h_piece[N_H_PIECES-1]  = (H_PIECE_W + 1)'($signed(i_h[HVAL_W-1-:H_PIECE_W]));
-    hp_piece[N_H_PIECES-1] = (H_PIECE_W + 1)'($signed(i_hp[HVAL_W-1-:H_PIECE_W]));
+    h_piece[N_H_PIECES-1] = (H_PIECE_W + 1)'($signed(i_h[HVAL_W-1-:H_PIECE_W]));
   end
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N_H_PIECES; i++) begin
-      fp_cur_r[i]  <= FP_W'(i_fir0) * FP_W'(h_piece[i]);
-      fp_hist_r[i] <= FP_W'(i_fir1) * FP_W'(hp_piece[i]);
+      fp_cur_r[i] <= FP_W'(i_tap) * FP_W'(h_piece[i]);
     end
+    fp_term_r   <= i_term;
     fp_gain_r   <= i_gain;
     fp_offset_r <= i_offset;
   end
@@ -87,49 +88,43 @@ module bcy_post_calc
   // FIR sum, carry-save and low carry
   // ==========================================================================
 
-  acc_t  [2*N_H_PIECES-1:0] fir_term;
-  acc_t  [             7:0] fir_level1;
-  acc_t  [             5:0] fir_level2;
-  acc_t  [             3:0] fir_level3;
-  acc_t  [             2:0] fir_level4;
-  acc_t                     fir_sum;
-  acc_t                     fir_carry;
-  logic  [      FIR_FRAC:0] fir_low;
+  acc_t  [N_H_PIECES:0] fir_term;
+  acc_t  [         4:0] fir_level1;
+  acc_t  [         3:0] fir_level2;
+  acc_t  [         2:0] fir_level3;
+  acc_t                 fir_sum;
+  acc_t                 fir_carry;
+  logic  [  FIR_FRAC:0] fir_low;
 
-  logic  [         Y_W-1:0] fs_sum_r;
-  logic  [         Y_W-1:0] fs_carry_r;
-  logic                     fs_cin_r;
-  logic  [      GAIN_W-1:0] fs_gain_r;
-  code_t                    fs_offset_r;
+  logic  [     Y_W-1:0] fs_sum_r;
+  logic  [     Y_W-1:0] fs_carry_r;
+  logic                 fs_cin_r;
+  logic  [  GAIN_W-1:0] fs_gain_r;
+  code_t                fs_offset_r;
 
   always_comb begin
     for (int i = 0; i < N_H_PIECES; i++) begin
-      fir_term[i]            = ACC_W'(fp_cur_r[i]) << (i * H_PIECE_W);
-      fir_term[i+N_H_PIECES] = ACC_W'(fp_hist_r[i]) << (i * H_PIECE_W);
+      fir_term[i] = ACC_W'(fp_cur_r[i]) << (i * H_PIECE_W);
     end
+    fir_term[N_H_PIECES] = ACC_W'(fp_term_r);
   end
 
-  // Twelve terms in five carry-save levels
+  // Seven terms in four carry-save levels
   always_comb begin
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 2; i++) begin
       fir_level1[2*i]   = csa_sum(fir_term[3*i], fir_term[3*i+1], fir_term[3*i+2]);
       fir_level1[2*i+1] = csa_carry(fir_term[3*i], fir_term[3*i+1], fir_term[3*i+2]);
     end
-    for (int i = 0; i < 2; i++) begin
-      fir_level2[2*i]   = csa_sum(fir_level1[3*i], fir_level1[3*i+1], fir_level1[3*i+2]);
-      fir_level2[2*i+1] = csa_carry(fir_level1[3*i], fir_level1[3*i+1], fir_level1[3*i+2]);
-    end
-    fir_level2[4] = fir_level1[6];
-    fir_level2[5] = fir_level1[7];
-    for (int i = 0; i < 2; i++) begin
-      fir_level3[2*i]   = csa_sum(fir_level2[3*i], fir_level2[3*i+1], fir_level2[3*i+2]);
-      fir_level3[2*i+1] = csa_carry(fir_level2[3*i], fir_level2[3*i+1], fir_level2[3*i+2]);
-    end
-    fir_level4[0] = csa_sum(fir_level3[0], fir_level3[1], fir_level3[2]);
-    fir_level4[1] = csa_carry(fir_level3[0], fir_level3[1], fir_level3[2]);
-    fir_level4[2] = fir_level3[3];
-    fir_sum       = csa_sum(fir_level4[0], fir_level4[1], fir_level4[2]);
-    fir_carry     = csa_carry(fir_level4[0], fir_level4[1], fir_level4[2]);
+    fir_level1[4] = fir_term[6];
+    fir_level2[0] = csa_sum(fir_level1[0], fir_level1[1], fir_level1[2]);
+    fir_level2[1] = csa_carry(fir_level1[0], fir_level1[1], fir_level1[2]);
+    fir_level2[2] = fir_level1[3];
+    fir_level2[3] = fir_level1[4];
+    fir_level3[0] = csa_sum(fir_level2[0], fir_level2[1], fir_level2[2]);
+    fir_level3[1] = csa_carry(fir_level2[0], fir_level2[1], fir_level2[2]);
+    fir_level3[2] = fir_level2[3];
+    fir_sum       = csa_sum(fir_level3[0], fir_level3[1], fir_level3[2]);
+    fir_carry     = csa_carry(fir_level3[0], fir_level3[1], fir_level3[2]);
   end
 
   assign fir_low = {1'b0, fir_sum[FIR_FRAC-1:0]} + {1'b0, fir_carry[FIR_FRAC-1:0]};
@@ -243,7 +238,8 @@ module bcy_post_calc
     end
   end
 
-  // |f0 * h + f1 * hp| stays below 2^53, so y keeps a spare sign bit
+  // |f0 * h + f1 * hp1 + f2 * hp2| stays below 3 * 2^55, so y keeps a spare
+  // sign bit
   property p_y_fits;
     @(posedge i_clk) disable iff (!i_rst_n) live_r[Y_LAT-1] |-> (y_r[Y_W-1] == y_r[Y_W-2]);
   endproperty

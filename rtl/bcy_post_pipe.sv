@@ -9,9 +9,9 @@ module bcy_post_pipe
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
+    input  htag_t                i_htag,
+    input  logic                 i_htag_ramp,
     input  hslot_t               i_hslot,
-    input  logic                 i_next_valid,
-    input  logic   [ SLOT_W-1:0] i_next_slot,
     input  logic                 i_ramp,
     input  logic                 i_ramp_bank,
     input  logic                 i_cal_ok,
@@ -46,18 +46,16 @@ module bcy_post_pipe
 
   // Stages and output width of bcy_post_calc
   localparam int unsigned CALC_LAT = 6;
-  localparam int unsigned R_W = GAIN_W + FIR_W + HVAL_W + 2 - FIR_FRAC - GAIN_FRAC - GUARD_BITS;
+  localparam int unsigned R_W = GAIN_W + FIR_W + HVAL_W + 3 - FIR_FRAC - GAIN_FRAC - GUARD_BITS;
   localparam int unsigned LIM_W = CODE_W + 1;
 
   // A record is killed when a restart came after its frame's fan-out cycle
   localparam int unsigned KILL_BASE = HORNER_LAT + POST_LAT - 2;
 
   typedef struct packed {
-    code_t                   offset;
-    logic [GAIN_W-1:0]       gain;
-    logic signed [FIR_W-1:0] fir1;
-    logic signed [FIR_W-1:0] fir0;
-  } filter_t;
+    code_t             offset;
+    logic [GAIN_W-1:0] gain;
+  } scale_t;
 
   typedef struct packed {
     logic [STEP_W-1:0] step;
@@ -84,34 +82,28 @@ module bcy_post_pipe
   // Electrode state
   // ==========================================================================
 
-  logic    [N_SLOTS-1:0] hist_valid_r;
-  logic    [N_SLOTS-1:0] hist_valid_nxt;
-  code_t   [N_SLOTS-1:0] last_r;
-  code_t   [N_SLOTS-1:0] last_nxt;
-  logic    [N_SLOTS-1:0] settled_r;
-  logic    [N_SLOTS-1:0] settled_nxt;
-  logic    [N_SLOTS-1:0] sticky_r;
-  logic    [N_SLOTS-1:0] sticky_nxt;
-  logic    [N_SLOTS-1:0] pend_r;
-  logic    [N_SLOTS-1:0] pend_nxt;
-  logic    [N_SLOTS-1:0] pend_step_r;
-  logic    [N_SLOTS-1:0] pend_step_nxt;
+  code_t  [N_SLOTS-1:0] last_r;
+  code_t  [N_SLOTS-1:0] last_nxt;
+  logic   [N_SLOTS-1:0] settled_r;
+  logic   [N_SLOTS-1:0] settled_nxt;
+  logic   [N_SLOTS-1:0] sticky_r;
+  logic   [N_SLOTS-1:0] sticky_nxt;
+  logic   [N_SLOTS-1:0] pend_r;
+  logic   [N_SLOTS-1:0] pend_nxt;
+  logic   [N_SLOTS-1:0] pend_step_r;
+  logic   [N_SLOTS-1:0] pend_step_nxt;
 
   // ==========================================================================
   // Input and calibration read
   // ==========================================================================
 
-  tag_t                  in_tag;
-  logic                  in_hist_valid;
-  hval_t                 in_hist;
-  hval_t                 in_hist_sel;
-  filter_t               cal_wr_filter;
-  limit_t                cal_wr_limit;
+  tag_t                 in_tag;
+  scale_t               cal_wr_scale;
+  limit_t               cal_wr_limit;
 
-  tag_t                  rd_tag_r;
-  hval_t                 rd_h_r;
-  filter_t               rd_filter;
-  hval_t                 rd_hist_sel_r;
+  tag_t                 rd_tag_r;
+  hval_t                rd_h_r;
+  scale_t               rd_scale;
 
   always_comb begin
     in_tag        = '0;
@@ -121,71 +113,41 @@ module bcy_post_pipe
     in_tag.cal_ok = i_cal_ok;
     in_tag.bank   = i_ramp ? i_ramp_bank : i_hslot.bank;
     in_tag.slot   = i_hslot.slot;
-
-    in_hist_valid = 1'b0;
-    for (int s = 0; s < N_SLOTS; s++) begin
-      if (i_hslot.slot == SLOT_W'(s)) begin
-        in_hist_valid = hist_valid_r[s];
-      end
-    end
   end
 
   always_comb begin
-    cal_wr_filter.offset  = i_cal_wr_data.offset;
-    cal_wr_filter.gain    = i_cal_wr_data.gain;
-    cal_wr_filter.fir1    = i_cal_wr_data.fir1;
-    cal_wr_filter.fir0    = i_cal_wr_data.fir0;
+    cal_wr_scale.offset   = i_cal_wr_data.offset;
+    cal_wr_scale.gain     = i_cal_wr_data.gain;
     cal_wr_limit.step     = i_cal_wr_data.step;
     cal_wr_limit.safe     = i_cal_wr_data.safe;
     cal_wr_limit.code_max = i_cal_wr_data.code_max;
     cal_wr_limit.code_min = i_cal_wr_data.code_min;
   end
 
+  logic unused_cal;
+  assign unused_cal = ^{i_cal_wr_data.reserved, i_cal_wr_data.pad};
+
   // Enables are held off in reset, because the tags are not reset before the
   // first edge and a stray slot above 11 would address past the arrays
-  logic filter_re;
-  logic hist_we;
+  logic scale_re;
   logic limit_re;
   logic cal_we;
 
-  assign filter_re = i_rst_n && in_tag.live;
-  assign hist_we   = i_rst_n && in_tag.live;
-  assign cal_we    = i_rst_n && i_cal_wr_valid;
+  assign scale_re = i_rst_n && in_tag.live;
+  assign cal_we   = i_rst_n && i_cal_wr_valid;
 
   bcy_ram_1r1w #(
-      .WIDTH($bits(filter_t)),
+      .WIDTH($bits(scale_t)),
       .DEPTH(CAL_DEPTH)
-  ) u_filter_ram (
+  ) u_scale_ram (
       .i_clk  (i_clk),
       .i_we   (cal_we),
       .i_waddr(cal_addr(i_cal_wr_bank, i_cal_wr_slot)),
-      .i_wdata(cal_wr_filter),
-      .i_re   (filter_re),
+      .i_wdata(cal_wr_scale),
+      .i_re   (scale_re),
       .i_raddr(cal_addr(in_tag.bank, in_tag.slot)),
-      .o_rdata(rd_filter)
+      .o_rdata(rd_scale)
   );
-
-  // The history of the next slot is read one cycle ahead, from the fixed
-  // schedule, so that its select sits in this stage and not in front of the
-  // multipliers
-  logic hist_re;
-
-  assign hist_re = i_rst_n && i_next_valid;
-
-  bcy_ram_1r1w #(
-      .WIDTH(HVAL_W),
-      .DEPTH(N_SLOTS)
-  ) u_hist_ram (
-      .i_clk  (i_clk),
-      .i_we   (hist_we),
-      .i_waddr(in_tag.slot),
-      .i_wdata(i_hslot.value),
-      .i_re   (hist_re),
-      .i_raddr(i_next_slot),
-      .o_rdata(in_hist)
-  );
-
-  assign in_hist_sel = in_hist_valid ? in_hist : i_hslot.value;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,9 +158,36 @@ module bcy_post_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    rd_h_r        <= i_hslot.value;
-    rd_hist_sel_r <= in_hist_sel;
+    rd_h_r <= i_hslot.value;
   end
+
+  // ==========================================================================
+  // History and taps, read ahead
+  // ==========================================================================
+
+  // The taps and history of a slot are read HIST_LEAD cycles before its
+  // Horner value arrives, and the history term is ready with the value
+  logic signed [  FIR_SUM_W-1:0] rd_tap;
+  logic signed [HIST_TERM_W-1:0] rd_term;
+
+  bcy_post_hist u_hist (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tag         (i_htag),
+      .i_tag_ramp    (i_htag_ramp),
+      .i_wr_live     (in_tag.live),
+      .i_wr_clear    (in_tag.ramp),
+      .i_wr_slot     (in_tag.slot),
+      .i_wr_value    (i_hslot.value),
+      .i_cal_wr_valid(i_cal_wr_valid),
+      .i_cal_wr_bank (i_cal_wr_bank),
+      .i_cal_wr_slot (i_cal_wr_slot),
+      .i_cal_wr_fir0 (i_cal_wr_data.fir0),
+      .i_cal_wr_fir1 (i_cal_wr_data.fir1),
+      .i_cal_wr_fir2 (i_cal_wr_data.fir2),
+      .o_tap         (rd_tap),
+      .o_term        (rd_term)
+  );
 
   // ==========================================================================
   // Pre-emphasis, gain, offset and rounding
@@ -213,11 +202,10 @@ module bcy_post_pipe
       .i_rst_n (i_rst_n),
       .i_live  (rd_tag_r.live),
       .i_h     (rd_h_r),
-      .i_hp    (rd_hist_sel_r),
-      .i_fir0  (rd_filter.fir0),
-      .i_fir1  (rd_filter.fir1),
-      .i_gain  (rd_filter.gain),
-      .i_offset(rd_filter.offset),
+      .i_tap   (rd_tap),
+      .i_term  (rd_term),
+      .i_gain  (rd_scale.gain),
+      .i_offset(rd_scale.offset),
       .o_r     (r_r)
   );
 
@@ -412,18 +400,9 @@ module bcy_post_pipe
   assign raise       = flag_clamp_r && !(|(sticky_kept & flag_onehot));
 
   always_comb begin
-    hist_valid_nxt = hist_valid_r;
-    last_nxt       = last_r;
-    settled_nxt    = settled_r;
+    last_nxt    = last_r;
+    settled_nxt = settled_r;
     for (int s = 0; s < N_SLOTS; s++) begin
-      if (in_tag.slot == SLOT_W'(s)) begin
-        if (in_tag.live) begin
-          hist_valid_nxt[s] = 1'b1;
-        end else if (in_tag.ramp) begin
-          hist_valid_nxt[s] = 1'b0;
-        end
-      end
-
       if (win_tag_r.slot == SLOT_W'(s) && win_tag_r.valid && !hold && !kill) begin
         last_nxt[s] = code;
       end
@@ -463,7 +442,6 @@ module bcy_post_pipe
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hist_valid_r <= '0;
       last_r       <= '0;
       settled_r    <= '0;
       sticky_r     <= '0;
@@ -473,7 +451,6 @@ module bcy_post_pipe
       cand_slot_r  <= '0;
       cand_step_r  <= 1'b0;
     end else begin
-      hist_valid_r <= hist_valid_nxt;
       last_r       <= last_nxt;
       settled_r    <= settled_nxt;
       sticky_r     <= sticky_nxt;
@@ -504,17 +481,25 @@ module bcy_post_pipe
     win_limit_r <= r_limit;
   end
 
-  logic [SLOT_W-1:0] next_slot_r;
+  // The tag read ahead names the record that arrives HIST_LEAD cycles later
+  htag_t [HIST_LEAD-1:0] htag_line_r;
 
   always_ff @(posedge i_clk) begin
-    next_slot_r <= i_next_slot;
+    if (!i_rst_n) begin
+      htag_line_r <= '0;
+    end else begin
+      htag_line_r <= {htag_line_r[HIST_LEAD-2:0], i_htag};
+    end
   end
 
-  property p_history_read_ahead;
-    @(posedge i_clk) disable iff (!i_rst_n) i_hslot.valid |-> (i_hslot.slot == next_slot_r);
+  property p_htag_matches;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_hslot.valid || htag_line_r[HIST_LEAD-1].valid)
+      |-> ({i_hslot.valid, i_hslot.eval, i_hslot.bank, i_hslot.slot}
+           == htag_line_r[HIST_LEAD-1]);
   endproperty
-  a_history_read_ahead :
-  assert property (p_history_read_ahead);
+  a_htag_matches :
+  assert property (p_htag_matches);
 
   property p_slot_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) i_hslot.valid |-> (i_hslot.slot < SLOT_W'(N_SLOTS));

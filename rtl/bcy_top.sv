@@ -424,6 +424,7 @@ module bcy_top
       .i_tbl_wr      (tbl_wr),
       .i_bank        (bank),
       .i_cal_valid   (cal_valid),
+      .i_htag        (htag),
       .i_hslot       (hslot),
       .o_pslot       (pslot),
       .i_abort       (abort),
