@@ -400,7 +400,10 @@ section 4.6 holds only for taps that sum to one. With ``f2 = 0`` every code is
 the code of a two-tap filter ``f0 * h + f1 * hp1``.
 
 An electrode that is not evaluated in a frame is sent with ``last`` and keeps
-its history and depth. After an abort every depth is 0. ``last`` is reset to
+its history and depth. The history and depth belong to the electrode, not to
+a lane, so when the owning lane or its bank changes between frames, the taps
+of the new bank are applied to the values already held. After an abort every
+depth is 0. ``last`` is reset to
 zero and every depth is 0 after reset. Should ``last`` lie outside the
 window after a calibration change, the step limit wins and the code moves
 toward the window by at most ``step`` per frame.

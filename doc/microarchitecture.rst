@@ -129,9 +129,12 @@ with the number of instances where there is more than one.
    * - bcy_post_pipe
      - bcy_post (16)
      - Calibration, limits, last codes and clamp state of one pipeline
+   * - bcy_post_hist
+     - bcy_post_pipe
+     - Pre-emphasis history, depths, taps and history term, read ahead
    * - bcy_post_calc
      - bcy_post_pipe
-     - Pre-emphasis, gain, offset and rounding
+     - Current tap product, gain, offset and rounding
    * - bcy_readout_chan
      - bcy_readout (32)
      - Gate, window contexts and counts of one channel
@@ -148,7 +151,7 @@ with the number of instances where there is more than one.
      - bcy_seq_fetch, bcy_junction_fetch, bcy_traj, bcy_horner_pipe
      - One-port RAM wrapper, macros or flops
    * - bcy_ram_1r1w
-     - bcy_post_pipe, bcy_fifo
+     - bcy_post_pipe, bcy_post_hist, bcy_fifo
      - One-read one-write flop array wrapper
    * - bcy_fifo
      - bcy_fb, bcy_fb_result, bcy_ttl
@@ -189,12 +192,12 @@ and a smaller one from flops. ``bcy_ram_1r1w`` is a flop array of at most
      - 2 banks of 512 words of 192 bits per pipeline, two rows a word
      - 64
    * - Calibration
-     - bcy_post_pipe
-     - Filter and limit arrays of 24 entries per pipeline (12 slots, 2 banks)
+     - bcy_post_hist, bcy_post_pipe
+     - Tap, scale and limit arrays of 24 entries per pipeline (12 slots, 2 banks)
      - Flops
    * - Pre-emphasis history
-     - bcy_post_pipe
-     - 12 values per pipeline
+     - bcy_post_hist
+     - Two arrays of 12 values per pipeline
      - Flops
    * - Result queue
      - bcy_fb_result
@@ -271,6 +274,10 @@ The fixed frame schedule is given in the table below, in cycles after ``c0``.
      - Owner map, lane contexts, locations and positions of frame F are valid
    * - c0 + s
      - Horner pipelines issue slot ``s`` (0 to 11)
+   * - c0 + s + 2
+     - ``htag_t`` of slot ``s`` leaves bcy_horner
+   * - c0 + s + 8
+     - bcy_post reads the taps and history of slot ``s``
    * - c0 + s + 12
      - ``hslot_t`` of slot ``s`` leaves bcy_horner
    * - c0 + s + 21
@@ -453,16 +460,109 @@ boundary after the settle frame.
 5 Frame datapath records
 ========================
 
+5.1 Records
+-----------
+
 Pipeline ``p`` handles electrode ``e = 16s + p`` in slot ``s``.
 ``hslot[p]`` carries the Horner value (Q.12 code units), the evaluate flag and
 the owner's bank. ``pslot[p]`` carries the code that bcy_dacout sends for that
 electrode, evaluated or held. Both are emitted for every slot of every frame,
 so bcy_dacout always receives 192 codes per frame. A record never stalls.
 
+``htag[p]`` carries the valid bit, evaluate flag, owner's bank and slot of
+the evaluation that pipeline ``p`` issued ``HTAG_LAT`` (2) cycles before. It
+names the ``hslot[p]`` record that leaves bcy_horner ten cycles later, and
+bcy_post uses it to read the taps and history of the slot before the Horner
+value arrives. ``a_htag_record`` in bcy_horner and ``a_htag_matches`` in
+bcy_post_pipe check that tag and record agree.
+
 The row read for electrode ``e`` owned by lane ``l`` is
 ``row_base[p] + rank * stride + k``, where ``rank = s - ((win_lo + 15 - p) >> 4)``
 counts the lane's electrodes on pipeline ``p`` below ``e``, ``stride`` is the
 number of grid rows (segments + 1) and ``k`` is the lane's knot index.
+
+5.2 Pre-emphasis
+----------------
+
+Each post pipeline keeps two previous Horner values and a depth for each of
+its 12 slots (interface specification, section 4.5). The values alternate
+between two flop arrays, and one bit per slot names the array that holds
+``hp1``, so a write replaces ``hp2`` and flips the bit. A live record raises
+the depth by one up to 2, a ramp record sets it to 0, and reset clears
+every depth and bit.
+
+The history term ``f1 * hp1 + f2 * hp2`` depends only on earlier frames and
+on the taps of the owner's bank, so bcy_post_hist computes it while the
+Horner pipeline still evaluates the slot. The tag waits in bcy_post until
+``HIST_LEAD`` (4) cycles before its Horner value. Depth 0 is computed as
+``(f0 + f1 + f2) * h`` with a history term of zero, and depth 1 with ``hp1``
+in place of ``hp2``. Both are exact rewrites of the formula, so the codes do
+not change. A missing value is selected away rather than multiplied by
+zero, so an unwritten array word never reaches the sum. After the Horner
+value there is one product and one add before the single shift, which
+keeps ``POST_LAT`` at 9 cycles.
+
+The stages of slot ``s`` are listed below, by cycle relative to the cycle
+``H`` (``c0 + s + 12``) in which its Horner value reaches bcy_post.
+
+.. list-table:: Post pipeline stages
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - H - 4
+     - Taps read from the tag's bank, both history arrays and the depth read
+   * - H - 3
+     - Operands selected by depth, current tap formed
+   * - H - 2
+     - 18 partial products of 21 x 5 bits
+   * - H - 1
+     - Carry-save sum of the partial products
+   * - H
+     - History term added at full width. Horner value in, gain and offset
+       read, history written and depth updated
+   * - H + 1
+     - Current tap times ``h`` in 6 partial products
+   * - H + 2
+     - Carry-save sum with the history term, low 15 bits added
+   * - H + 3
+     - ``y``
+   * - H + 4
+     - Gain partial products
+   * - H + 5
+     - Gain sum with offset and rounding bit, low 27 bits added
+   * - H + 6
+     - ``r``, limits read
+   * - H + 7
+     - Window clamp and step bounds
+   * - H + 8
+     - Step clamp and code, ``pslot`` out in the next cycle
+
+A live record reads the taps, gain, offset and limits from the bank in its
+tag and record. A ramp record reads only the limits, from the bank of its
+fan-out cycle, and makes no read ahead. The history of slot ``s`` is
+written in cycle ``H`` of frame ``F`` and read for frame ``F + 1`` twelve
+cycles later. ``a_read_after_write`` in bcy_post_hist checks that no slot is
+read while a write of it is still to come, and ``a_write_matches_read`` that
+each write belongs to the read made ``HIST_LEAD`` cycles before.
+
+The widths are set for any taps and Horner values of their formats, as
+listed below. Each product of a 21-bit tap and a 36-bit value is at most
+``2^55`` in magnitude, so the three together stay below ``3 * 2^55``.
+
+.. list-table:: Pre-emphasis widths
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+   * - Current tap, ``f0`` or ``f0 + f1 + f2`` (``FIR_SUM_W``)
+     - 23 bits signed
+   * - History term (``HIST_TERM_W``)
+     - 58 bits signed
+   * - ``y``
+     - 44 bits signed, one spare sign bit checked by ``a_y_fits``
+   * - ``r``
+     - 34 bits signed
 
 6 Abort, restart and faults
 ===========================
@@ -734,7 +834,7 @@ come from the lane's bank. A load therefore treats a bank as referenced
 until the first sample point at which no lane references it
 (``ref_hold_r``). The assertion ``a_cal_write_unread`` in bcy_post checks
 that no calibration write reaches a bank that a record in flight still
-reads, between its filter read and its limit read.
+reads, between its tap read ahead and its limit read.
 
 The lanes leave their staged commands and primitives in the fan-out cycle
 that first sees ``abort``, one cycle after the abort's sample point. Their
