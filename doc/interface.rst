@@ -1044,8 +1044,9 @@ is given in the table below.
 
    * - Event
      - Last tick of the reference
-   * - The lane's primitive passes its settle frame ``F``
-     - ``16(F + 1)``, the sample point that ends the settle frame
+   * - The lane's primitive ends its last settle frame ``F``, which is
+       frame ``F0 + S + 2`` of section 4.2
+     - ``16(F + 1)``, the sample point that ends the last settle frame
    * - The staged command is refused, disarmed (``ARM_NO_DECISION`` or
        ``RESULT_LOST``) or dropped with ``ACQUIRE_TIMEOUT``
      - The tick in which the lane drops it, which for ``ARM_NO_DECISION`` is
@@ -1054,10 +1055,14 @@ is given in the table below.
      - ``16F``, for every lane, whether it plays, settles, stages or is armed
 
 A swap that waits for a reference is applied at the first sample point at
-or after the last tick of that reference. A swap that waits for a settle
-frame, for a command dropped in the tick of a sample point, or for lanes
-frozen by an abort is therefore applied at that same sample point, and no
-swap waits for a lane that will not play again.
+or after the last tick of that reference. A swap that waits for a last
+settle frame, for a command dropped in the tick of a sample point, or for
+lanes frozen by an abort is therefore applied at that same sample point, and
+no swap waits for a lane that will not play again. The first settle frame
+ends no reference. For example, a lane that starts at frame ``F0`` with ``S``
+steps references its bank through frame ``F0 + S + 2``, so a swap that waits
+for it is applied at sample point ``16(F0 + S + 3)`` and not at
+``16(F0 + S + 2)``.
 
 A lane frozen by an abort computes no code from its bank after the abort
 takes effect, because the ramp takes safe codes and step limits from ``P``.
@@ -1093,8 +1098,9 @@ until their references end. A command that leaves the sequencer at
 A load that waits for a reference to end also waits until no code of the
 lane's last frame is still being computed from that bank. It starts at the
 earliest in the tick after the first sample point that is later than the
-last tick of the reference. That is tick ``16(F + 2) + 1`` after a settle
-frame ``F``, and tick ``16(F + 1) + 1`` after an abort that takes effect at
+last tick of the reference. That is tick ``16(F + 2) + 1`` after a last
+settle frame ``F``, which is ``16(F0 + S + 4) + 1`` for the lane of the
+example above, and tick ``16(F + 1) + 1`` after an abort that takes effect at
 ``16F`` or after a command dropped in any tick of frame ``F``.
 
 The calibration-valid flag (``STATUS.CAL_VALID``) is set by the first swap
@@ -1124,14 +1130,17 @@ A lane that takes a command latches its bank (section 7.4), reads the
 descriptor, stages the trajectory and the start location, and requests its
 resource set. The command starts at the first sample point that is at or
 after its timestamp, after staging and the grant, and after the lane's
-previous primitive has passed its settle frame.
+previous primitive has ended its last settle frame. A previous primitive
+whose last settle frame is ``G`` lets the command start at sample point
+``16(G + 1)`` at the earliest, which is ``16(F0 + S + 3)`` for a primitive
+that started at frame ``F0`` with ``S`` steps (section 4.2).
 
 Commands of one lane are carried out in order. Let ``L`` be the tick in which
 a command leaves the sequencer for a lane that has an empty queue and nothing
 staged. The command is then ready to start at the first sample point ``S`` with
 ``S >= L + K``, so it starts at the first sample point that is at or after both
 its timestamp and ``L + K``, once it is granted and the previous primitive has
-passed its settle frame. A command that leaves one tick later than ``S - K``
+ended its last settle frame. A command that leaves one tick later than ``S - K``
 starts 16 ticks later at the earliest, because it misses the arbiter's
 request snapshot in phase 2 of the frame before ``S``, or for a release the
 lane's timestamp compare in phase 14. ``K`` is listed in the table below. For
@@ -1247,7 +1256,10 @@ and in no read accepted earlier. Several lanes that start late at one sample
 point are all counted at that sample point and each posts its own fault. A
 late start never delays the lane's next command. An arm (``LANE_ARM``) waits
 for its decision by design and is never a late start, and ``LANE_RELEASE`` is
-not a start.
+not a start. A start held back only by a previous primitive whose last
+settle frame is ``G`` starts at ``16(G + 1)``, and it is late there when its
+timestamp is ``16G`` or earlier. A command stamped for the sample point that
+ends the first settle frame is therefore late by one frame.
 
 The ``LATE_START`` faults of several lanes are posted in lane order, starting
 at the lane after the one whose ``LATE_START`` was posted last (after reset,
@@ -1265,20 +1277,23 @@ tick ``16F + 15``, and a later frame otherwise.
 
 A lane may stage its next command while it plays. Its request is eligible,
 and so can be granted, counted or dropped (section 8.2), only at a boundary
-after which its previous primitive evaluates nothing, which is the sample
-point that ends the settle frame or a later one. New electrodes would
-otherwise be evaluated with the old primitive's rows. Until then the request
-still takes part in the age order and the wait-for relation.
+after which its previous primitive evaluates nothing. That is the sample
+point ``16(G + 1)`` that ends the last settle frame ``G``, or a later one, so
+the request is eligible in frame ``G`` and the frames after it, and in no
+earlier frame of the primitive. New electrodes would otherwise be evaluated
+with the old primitive's rows. Until then the request still takes part in
+the age order and the wait-for relation.
 ``LANE_RELEASE`` is timestamped like a start and takes effect at the first
 sample point at or after both its timestamp and ``L + K``, once the previous
-primitive has passed its settle frame. It needs no grant.
+primitive has ended its last settle frame. It needs no grant.
 
 At a start, the lane's owned electrodes become the new window. Electrodes it
 owned outside the new window are released at the same frame boundary and
 hold their last codes. A lane state is shown in ``LANE_STATE``. It is IDLE,
 HOLD, MOVE (linear), APPROACH, PASS, EXIT, SPLIT, MERGE or ABORT, with codes
-0 to 8 in that order. A playing lane shows its primitive's state until its
-settle frame ends, and HOLD after that.
+0 to 8 in that order. A playing lane shows its primitive's state through
+its endpoint frame and both settle frames, and HOLD from the frame after its
+last settle frame.
 
 8.2 Resource sets and the arbiter
 ---------------------------------
@@ -1287,15 +1302,15 @@ A lane's resource set is the electrodes of its window plus, for an approach,
 the junction set of the descriptor. A junction pass is refused with
 ``ILLEGAL_LANE`` unless the lane owns every junction of its set from an
 earlier approach. An exit is refused unless the lane's last primitive was a
-pass. The junctions are released at the end of the exit's settle frame. An
-exit releases every junction that its lane owns. ``LANE_RELEASE`` releases
-every electrode and junction of a lane and makes it IDLE. It is refused only
-for a reserved split partner or merge donor. A command is also refused when
-its operation code is undefined, when a start or arm names a split or merge
-descriptor, when a split or merge names a descriptor of another kind, when
-a partner or donor is the lane itself, or when a split's partner or a
-merge's donor is not free (section 8.3). A refused command is dropped and the
-lane stays as it was.
+pass. The junctions are released at the sample point that ends the exit's
+last settle frame. An exit releases every junction that its lane owns.
+``LANE_RELEASE`` releases every electrode and junction of a lane and makes
+it IDLE. It is refused only for a reserved split partner or merge donor. A
+command is also refused when its operation code is undefined, when a start
+or arm names a split or merge descriptor, when a split or merge names a
+descriptor of another kind, when a partner or donor is the lane itself, or
+when a split's partner or a merge's donor is not free (section 8.3). A
+refused command is dropped and the lane stays as it was.
 
 Requests are granted only as a whole, at frame boundaries. A junction or a
 split's part released at a boundary can be granted at that same boundary,
@@ -1374,13 +1389,19 @@ or donor takes from tick ``E + 2`` on is refused with ``ILLEGAL_LANE``, up to
 and including the boundary at which the split or merge hands over the
 electrodes.
 
-The partner's boundary is the sample point that ends the split's settle
-frame. There the partner takes the part of the window named in the
+The partner's boundary is the sample point ``16(G + 1)`` that ends the
+split's last settle frame ``G``. Up to that boundary the split lane owns the
+whole window, and it evaluates every electrode of it, the partner's part
+included, at its own endpoint in the endpoint frame and in both settle
+frames. There the partner takes the part of the window named in the
 descriptor, with the descriptor's partner end position and zero velocity,
-and enters HOLD. The survivor's request treats the donor's electrodes as its
+and enters HOLD. Until then the partner keeps its earlier position with zero
+velocity. The survivor's request treats the donor's electrodes as its
 own, and the donor's boundary is the one at which that request is granted.
 There the grant moves the donor's electrodes and junctions to the survivor
-and the donor becomes IDLE, and the survivor then plays the merge.
+and the donor becomes IDLE, and the survivor then plays the merge. A donor
+whose own primitive is still in its endpoint frame or a settle frame is not
+in HOLD (section 8.1), so a merge checked then is refused.
 
 8.4 Readout windows and gating
 ------------------------------
@@ -1413,10 +1434,12 @@ result, after its timestamp, so it also posts ``LATE_CMD`` (section 6.1).
 The gate of frame ``f`` on channel ``ch`` is open while the window is open,
 the zone's lane has its frame-``f`` position inside ``[x_lo, x_hi]`` (both
 ends inclusive) and ``|v| < v_max``. Here ``v`` is the lane's velocity of
-frame ``f`` (section 4.2), which is zero in the endpoint and settle frames
-and while the lane is not moving (IDLE, HOLD or ABORT). The velocity test is
-``-v_max < v < v_max`` with ``v_max`` signed, so a ``v_max`` of zero or
-below keeps the gate closed.
+frame ``f`` (section 4.2), which is zero in the endpoint frame, in both
+settle frames and while the lane is not moving (IDLE, HOLD or ABORT). The
+position of a lane in both settle frames is its endpoint, and a split
+partner's position changes at the boundary of section 8.3. The velocity
+test is ``-v_max < v < v_max`` with ``v_max`` signed, so a ``v_max`` of zero
+or below keeps the gate closed.
 
 A detector pulse is high for at least 4 ns, and its channel stays low for at
 least 4 ns before the next pulse, so the rising edges of one channel are at
@@ -2083,6 +2106,9 @@ must first stage its primitive (``K`` of section 8.1), so that path has a
 bound of its own, which holds for a lane that already owns the primitive's
 resource set and has an empty queue, with no other lane reading a
 descriptor. Software that needs the 64-cycle limit must use ``LANE_ARM``.
+Both limits also need the lane's previous primitive to have ended its last
+settle frame by the sample point at which the new one would start, because a
+lane is granted and started only from the end of that frame (section 8.1).
 
 .. list-table:: Latencies
    :header-rows: 1
@@ -2186,8 +2212,15 @@ the table below.
      - The lane takes it in tick ``S + 1`` and latches the bank before the
        swap, and a command that leaves at ``S + 1`` is staged on the new bank
        (section 7.4)
-   * - A swap and the end of a settle frame on the fill bank at one sample point
+   * - A swap and the end of a last settle frame on the fill bank at one sample point
      - The swap is applied at that sample point (section 7.4)
+   * - A swap and the end of a first settle frame on the fill bank at one sample point
+     - The swap waits for the sample point that ends the last settle frame
+       (section 7.4)
+   * - A start stamped for the sample point that ends the previous primitive's
+       first settle frame
+     - The lane starts at the next sample point, which ends the last settle
+       frame, and the start is late (section 8.1)
    * - A swap and an arm disarmed, or a staged command dropped, on the fill bank in the tick of one sample point
      - The swap is applied at that sample point
    * - A swap and an abort that takes effect at one sample point
