@@ -86,11 +86,12 @@ module bcy_junction_lane
     CMD_RELEASE
   } cmd_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PLAY_IDLE,
     PLAY_RUN,
     PLAY_DONE,
-    PLAY_SETTLE
+    PLAY_SETTLE,
+    PLAY_SETTLE_LAST
   } play_e;
 
   logic sample;
@@ -175,7 +176,7 @@ module bcy_junction_lane
   assign unused_cmd_lane = ^cmd_r.lane;
 
   assign armed = (cmd_r.op == LCMD_ARM);
-  assign settled = (play_r == PLAY_IDLE) || (play_r == PLAY_SETTLE);
+  assign settled = (play_r == PLAY_IDLE) || (play_r == PLAY_SETTLE_LAST);
   assign staged = (traj_out_r == '0) && (loc_out_r == '0);
 
   // ==========================================================================
@@ -505,11 +506,12 @@ module bcy_junction_lane
         idle_r      <= 1'b0;
         eval_r      <= 1'b1;
       end else begin
-        eval_r <= (play_r == PLAY_RUN) || (play_r == PLAY_DONE);
+        eval_r <= (play_r == PLAY_RUN) || (play_r == PLAY_DONE) || (play_r == PLAY_SETTLE);
         case (play_r)
-          PLAY_DONE:   play_r <= PLAY_SETTLE;
-          PLAY_SETTLE: play_r <= PLAY_IDLE;
-          default:     play_r <= play_r;
+          PLAY_DONE:        play_r <= PLAY_SETTLE;
+          PLAY_SETTLE:      play_r <= PLAY_SETTLE_LAST;
+          PLAY_SETTLE_LAST: play_r <= PLAY_IDLE;
+          default:          play_r <= play_r;
         endcase
         if (release_now || i_donor_idle) begin
           idle_r      <= 1'b1;
@@ -564,7 +566,7 @@ module bcy_junction_lane
     o_act.go_win      = cand_win_r[go_cand];
     o_act.go_jdrop    = jdrop_r[go_cand];
     o_act.drop_all    = release_now;
-    o_act.settle      = (play_r == PLAY_SETTLE);
+    o_act.settle      = (play_r == PLAY_SETTLE_LAST);
     o_act.split       = (act_kind_r == KIND_SPLIT);
     o_act.exit        = (act_kind_r == KIND_EXIT);
     o_act.part        = act_part_r;
@@ -770,6 +772,39 @@ module bcy_junction_lane
   endproperty
   a_check_entry_current :
   assert property (p_check_entry_current);
+
+  // Frames since the endpoint frame of the playing primitive, counted at
+  // each sample point
+  localparam int unsigned AFTER_W = $clog2(SETTLE_FRAMES + 2);
+
+  logic               after_valid_r;
+  logic [AFTER_W-1:0] after_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_abort_clear || go) begin
+      after_valid_r <= 1'b0;
+      after_r       <= '0;
+    end else if (i_traj_done && (play_r == PLAY_RUN)) begin
+      after_valid_r <= 1'b1;
+      after_r       <= '0;
+    end else if (sample && after_valid_r && (after_r != '1)) begin
+      after_r <= after_r + AFTER_W'(1);
+    end
+  end
+
+  // The window is evaluated in the endpoint frame and SETTLE_FRAMES more,
+  // and the boundary actions, eligibility and the next start come with the
+  // last of them
+  property p_settle_frames;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort || i_abort_clear)
+      after_valid_r |->
+        (eval_r == (32'(after_r) <= SETTLE_FRAMES))
+        && (o_act.settle == (32'(after_r) == SETTLE_FRAMES))
+        && (settled == (32'(after_r) >= SETTLE_FRAMES))
+        && (o_bank_ref[ctx_bank_r] || (32'(after_r) > SETTLE_FRAMES));
+  endproperty
+  a_settle_frames :
+  assert property (p_settle_frames);
 
   property p_ctx_at_sample;
     @(posedge i_clk) disable iff (!i_rst_n) !$past(

@@ -25,7 +25,7 @@ module bcy_junction_owner
     output owner_t [NUM_ELEC-1:0] o_owner,
     output owner_t [NUM_JUNC-1:0] o_jowner,
 
-    // Owner maps after the coming settle-frame ends
+    // Owner maps after the coming last settle frames end
     output owner_t [NUM_ELEC-1:0] o_view,
     output owner_t [NUM_JUNC-1:0] o_jview
 );
@@ -52,12 +52,12 @@ module bcy_junction_owner
   owner_t [ NUM_JUNC-1:0] jpre_r;
 
   // ==========================================================================
-  // Settle-frame ends
+  // Last settle frames
   // ==========================================================================
 
   // A split hands its part to the partner, and an exit frees its junctions,
-  // at the boundary after the settle frame. Both are known a frame ahead, so
-  // the arbiter already sees them.
+  // at the boundary after the last settle frame. Both are known a frame
+  // ahead, so the arbiter already sees them.
   emask_t [NUM_LANES-1:0] part_mask;
   logic   [NUM_LANES-1:0] split_end;
   logic   [NUM_LANES-1:0] exit_end;

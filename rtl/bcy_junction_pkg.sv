@@ -18,6 +18,9 @@ package bcy_junction_pkg;
   // Owner map of the next frame is formed, all but the start trims
   localparam int unsigned PH_PRE = 15;
 
+  // Frames evaluated at the endpoint after the endpoint frame
+  localparam int unsigned SETTLE_FRAMES = 2;
+
   // ==========================================================================
   // Descriptor words
   // ==========================================================================

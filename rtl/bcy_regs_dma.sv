@@ -204,8 +204,8 @@ module bcy_regs_dma
   assign fill_busy = (head_table != TBL_IMEM) && (i_bank_ref[head_bank] || ref_hold_r[head_bank]);
 
   // Swap check split over the sample point and the fan-out cycle. References
-  // are taken in the fan-out cycle, after a settle frame that ended at the
-  // sample point has dropped its own. A lane that takes its command in the
+  // are taken in the fan-out cycle, after a last settle frame that ended at
+  // the sample point has dropped its own. A lane that takes its command in the
   // fan-out cycle started staging at the sample point and gets the old bank.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
