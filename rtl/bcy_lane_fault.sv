@@ -15,7 +15,7 @@ module bcy_lane_fault
     input  logic                 i_fault_ready
 );
 
-  // A lane posts at most once per primitive, two frames apart, so three
+  // A lane posts at most once per primitive, three frames apart, so three
   // waiting faults per lane cover the slowest round-robin service
   localparam int unsigned WAIT_W = 2;
 
