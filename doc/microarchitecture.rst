@@ -402,9 +402,9 @@ which a lane starts are listed in the table below, by phase.
 
 In phase 14 a lane decides to start when its command is staged and granted,
 its stamp is due at the coming sample point and its last primitive has
-reached its settle frame or ended. An arm starts only when it has also taken
-its decision before the sample-point cycle. A release is decided in the same
-phase on its stamp and the settle of the last primitive. The stamp compare
+reached its last settle frame or ended. An arm starts only when it has also
+taken its decision before the sample-point cycle. A release is decided in the
+same phase on its stamp and the same condition on the last primitive. The stamp compare
 in bcy_junction_stamp takes two register stages from the copy of the lead
 tick, so the result in phase 14 compares the stamp with the tick that the
 sample point shows.
@@ -434,7 +434,7 @@ bcy_junction registers the late starts of all lanes, adds their number to
 the saturating 16-bit count in the next cycle, and, while the enable from
 bcy_regs is set, posts them through its own bcy_lane_fault. That serializer
 counts up to three waiting faults per lane, and a lane starts at most once
-in two frames, so no late-start fault is lost. It is separate from the
+in three frames, so no late-start fault is lost. It is separate from the
 lane's own fault slot, so a late start never holds up the lane's next
 command.
 
@@ -449,13 +449,54 @@ presents the result as ``loc`` of frame F + 1. A lane without a
 
 When the step that produced frame F's position was the trajectory's last,
 bcy_traj pulses ``done[l]`` in the fan-out cycle of frame F and compares the
-position with the endpoint. Frame F is the endpoint frame, frame F + 1 is the
-settle frame, and the lane evaluates nothing from frame F + 2 on. The lane's
-next ``go`` is allowed at the sample point of frame F + 2 at the earliest.
+position with the endpoint. Frame F is the endpoint frame, frames F + 1 and
+F + 2 are the two settle frames, and the lane evaluates nothing from frame
+F + 3 on. bcy_traj counts no settle frame. It stops stepping after the last
+step, so ``pos`` stays at the endpoint and ``vel`` is zero from frame F on.
+The settle frames are counted by the play state of bcy_junction_lane, whose
+states are listed in the table below. Each change is made at a sample point,
+except the change to ``PLAY_DONE``, which is made by ``done[l]``.
+
+.. list-table:: Play states of a lane
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - State
+     - Frames
+     - Effect
+   * - ``PLAY_IDLE``
+     - Before the first start, and from F + 3
+     - No evaluation, no bank reference from the primitive, the lane shows
+       HOLD or IDLE
+   * - ``PLAY_RUN``
+     - From the start to ``done[l]``
+     - Evaluates its window, references its bank
+   * - ``PLAY_DONE``
+     - Endpoint frame F from its fan-out cycle
+     - Evaluates its window at the endpoint
+   * - ``PLAY_SETTLE``
+     - First settle frame F + 1
+     - Evaluates its window at the endpoint
+   * - ``PLAY_SETTLE_LAST``
+     - Last settle frame F + 2
+     - Evaluates its window at the endpoint. The request is eligible, the
+       start or release is decided, and the settle action (split part,
+       exit junctions) is shown to the owner maps for the boundary at F + 3
+
+A start, release, grant, split handover and exit release therefore take
+effect at the sample point of frame F + 3 at the earliest, and the bank
+reference of the primitive ends there. The evaluate flag of ``lane_ctx`` is
+set for the frame after a sample point at which the lane starts, or at which
+its play state was ``PLAY_RUN``, ``PLAY_DONE`` or ``PLAY_SETTLE``.
+``SETTLE_FRAMES`` in bcy_junction_pkg names the count, and
+``a_settle_frames`` checks the evaluate flag, the settle action, the
+eligibility and the bank reference against a count of the frames since
+``done[l]``.
 
 ``traj_set`` moves a lane that is not moving to a new position with zero
 velocity. bcy_junction uses it for the partner of a split at the frame
-boundary after the settle frame.
+boundary after the last settle frame, so the partner shows its part end
+position from frame F + 3.
 
 5 Frame datapath records
 ========================
@@ -805,7 +846,7 @@ the macros.
 bcy_regs_dma checks a swap in two steps. At a sample point it arms the swap
 when the swap is at the head of the queue and no write is in flight. In the
 fan-out cycle that follows it applies the swap if no lane then references
-the fill bank. A lane whose settle frame ended at the sample point has
+the fill bank. A lane whose last settle frame ended at the sample point has
 dropped its reference by the fan-out cycle, so the swap is not held back a
 frame by it. The two bank signals that leave bcy_regs are listed below.
 
@@ -828,8 +869,8 @@ specification, section 7.4). ``a_swap_on_time`` checks that a swap is not
 applied later than this, and ``a_stage_bank_stable`` that ``stage_bank``
 holds through the sample point and the fan-out cycle.
 
-A lane's settle frame is still in the post pipelines until 14 cycles after
-the sample point that ends its reference, and its last calibration reads
+A lane's last settle frame is still in the post pipelines until 14 cycles
+after the sample point that ends its reference, and its last calibration reads
 come from the lane's bank. A load therefore treats a bank as referenced
 until the first sample point at which no lane references it
 (``ref_hold_r``). The assertion ``a_cal_write_unread`` in bcy_post checks
@@ -840,7 +881,7 @@ The lanes leave their staged commands and primitives in the fan-out cycle
 that first sees ``abort``, one cycle after the abort's sample point. Their
 ``bank_ref`` outputs are cleared by ``abort`` itself in that cycle, so a
 swap armed at the abort's sample point is applied in its fan-out cycle,
-like one that waits for a settle frame. ``ref_hold_r`` was set by the
+like one that waits for a last settle frame. ``ref_hold_r`` was set by the
 references of the sample point, so a load into a frozen lane's bank still
 waits for the next sample point. The Horner pipelines still read the frozen
 lanes' coefficients for the first ramp frame, whose values bcy_post drops,
