@@ -266,8 +266,9 @@ module bcy_junction_env
         lanes_ok = 1'b0;
       end
 
-      // Eligibility and the settle-frame actions change only at a boundary,
-      // or when the lanes drop their primitives in the first cycle of an abort
+      // Eligibility and the last settle frame's actions change only at a
+      // boundary, or when the lanes drop their primitives in the first cycle
+      // of an abort
       if (rst_prev_r && !sample_prev_r && !clear_prev_r
           && !(abort_prev_r && (phase_r == PHASE_W'(PH_SNAP)))
           && ((i_req[l].eligible != req_prev_r[l].eligible)
