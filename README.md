@@ -8,9 +8,10 @@ gates 32 photon-counting channels by each ion's planned position, and feeds
 readout decisions back into a timestamped timeline. The RTL is
 SystemVerilog for one clock of 575 MHz on ASAP7.
 
-This is release 1.0. The `ID` register reads `0x4243_0100`: the block code
+This is release 1.1, which adds compensation of a two-pole line filter to
+release 1.0. The `ID` register reads `0x4243_0101`: the block code
 `0x4243` in bits 31:16, the major version 1 in bits 15:8 and the minor
-version 0 in bits 7:0 (interface specification, section 9.2, and
+version 1 in bits 7:0 (interface specification, section 9.2, and
 `include/bcy_iss_regs.h`).
 
 ## Block diagram
@@ -124,9 +125,16 @@ release runs, on an 8-core machine shared with other jobs.
   acquire timeout. Descriptors are read oldest request first, with a stated
   bound on when each of several lanes is ready. A start later than its
   timestamp is counted in `LATE_START` and can post a fault.
-- Two-tap pre-emphasis, gain and offset, round to nearest, window and step
-  clamps with sticky flags, counts and one fault per rise of a sticky flag,
-  and an abort ramp to safe codes under the step limit.
+- Three-tap pre-emphasis that cancels a board line filter with two real
+  poles per electrode, over the electrode's two previous Horner values with
+  a history depth. The history term is computed while the Horner value is
+  evaluated, so the post-processing latency is that of a two-tap filter.
+  Then gain and offset, round to nearest, window and step clamps with
+  sticky flags, counts and one fault per rise of a sticky flag, and an
+  abort ramp to safe codes under the step limit.
+- Two settle frames at the endpoint after every primitive, for the split
+  partner's part of the window too, so that a held code rests exactly on
+  the endpoint with three taps.
 - 12 DAC streams of two-channel beats with a pair index, skid buffering, one
   update strobe per frame, and underrun detection with a restart of the step
   reference from the applied codes.
@@ -151,9 +159,8 @@ release runs, on an 8-core machine shared with other jobs.
 ## Not in this release
 
 The following features of the requirements are later work and are not
-contained in release 1.0:
+contained in release 1.1:
 
-- two-pole line-filter compensation,
 - run-time time scaling of primitives,
 - a crosstalk-compensation matrix between neighboring electrodes,
 - closed-loop endpoint correction from a camera centroid input,
@@ -228,7 +235,7 @@ limitations below are known, each with its reason.
   earliest start of a load held by a frozen lane, so it would not catch a
   reference that ends one frame late.
 - A calibration load of any length sets the calibration-valid flag at the
-  next swap. Software must load all 96 words of a bank before it swaps it
+  next swap. Software must load all 192 words of a bank before it swaps it
   into play (interface specification, section 7.4).
 - Verible's default formatting, which the RTL follows, does not keep the
   values of `localparam` lists in aligned columns.
