@@ -28,7 +28,8 @@
 #define COEF_ROWS      1024
 #define SEG_DEPTH      1024
 #define DESC_DEPTH     256
-#define CAL_WORDS      96
+#define CAL_WORDS      192
+#define FIR_ONE        (1 << 15)
 #define U_ONE          (1 << 20)
 #define ISSUE_LATENCY  12
 #define LLR_MAX        ((1 << 23) - 1)
@@ -259,13 +260,15 @@ int64_t bcy_model_horner(int a, int b, int c, int d, int u)
   return t1 + (int64_t)a * 16;
 }
 
-int bcy_model_post(int64_t h, int64_t h_prev, int history_valid,
-                   int f0, int f1, int gain, int offset,
+int bcy_model_post(int64_t h, int64_t hp1, int64_t hp2, int depth,
+                   int f0, int f1, int f2, int gain, int offset,
                    int code_min, int code_max, int last, int step,
                    int *clamp)
 {
-  int64_t hp = history_valid ? h_prev : h;
-  int64_t y = sra64((int64_t)f0 * h + (int64_t)f1 * hp, 15);
+  int64_t p1 = depth >= 1 ? hp1 : h;
+  int64_t p2 = depth >= 2 ? hp2 : p1;
+  int64_t y = sra64((int64_t)f0 * h + (int64_t)f1 * p1 + (int64_t)f2 * p2,
+                    15);
   int64_t z = sra64((int64_t)(uint32_t)(gain & 0xffff) * y, 15) +
               (int64_t)offset * 4096;
   int64_t r = sra64(z + 2048, 12);
@@ -323,6 +326,7 @@ typedef struct {
 typedef struct {
   int f0;
   int f1;
+  int f2;
   int gain;
   int offset;
   int code_min;
@@ -330,6 +334,16 @@ typedef struct {
   int safe;
   int step;
 } cal_t;
+
+typedef struct {
+  int    f0;
+  int    f1;
+  int    f2;
+  int    gain;
+  int    offset;
+  double p1;
+  double p2;
+} pole_rec_t;
 
 typedef struct {
   int32_t a;
@@ -578,6 +592,8 @@ typedef struct {
   int       n_regs;
   pulse_t  *pulses;
   int       n_pulses;
+  pole_rec_t *poles;
+  int       n_poles;
 
   /* tables */
   uint64_t  imem[IMEM_DEPTH][2];
@@ -585,7 +601,8 @@ typedef struct {
   seg_t     seg[2][SEG_DEPTH];
   uint64_t  desc_raw[2][DESC_DEPTH][16];
   cal_t     cal[2][N_ELEC];
-  uint64_t  cal_loaded[2][2];
+  uint64_t  cal_loaded[2][3];
+  int       loose_taps;      /* case loads taps that need not sum to one */
   int       bank;
   int       cal_valid;
   int       sample_bank;     /* bank before the swap of this sample point */
@@ -646,9 +663,11 @@ typedef struct {
 
   /* datapath */
   int       last[N_ELEC];
-  int64_t   hist[N_ELEC];
-  double    hist_d[N_ELEC];
-  int       hist_valid[N_ELEC];
+  int64_t   hp1[N_ELEC];     /* latest previous Horner value */
+  int64_t   hp2[N_ELEC];
+  double    hp1_d[N_ELEC];   /* and the same on the double path */
+  double    hp2_d[N_ELEC];
+  int       depth[N_ELEC];   /* previous values present, 0 to 2 */
   int       sticky[N_ELEC];
   int64_t   clamp_wait[N_ELEC]; /* last frame its clamp fault may wait */
   int       clamp_count;
@@ -838,6 +857,7 @@ static int read_case_txt(void)
     set_error("case.txt gives no frame count");
     return -1;
   }
+  M->loose_taps = bcy_model_param("loose_taps") > 0;
   return 0;
 }
 
@@ -1069,6 +1089,61 @@ static int read_line_plan(void)
   return 0;
 }
 
+/* Board poles of the calibration words, "host_word p1 p2" per line. The
+ * testbench's line filter takes the poles of the record in play, which it
+ * names by its taps, gain and offset. Each listed record must have the
+ * taps of its poles: f0 and f2 rounded, f1 making the sum one. */
+static int read_poles(void)
+{
+  FILE *fp = open_case_file("poles.txt");
+  char line[256];
+  int cap = 0;
+  if (!fp) {
+    set_error("cannot open %s/poles.txt", M->dir);
+    return -1;
+  }
+  while (fgets(line, sizeof line, fp)) {
+    long long word;
+    double p1;
+    double p2;
+    pole_rec_t *r;
+    const uint64_t *w;
+    double f0;
+    double f2;
+    if (line[0] == '#' || line[0] == '\n') {
+      continue;
+    }
+    if (sscanf(line, "%lld %lf %lf", &word, &p1, &p2) != 3 || word < 0 ||
+        word >= M->host_words || !(p1 >= 0.0 && p1 < 1.0) ||
+        !(p2 >= 0.0 && p2 < 1.0)) {
+      set_error("poles.txt: cannot use '%s'", line);
+      fclose(fp);
+      return -1;
+    }
+    M->poles = (pole_rec_t *)grow(M->poles, &cap, M->n_poles, sizeof *r);
+    r = &M->poles[M->n_poles++];
+    w = M->host[word];
+    r->f0 = (int)sext(get_bits(w, 0, 21), 21);
+    r->f1 = (int)sext(get_bits(w, 21, 21), 21);
+    r->f2 = (int)sext(get_bits(w, 42, 21), 21);
+    r->gain = (int)get_bits(w, 64, 16);
+    r->offset = (int)sext(get_bits(w, 80, 16), 16);
+    r->p1 = p1;
+    r->p2 = p2;
+    f0 = FIR_ONE / ((1.0 - p1) * (1.0 - p2));
+    f2 = FIR_ONE * p1 * p2 / ((1.0 - p1) * (1.0 - p2));
+    if (fabs(r->f0 - f0) > 0.5 + 1e-6 || fabs(r->f2 - f2) > 0.5 + 1e-6 ||
+        (r->f0 + r->f1 + r->f2 != FIR_ONE && !M->loose_taps)) {
+      set_error("host word %lld: taps %d, %d and %d are not those of poles "
+                "%g and %g", word, r->f0, r->f1, r->f2, p1, p2);
+      fclose(fp);
+      return -1;
+    }
+  }
+  fclose(fp);
+  return 0;
+}
+
 /* ============================================================================
  * Tables and DMA
  * ============================================================================
@@ -1145,19 +1220,26 @@ static void write_table(int table, int bank, int addr, const uint64_t *w)
       break;
     case TBL_CAL:
       if (addr < CAL_WORDS) {
-        for (i = 0; i < 2; i++) {
-          cal_t *c = &M->cal[bank][2 * addr + i];
-          int o = 128 * i;
-          c->f0 = (int)sext(get_bits(w, o + 0, 18), 18);
-          c->f1 = (int)sext(get_bits(w, o + 18, 18), 18);
-          c->gain = (int)get_bits(w, o + 36, 16);
-          c->offset = (int)sext(get_bits(w, o + 52, 16), 16);
-          c->code_min = (int)sext(get_bits(w, o + 68, 16), 16);
-          c->code_max = (int)sext(get_bits(w, o + 84, 16), 16);
-          c->safe = (int)sext(get_bits(w, o + 100, 16), 16);
-          c->step = (int)get_bits(w, o + 116, 12);
-        }
+        cal_t *c = &M->cal[bank][addr];
+        c->f0 = (int)sext(get_bits(w, 0, 21), 21);
+        c->f1 = (int)sext(get_bits(w, 21, 21), 21);
+        c->f2 = (int)sext(get_bits(w, 42, 21), 21);
+        c->gain = (int)get_bits(w, 64, 16);
+        c->offset = (int)sext(get_bits(w, 80, 16), 16);
+        c->code_min = (int)sext(get_bits(w, 96, 16), 16);
+        c->code_max = (int)sext(get_bits(w, 112, 16), 16);
+        c->safe = (int)sext(get_bits(w, 128, 16), 16);
+        c->step = (int)get_bits(w, 144, 12);
         M->cal_loaded[bank][addr >> 6] |= 1ull << (addr & 63);
+
+        /* Taps that do not sum to one void the waveform bound, so a case
+           must say when it loads them on purpose. */
+        if (c->f0 + c->f1 + c->f2 != FIR_ONE && !M->loose_taps &&
+            !model_error[0]) {
+          set_error("calibration word %d of bank %d has taps %d, %d and %d, "
+                    "which do not sum to %d", addr, bank, c->f0, c->f1,
+                    c->f2, FIR_ONE);
+        }
       }
       break;
     default:
@@ -1183,8 +1265,8 @@ static int bank_referenced(int bank)
 
 static int cal_complete(int bank)
 {
-  return M->cal_loaded[bank][0] == ~0ull &&
-         (M->cal_loaded[bank][1] & 0xffffffffull) == 0xffffffffull;
+  return M->cal_loaded[bank][0] == ~0ull && M->cal_loaded[bank][1] == ~0ull &&
+         M->cal_loaded[bank][2] == ~0ull;
 }
 
 /* Runs the DMA queue head as far as it can go. Loads run at once, a swap
@@ -3182,7 +3264,8 @@ static void frame_datapath(int64_t frame)
     int clamp = 0;
     int c2;
     double hd;
-    double hpd;
+    double hpd1;
+    double hpd2;
     double y;
 
     if (o < 0 || !lane_eval(&M->lane[o], frame)) {
@@ -3206,14 +3289,17 @@ static void frame_datapath(int64_t frame)
     cf = &M->coef[ln->bank][p][row];
     cal = &M->cal[ln->bank][e];
     h = bcy_model_horner(cf->a, cf->b, cf->c, cf->d, ln->loc_u);
-    c2 = bcy_model_post(h, M->hist[e], M->hist_valid[e], cal->f0, cal->f1,
-                        cal->gain, cal->offset, cal->code_min,
-                        cal->code_max, M->last[e], cal->step, &clamp);
+    c2 = bcy_model_post(h, M->hp1[e], M->hp2[e], M->depth[e], cal->f0,
+                        cal->f1, cal->f2, cal->gain, cal->offset,
+                        cal->code_min, cal->code_max, M->last[e], cal->step,
+                        &clamp);
 
-    /* double path */
+    /* double path, same history rule */
     hd = eval_double(ln, cf);
-    hpd = M->hist_valid[e] ? M->hist_d[e] : hd;
-    y = ((double)cal->f0 * hd + (double)cal->f1 * hpd) / 32768.0;
+    hpd1 = M->depth[e] >= 1 ? M->hp1_d[e] : hd;
+    hpd2 = M->depth[e] >= 2 ? M->hp2_d[e] : hpd1;
+    y = ((double)cal->f0 * hd + (double)cal->f1 * hpd1 +
+         (double)cal->f2 * hpd2) / 32768.0;
     value[e] = (double)cal->gain * y / 32768.0 + (double)cal->offset;
 
     if (clamp) {
@@ -3225,11 +3311,15 @@ static void frame_datapath(int64_t frame)
       }
       M->sticky[e] = 1;
     }
-    flags[e] = (uint8_t)(1 | (clamp << 1));
+    flags[e] = (uint8_t)(1 | (clamp << 1) | (M->depth[e] << 3));
     M->last[e] = c2;
-    M->hist[e] = h;
-    M->hist_d[e] = hd;
-    M->hist_valid[e] = 1;
+    M->hp2[e] = M->hp1[e];
+    M->hp1[e] = h;
+    M->hp2_d[e] = M->hp1_d[e];
+    M->hp1_d[e] = hd;
+    if (M->depth[e] < 2) {
+      M->depth[e]++;
+    }
     code[e] = (int16_t)c2;
   }
   M->out_active[frame] = (uint8_t)active;
@@ -3348,7 +3438,7 @@ static void abort_start(int64_t frame)
     }
   }
   for (e = 0; e < N_ELEC; e++) {
-    M->hist_valid[e] = 0;
+    M->depth[e] = 0;
   }
 }
 
@@ -3491,6 +3581,7 @@ void bcy_model_close(void)
   free(M->out_code);
   free(M->out_value);
   free(M->line_plan);
+  free(M->poles);
   free(M->out_flags);
   free(M->out_active);
   free(M->results);
@@ -3514,7 +3605,7 @@ int bcy_model_open(const char *case_dir)
   }
   snprintf(M->dir, sizeof M->dir, "%s", case_dir);
   if (read_case_txt() || read_host() || read_regs() || read_pulses() ||
-      read_line_plan()) {
+      read_line_plan() || read_poles()) {
     fprintf(stderr, "bcy_model: %s\n", model_error);
     return -1;
   }
@@ -3630,7 +3721,16 @@ int bcy_model_clamped(int frame, int elec)
 {
   if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
     return 0;
-  return M->out_flags[(int64_t)frame * N_ELEC + elec] >> 1;
+  return (M->out_flags[(int64_t)frame * N_ELEC + elec] >> 1) & 3;
+}
+
+int bcy_model_depth(int frame, int elec)
+{
+  uint8_t flags;
+  if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
+    return -1;
+  flags = M->out_flags[(int64_t)frame * N_ELEC + elec];
+  return (flags & 1) ? (flags >> 3) & 3 : -1;
 }
 
 double bcy_model_value(int frame, int elec)
@@ -3646,6 +3746,23 @@ double bcy_model_line(int frame, int elec)
       elec >= N_ELEC)
     return NAN;
   return M->line_plan[(int64_t)frame * N_ELEC + elec];
+}
+
+int bcy_model_cal_poles(int f0, int f1, int f2, int gain, int offset,
+                        double *p1, double *p2)
+{
+  int i;
+  if (!M) return -1;
+  for (i = 0; i < M->n_poles; i++) {
+    const pole_rec_t *r = &M->poles[i];
+    if (r->f0 == f0 && r->f1 == f1 && r->f2 == f2 && r->gain == gain &&
+        r->offset == offset) {
+      *p1 = r->p1;
+      *p2 = r->p2;
+      return 0;
+    }
+  }
+  return -1;
 }
 
 int bcy_model_frame_active(int frame)

@@ -78,7 +78,14 @@ int         bcy_model_evaluated(int frame, int elec);
 double      bcy_model_value(int frame, int elec);
 double      bcy_model_line(int frame, int elec);
 int         bcy_model_frame_active(int frame);
+
+/* Board poles of a calibration record the case loads, found by its taps,
+ * gain and offset; -1 when the case lists no such record */
+int         bcy_model_cal_poles(int f0, int f1, int f2, int gain, int offset,
+                                double *p1, double *p2);
 int         bcy_model_clamped(int frame, int elec);
+/* Previous Horner values (0 to 2) an evaluated code used, -1 otherwise */
+int         bcy_model_depth(int frame, int elec);
 
 /* Readout decisions in queue order, with the tick window of the decision */
 int         bcy_model_result_count(void);
@@ -139,8 +146,8 @@ int         bcy_model_locate(int64_t x, int64_t origin, int64_t pitch,
                              int64_t length, int64_t recip, int shift,
                              int segments, int *k, int *u);
 int64_t     bcy_model_horner(int a, int b, int c, int d, int u);
-int         bcy_model_post(int64_t h, int64_t h_prev, int history_valid,
-                           int f0, int f1, int gain, int offset,
+int         bcy_model_post(int64_t h, int64_t hp1, int64_t hp2, int depth,
+                           int f0, int f1, int f2, int gain, int offset,
                            int code_min, int code_max, int last, int step,
                            int *clamp);
 

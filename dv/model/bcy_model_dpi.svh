@@ -78,7 +78,20 @@ import "DPI-C" function real bcy_model_line(
   input int elec
 );
 import "DPI-C" function int bcy_model_frame_active(input int frame);
+import "DPI-C" function int bcy_model_cal_poles(
+  input  int  f0,
+  input  int  f1,
+  input  int  f2,
+  input  int  gain,
+  input  int  offset,
+  output real p1,
+  output real p2
+);
 import "DPI-C" function int bcy_model_clamped(
+  input int frame,
+  input int elec
+);
+import "DPI-C" function int bcy_model_depth(
   input int frame,
   input int elec
 );
@@ -169,10 +182,12 @@ import "DPI-C" function longint bcy_model_horner(
 );
 import "DPI-C" function int bcy_model_post(
   input  longint h,
-  input  longint h_prev,
-  input  int     history_valid,
+  input  longint hp1,
+  input  longint hp2,
+  input  int     depth,
   input  int     f0,
   input  int     f1,
+  input  int     f2,
   input  int     gain,
   input  int     offset,
   input  int     code_min,
