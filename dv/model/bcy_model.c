@@ -32,6 +32,7 @@
 #define FIR_ONE        (1 << 15)
 #define U_ONE          (1 << 20)
 #define ISSUE_LATENCY  12
+#define SETTLE_FRAMES  2    /* frames at the endpoint after the last step */
 #define LLR_MAX        ((1 << 23) - 1)
 #define LLR_MIN        (-(1 << 23))
 
@@ -2995,7 +2996,7 @@ static void lane_go(int l, int cand, int64_t frame)
   if (s->cmd.op == LCMD_SPLIT) {
     lane_t *p = &M->lane[s->cmd.partner];
     p->reserved_by = l;
-    p->reserved_until = frame + total + 1;
+    p->reserved_until = frame + total + SETTLE_FRAMES;
   }
   stage_drop(ln);
 }
@@ -3014,13 +3015,14 @@ static void traj_prepare(lane_t *ln)
   }
 }
 
+/* Trajectory frames, then the settle frames at the endpoint */
 static int lane_eval(const lane_t *ln, int64_t frame)
 {
   return ln->playing && frame >= ln->f_start &&
-         frame <= ln->f_start + ln->steps_total + 1;
+         frame <= ln->f_start + ln->steps_total + SETTLE_FRAMES;
 }
 
-/* Ends of settle frames at the sample point of a frame */
+/* Ends of the last settle frames at the sample point of a frame */
 static void lanes_settle(int64_t frame)
 {
   int l;
@@ -3028,8 +3030,9 @@ static void lanes_settle(int64_t frame)
   for (l = 0; l < N_LANES; l++) {
     lane_t *ln = &M->lane[l];
 
-    /* end of the settle frame */
-    if (ln->playing && frame == ln->f_start + ln->steps_total + 2) {
+    /* end of the last settle frame */
+    if (ln->playing &&
+        frame == ln->f_start + ln->steps_total + SETTLE_FRAMES + 1) {
       ln->playing = 0;
       ln->state = LANE_HOLD;
       if (ln->desc.kind == KIND_EXIT) {
