@@ -524,7 +524,7 @@ def build_lane_queue(case):
     for desc, stamp, frame in ((r0, g, g), (r0, g + 4, g + 4),
                                (m1, g + 8, g + 8), (m2, g + 58, g + 58),
                                (m3, g + 108, g + 108),
-                               (m4, g + 108, g + 140)):
+                               (m4, g + 108, g + 141)):
         done = case.lane_cmd(0, "LANE_START", 16 * stamp, issue=issue,
                              desc=desc, start=frame)
 
@@ -1258,7 +1258,7 @@ def build_swap_same_frame(case, lead=17):
     case.lane_cmd(1, "LANE_START", 16 * s, issue=16 * s - 200, desc=r1,
                   start=s, cal=cal_p)
     free = case.lane_cmd(1, "LANE_START", 16 * s, issue=16 * s - 200,
-                         desc=m1, start=s + 3, cal=cal_p)
+                         desc=m1, start=s + 4, cal=cal_p)
     case.emit_issued()
 
     # lane 3 leaves the sequencer lead ticks after s and plays bank 0
@@ -1360,12 +1360,12 @@ def build_clamp_again(case):
 
 def build_clamp_wait(case):
     first = case.f0 + 10
-    clear = 16 * (first + 4) + 10
+    clear = 16 * (first + 5) + 10
     again = first + 9
 
     # Every electrode has zero gain and clamps to its window in each frame
     # that a lane evaluates it. Eight lanes rest on 24 electrodes each for
-    # two plays of three frames, from first and from again.
+    # two plays of four frames, from first and from again.
     for e in range(G.N_ELEC):
         case.cal[e].update(f0=32768, f1=0, gain=0,
                            offset=300 if e % 2 else -300, min=-100, max=100,

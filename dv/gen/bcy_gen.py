@@ -133,12 +133,28 @@ MIN_HIGH_PS = 4000
 MIN_LOW_PS = 4000
 INTERVAL_PS = 16 * CLOCK_PS
 
-# Line filter check: frames left out after an uncompensated start
-LINE_SETTLE_FRAMES = 24
+# Settle frames at the endpoint after every primitive, and the first frame
+# after a start of S steps at F0 in which the lane's next start can act,
+# F0 + S + AFTER_STEPS
+SETTLE_FRAMES = 2
+AFTER_STEPS = SETTLE_FRAMES + 1
+
+# Line filter check: frames left out from a code at depth below 2 or a
+# clamped code, which enters the filter as an unshaped step
+LINE_SETTLE_FRAMES = 28
 
 
 def mask(v, width):
     return v & ((1 << width) - 1)
+
+
+def field(word, name):
+    """Signed field NAME of a packed word."""
+    width = H[name + "_WIDTH"]
+    v = mask(word >> H[name + "_SHIFT"], width)
+    if name in ("CAL_GAIN", "CAL_STEP"):
+        return v
+    return v - (1 << width) if v >> (width - 1) else v
 
 
 def put(name, value, shift=0):
@@ -390,37 +406,98 @@ def random_trajectory(rng, shape, start, frames, reversals=True,
 # Calibration
 # ============================================================================
 
-def make_cal(rng, step=4095, pole_max=0.45, window=None):
+FIR_ONE = 1 << H["CAL_FIR_FRAC"]
+
+# Share of electrodes with a single pole and with none, in two-pole sets
+SINGLE_POLE_SHARE = 0.15
+NO_POLE_SHARE = 0.1
+
+# Packed calibration word to the board poles it was made for
+CAL_POLES = {}
+
+
+def taps_of_poles(p1, p2):
+    """Taps that cancel the line filter of poles p1 and p2: f0 and f2
+    rounded, f1 set so that the three sum to exactly one."""
+    f0 = int(round(FIR_ONE / ((1 - p1) * (1 - p2))))
+    f2 = int(round(FIR_ONE * p1 * p2 / ((1 - p1) * (1 - p2))))
+    return f0, FIR_ONE - f0 - f2, f2
+
+
+def poles_of_taps(f0, f1, f2):
+    """Real poles whose filter the taps invert, for a record made without
+    them. Rounding can leave a double pole slightly complex, which is taken
+    as real."""
+    if f0 <= 0:
+        return 0.0, 0.0
+    total = -f1 / f0
+    product = f2 / f0
+    root = np.sqrt(max(total * total - 4 * product, 0.0))
+    return (total + root) / 2, (total - root) / 2
+
+
+def make_cal(rng, step=4095, pole_max=0.45, window=None, poles=1,
+             pole_list=None):
+    """Calibration of every electrode. poles=1 draws one pole per electrode
+    up to pole_max. poles=2 draws two poles up to 0.5 each, with a few
+    single-pole and pole-free electrodes among them. pole_list gives the
+    poles instead, one (p1, p2) pair for every electrode or a single pair
+    for all. Gains, offsets and safe codes are drawn in every case."""
+    if pole_list is not None and len(pole_list) == 2 and \
+            np.isscalar(pole_list[0]):
+        pole_list = [tuple(pole_list)] * N_ELEC
     cal = []
     for e in range(N_ELEC):
-        pole = rng.uniform(0.0, pole_max)
-        f0 = int(round(32768 / (1 - pole)))
-        f1 = int(round(-32768 * pole / (1 - pole)))
-        assert abs(f0) + abs(f1) <= 3 * 32768
+        if pole_list is not None:
+            p1, p2 = (float(p) for p in pole_list[e])
+        elif poles == 1:
+            p1, p2 = rng.uniform(0.0, pole_max), 0.0
+        else:
+            kind = rng.random()
+            p1, p2 = rng.uniform(0.0, 0.5, 2)
+            if kind < NO_POLE_SHARE:
+                p1, p2 = 0.0, 0.0
+            elif kind < NO_POLE_SHARE + SINGLE_POLE_SHARE:
+                p2 = 0.0
+            p1, p2 = float(p1), float(p2)
+        if not (0.0 <= p1 < 1.0 and 0.0 <= p2 < 1.0):
+            raise ValueError("poles %f and %f of electrode %d outside [0, 1)"
+                             % (p1, p2, e))
+        f0, f1, f2 = taps_of_poles(p1, p2)
         gain = int(round(rng.uniform(0.85, 1.0) * 32768))
         offset = int(rng.integers(-250, 251))
         lo, hi = window if window else (-32768, 32767)
         safe = int(rng.integers(-100, 101))
-        cal.append(dict(f0=f0, f1=f1, gain=gain, offset=offset, min=lo,
-                        max=hi, safe=safe, step=step))
+        cal.append(dict(f0=f0, f1=f1, f2=f2, gain=gain, offset=offset,
+                        min=lo, max=hi, safe=safe, step=step, p1=p1, p2=p2))
     return cal
+
+
+def record_poles(c):
+    """Board poles of a record: those it was drawn with while its taps still
+    follow from them, else the poles its taps invert."""
+    taps = (c["f0"], c["f1"], c.get("f2", 0))
+    if "p1" in c and taps_of_poles(c["p1"], c.get("p2", 0.0)) == taps:
+        return c["p1"], c.get("p2", 0.0)
+    return poles_of_taps(*taps)
 
 
 def cal_word(c):
     v = put("CAL_F0", c["f0"])
     v |= put("CAL_F1", c["f1"])
+    v |= put("CAL_F2", c.get("f2", 0))
     v |= put("CAL_GAIN", c["gain"])
     v |= put("CAL_OFFSET", c["offset"])
     v |= put("CAL_MIN", c["min"])
     v |= put("CAL_MAX", c["max"])
     v |= put("CAL_SAFE", c["safe"])
     v |= put("CAL_STEP", c["step"])
+    CAL_POLES[v] = record_poles(c)
     return v
 
 
 def cal_words(cal):
-    return [cal_word(cal[2 * w]) | (cal_word(cal[2 * w + 1]) << H["CAL_BITS"])
-            for w in range(N_ELEC // 2)]
+    return [cal_word(c) for c in cal]
 
 
 def coef_words(rows):
@@ -615,11 +692,11 @@ class Case:
         steps = d["traj"].steps
         self.starts.append(dict(lane=lane, desc=desc, frame=frame,
                                 steps=steps, op=op, partner=partner, ts=ts))
-        self.lane_free[lane] = frame + steps + 2
+        self.lane_free[lane] = frame + steps + AFTER_STEPS
         if op in ("SPLIT", "MERGE"):
             self.lane_free[partner] = max(self.lane_free[partner],
-                                          frame + steps + 2)
-        return frame + steps + 2
+                                          frame + steps + AFTER_STEPS)
+        return frame + steps + AFTER_STEPS
 
     def action(self, ts, issue, op, **fields):
         self.actions.append((ts, len(self.actions), issue, op, fields))
@@ -678,7 +755,7 @@ class Case:
         self.starts.append(dict(lane=lane, desc=chosen, frame=start,
                                 steps=steps, op=op, partner=partner,
                                 cal=cal, ts=ts))
-        return start + steps + 2
+        return start + steps + AFTER_STEPS
 
     def start_desc(self, st):
         return st.get("desc_dict") or self.descs[st["desc"]]
@@ -809,7 +886,9 @@ class Case:
             t = self.start_desc(st)["traj"]
             for j, x in enumerate(t.pos):
                 track[st["lane"]][st["frame"] + j] = (x, t.vel[j], i)
-            track[st["lane"]][st["frame"] + len(t.pos)] = (t.pos[-1], 0, i)
+            for j in range(SETTLE_FRAMES):
+                track[st["lane"]][st["frame"] + len(t.pos) + j] = \
+                    (t.pos[-1], 0, i)
         return track
 
     def position(self, lane, f):
@@ -887,27 +966,34 @@ class Case:
 
     def waveforms(self, frames):
         """SciPy codes before rounding at every planned position, and the
-        voltage behind the line filter (self.line)."""
+        voltage behind the line filter (self.line).
+
+        Each electrode keeps its two previous spline values and their
+        depth. The line plan holds gain * h + offset of the latest
+        evaluation, and is left out for LINE_SETTLE_FRAMES from every
+        evaluation at depth 0 or 1, whose code the taps do not shape."""
         wave = np.full((frames, N_ELEC), np.nan)
         line = np.full((frames, N_ELEC), np.nan)
-        hist = np.full(N_ELEC, np.nan)
+        hp1 = np.zeros(N_ELEC)
+        hp2 = np.zeros(N_ELEC)
+        depth = np.zeros(N_ELEC, dtype=int)
         held = np.zeros(N_ELEC)
         settled = np.full(N_ELEC, -1)
         plays = []
         for st in self.starts:
             d = self.start_desc(st)
             cal = st.get("cal") or self.cal
-            plays.append((st["frame"], st["frame"] + st["steps"] + 1,
-                          d["shape"], d["traj"],
-                          np.array([c["f0"] for c in cal], float) / 32768,
-                          np.array([c["f1"] for c in cal], float) / 32768,
+            taps = [np.array([c.get(k, 0) for c in cal], float) / FIR_ONE
+                    for k in ("f0", "f1", "f2")]
+            plays.append((st["frame"], st["frame"] + st["steps"] +
+                          SETTLE_FRAMES, d["shape"], d["traj"], taps,
                           np.array([c["gain"] for c in cal], float) / 32768,
                           np.array([c["offset"] for c in cal], float)))
         for f in range(frames):
             if f == self.abort_frame:
-                hist[:] = np.nan
+                depth[:] = 0
                 settled[:] = -1
-            for first, last, shp, traj, f0, f1, gain, offset in plays:
+            for first, last, shp, traj, taps, gain, offset in plays:
                 if not first <= f <= last:
                     continue
                 if self.abort_frame is not None and \
@@ -917,13 +1003,18 @@ class Case:
                 x = min(max(x, shp.origin), shp.origin + shp.length)
                 elecs = np.array(shp.elecs)
                 h = shp.spline(to_um(x))
-                fresh = np.isnan(hist[elecs])
-                hp = np.where(fresh, h, hist[elecs])
-                y = f0[elecs] * h + f1[elecs] * hp
+                n = depth[elecs]
+                p1 = np.where(n >= 1, hp1[elecs], h)
+                p2 = np.where(n >= 2, hp2[elecs], p1)
+                f0, f1, f2 = (t[elecs] for t in taps)
+                y = f0 * h + f1 * p1 + f2 * p2
                 wave[f, elecs] = gain[elecs] * y + offset[elecs]
-                hist[elecs] = h
+                hp2[elecs] = hp1[elecs]
+                hp1[elecs] = h
+                depth[elecs] = np.minimum(n + 1, 2)
                 held[elecs] = gain[elecs] * h + offset[elecs]
-                settled[elecs[fresh]] = f + LINE_SETTLE_FRAMES
+                shallow = elecs[n < 2]
+                settled[shallow] = f + LINE_SETTLE_FRAMES
             ready = (settled >= 0) & (f >= settled)
             if self.abort_frame is not None and f >= self.abort_frame:
                 ready[:] = False
@@ -936,10 +1027,35 @@ class Case:
         tolerance holds for taps that sum to exactly one."""
         for st in self.starts:
             for c in st.get("cal") or self.cal:
-                if c["f0"] + c["f1"] != 32768:
-                    raise ValueError("taps %d and %d do not sum to one" %
-                                     (c["f0"], c["f1"]))
+                if c["f0"] + c["f1"] + c.get("f2", 0) != FIR_ONE:
+                    raise ValueError("taps %d, %d and %d do not sum to one" %
+                                     (c["f0"], c["f1"], c.get("f2", 0)))
         return self.line
+
+    def pole_lines(self, words, loads):
+        """Board poles of every calibration word in the host image, as
+        (host word, p1, p2). Records that the testbench cannot tell apart
+        by taps, gain and offset must have the same poles."""
+        out = []
+        seen = {}
+        for table, _, _, offset, length in loads:
+            if table != TBL_CAL:
+                continue
+            for i in range(offset, offset + length):
+                w = words[i]
+                if w in CAL_POLES:
+                    p1, p2 = CAL_POLES[w]
+                else:
+                    p1, p2 = poles_of_taps(*[
+                        field(w, name) for name in ("CAL_F0", "CAL_F1",
+                                                    "CAL_F2")])
+                key = tuple(field(w, name) for name in (
+                    "CAL_F0", "CAL_F1", "CAL_F2", "CAL_GAIN", "CAL_OFFSET"))
+                if seen.setdefault(key, (p1, p2)) != (p1, p2):
+                    raise ValueError("calibration records %s with two pairs "
+                                     "of poles" % (key,))
+                out.append((i, p1, p2))
+        return out
 
     def table_loads(self, words, loads, bank, cal, descs, with_imem):
         """Host words and loads of one table set into one bank."""
@@ -1128,7 +1244,7 @@ class Case:
                 fp.write("start lane %d desc %d op %s frame %d steps %d "
                          "settle %d start 0x%016x end 0x%016x shape %s\n" %
                          (st["lane"], st["desc"], st["op"], st["frame"],
-                          steps, st["frame"] + steps + 1,
+                          steps, st["frame"] + steps + SETTLE_FRAMES,
                           mask(t.start, 64), mask(end, 64),
                           d["shape"].name))
             for note in self.notes:
@@ -1151,6 +1267,9 @@ class Case:
         if self.keys.get("line_check"):
             self.line_plan().astype("<f8").tofile(
                 os.path.join(out, "line.bin"))
+        with open(os.path.join(out, "poles.txt"), "w") as fp:
+            for word, p1, p2 in self.pole_lines(words, loads):
+                fp.write("%d %.17g %.17g\n" % (word, p1, p2))
         self.write_tables(os.path.join(out, "tables"), loads)
 
     def late_starts(self):
@@ -1196,8 +1315,9 @@ class Case:
                          % (table, bank, first, offset, length))
         with open(os.path.join(out, "cal.txt"), "w") as fp:
             for e, c in enumerate(self.cal):
-                fp.write("%d %s\n" % (e, " ".join("%s=%d" % kv
-                                                  for kv in c.items())))
+                fp.write("%d %s\n" % (e, " ".join(
+                    "%s=%.6f" % kv if isinstance(kv[1], float) else
+                    "%s=%d" % kv for kv in c.items())))
 
 
 # ============================================================================
