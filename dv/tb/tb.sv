@@ -223,10 +223,12 @@ module tb;
 
   logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][CODE_W-1:0] dac_code;
   logic        [   N_ELEC-1:0][     CODE_W-1:0]             applied;
-  logic        [   N_ELEC-1:0][      FIR_W-1:0]             fir0;
-  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][ FIR_W-1:0] stream_fir0;
-  logic        [   N_ELEC-1:0][      FIR_W-1:0]             fir1;
-  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][ FIR_W-1:0] stream_fir1;
+  logic        [   N_ELEC-1:0][           63:0]             pole1;
+  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][      63:0] stream_pole1;
+  logic        [   N_ELEC-1:0][           63:0]             pole2;
+  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][      63:0] stream_pole2;
+  logic        [   N_ELEC-1:0]                              poles_known;
+  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0]             stream_poles_known;
   logic                                                     line_check;
 
   int unsigned                                              dac_mode;
@@ -259,8 +261,9 @@ module tb;
         .i_stall_pct     (dac_stall_pct),
         .i_overrun_frame (overrun_frame),
         .i_overrun_enable(overrun_streams[t]),
-        .i_fir0          (stream_fir0[t]),
-        .i_fir1          (stream_fir1[t]),
+        .i_pole1         (stream_pole1[t]),
+        .i_pole2         (stream_pole2[t]),
+        .i_poles_known   (stream_poles_known[t]),
         .i_ready_tick    (dac_ready_tick),
         .i_line_check    (line_check)
     );
@@ -282,8 +285,9 @@ module tb;
   // Electrode e is channel e / 12 of stream e % 12
   for (genvar e = 0; e < N_ELEC; e++) begin : g_applied
     assign applied[e]                            = dac_code[e%N_STREAMS][e/N_STREAMS];
-    assign stream_fir0[e%N_STREAMS][e/N_STREAMS] = fir0[e];
-    assign stream_fir1[e%N_STREAMS][e/N_STREAMS] = fir1[e];
+    assign stream_pole1[e%N_STREAMS][e/N_STREAMS]       = pole1[e];
+    assign stream_pole2[e%N_STREAMS][e/N_STREAMS]       = pole2[e];
+    assign stream_poles_known[e%N_STREAMS][e/N_STREAMS] = poles_known[e];
   end
 
   // ==========================================================================
@@ -366,21 +370,22 @@ module tb;
   // ==========================================================================
 
   tb_scoreboard u_sb (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_tick     (tick),
-      .i_update   (dac_update),
-      .i_applied  (applied),
-      .i_ttl      (ttl),
-      .i_dec_valid(probe_dec_valid),
-      .i_dec      (probe_dec),
-      .i_go       (probe_go),
-      .i_pos      (probe_pos),
-      .i_abort    (probe_abort),
-      .i_bank     (probe_bank),
-      .i_tbl_wr   (probe_tbl_wr),
-      .o_fir0     (fir0),
-      .o_fir1     (fir1)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_tick       (tick),
+      .i_update     (dac_update),
+      .i_applied    (applied),
+      .i_ttl        (ttl),
+      .i_dec_valid  (probe_dec_valid),
+      .i_dec        (probe_dec),
+      .i_go         (probe_go),
+      .i_pos        (probe_pos),
+      .i_abort      (probe_abort),
+      .i_bank       (probe_bank),
+      .i_tbl_wr     (probe_tbl_wr),
+      .o_pole1      (pole1),
+      .o_pole2      (pole2),
+      .o_poles_known(poles_known)
   );
 
   tb_cover u_cover (

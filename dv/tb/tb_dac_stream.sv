@@ -25,8 +25,9 @@ module tb_dac_stream
     input int unsigned                              i_stall_pct,
     input longint                                   i_overrun_frame,
     input logic                                     i_overrun_enable,
-    input logic        [N_STREAM_CH-1:0][FIR_W-1:0] i_fir0,
-    input logic        [N_STREAM_CH-1:0][FIR_W-1:0] i_fir1,
+    input logic        [N_STREAM_CH-1:0][     63:0] i_pole1,
+    input logic        [N_STREAM_CH-1:0][     63:0] i_pole2,
+    input logic        [N_STREAM_CH-1:0]            i_poles_known,
     input longint                                   i_ready_tick,
     input logic                                     i_line_check
 );
@@ -37,11 +38,13 @@ module tb_dac_stream
 
   localparam int unsigned FRAME_START = int'(STROBE_PHASE) + 1;
 
-  // Line filter of the board, one pole per channel with unit gain at DC:
-  // y = p * y + (1 - p) * code. The pre-emphasis taps f0 + f1 * z^-1 are
-  // calibrated to cancel it, so p is taken as -f1 / f0.
+  // Line filter of the board, two real poles per channel in cascade, each
+  // section with unit gain at DC: s = p * s + (1 - p) * input. The poles
+  // are those the case drew for the calibration record in play.
+  real                                           line_mid       [N_STREAM_CH];
   real                                           line_out       [N_STREAM_CH];
   longint                                        line_quiet     [N_STREAM_CH];
+  bit                                            line_unknown;
 
   // Filtered waveform against the generator's planned voltage
   longint unsigned                               line_compared;
@@ -68,9 +71,11 @@ module tb_dac_stream
 
   initial begin
     foreach (line_out[c]) begin
+      line_mid[c]   = 0.0;
       line_out[c]   = 0.0;
       line_quiet[c] = 0;
     end
+    line_unknown   = 1'b0;
     line_compared  = 0;
     line_over      = 0;
     line_worst     = 0.0;
@@ -101,23 +106,36 @@ module tb_dac_stream
   cg_stall cov_stall = new();
 
   function automatic void line_filter(input int c);
-    real pole;
-    pole = 0.0;
-    if ($signed(i_fir0[c]) > 0) begin
-      pole = -real'($signed(i_fir1[c])) / real'($signed(i_fir0[c]));
-    end
-    line_out[c] = pole * line_out[c] + (1.0 - pole) * real'($signed(input_reg[c]));
+    real pole1;
+    real pole2;
+    pole1       = $bitstoreal(i_pole1[c]);
+    pole2       = $bitstoreal(i_pole2[c]);
+    line_mid[c] = pole1 * line_mid[c] + (1.0 - pole1) * real'($signed(input_reg[c]));
+    line_out[c] = pole2 * line_out[c] + (1.0 - pole2) * line_mid[c];
   endfunction
 
-  // Compare the filtered voltage of frame F with the plan. A clamped code
-  // is not shaped by the pre-emphasis, so its electrode is left out until
-  // the filter has settled again.
+  // Compare the filtered voltage of frame F with the plan. A clamped code,
+  // and a code evaluated with fewer than two previous Horner values, is not
+  // shaped by the pre-emphasis, so its electrode is left out until the
+  // filter has settled again.
   function automatic void line_compare(input int c, input longint frame);
     int  elec;
     real planned;
     real error;
     elec = c * N_STREAMS + STREAM;
-    if (bcy_model_clamped(int'(frame), elec) != 0) begin
+    if (!i_poles_known[c]) begin
+      if (!line_unknown) begin
+        fail($sformatf(
+             "frame %0d electrode %0d: the case lists no poles for the record in play",
+             frame,
+             elec
+             ));
+      end
+      line_unknown = 1'b1;
+      return;
+    end
+    if (bcy_model_clamped(int'(frame), elec) != 0 ||
+        bcy_model_depth(int'(frame), elec) inside {[0 : 1]}) begin
       line_quiet[c] = frame + LINE_SETTLE_FRAMES;
     end
     planned = bcy_model_line(int'(frame), elec);
@@ -203,6 +221,7 @@ module tb_dac_stream
       budget    = SLACK_CYCLES;
       stall_now = 0;
       foreach (line_out[c]) begin
+        line_mid[c]   = 0.0;
         line_out[c]   = 0.0;
         line_quiet[c] = 0;
       end

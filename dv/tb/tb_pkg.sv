@@ -22,7 +22,7 @@ package tb_pkg;
 
   // Line filter check (interface specification, section 4.6)
   localparam real LINE_TOLERANCE_LSB = 0.55;
-  localparam longint LINE_SETTLE_FRAMES = 24;
+  localparam longint LINE_SETTLE_FRAMES = 28;
 
   // ==========================================================================
   // Frame timing seen at the pins

@@ -26,9 +26,11 @@ module tb_scoreboard
     input logic                  i_bank,
     input tbl_wr_t               i_tbl_wr,
 
-    // Taps of every electrode in the playing bank, for the line filter
-    output logic [N_ELEC-1:0][FIR_W-1:0] o_fir0,
-    output logic [N_ELEC-1:0][FIR_W-1:0] o_fir1
+    // Board poles of every electrode's record in the playing bank, for the
+    // line filter, as $realtobits, and whether the case lists the record
+    output logic [N_ELEC-1:0][63:0] o_pole1,
+    output logic [N_ELEC-1:0][63:0] o_pole2,
+    output logic [N_ELEC-1:0]       o_poles_known
 );
 
   // ==========================================================================
@@ -119,8 +121,9 @@ module tb_scoreboard
   longint                                         ramp_frames;
   logic      [       1:0][N_ELEC-1:0][CODE_W-1:0] cal_safe;
   logic      [       1:0][N_ELEC-1:0][STEP_W-1:0] cal_step;
-  logic      [       1:0][N_ELEC-1:0][ FIR_W-1:0] cal_fir0;
-  logic      [       1:0][N_ELEC-1:0][ FIR_W-1:0] cal_fir1;
+  logic      [       1:0][N_ELEC-1:0][      63:0] cal_pole1;
+  logic      [       1:0][N_ELEC-1:0][      63:0] cal_pole2;
+  logic      [       1:0][N_ELEC-1:0]             cal_poles_known;
 
   endpoint_t                                      endpoints            [      $];
   int                                             endpoints_checked;
@@ -137,8 +140,9 @@ module tb_scoreboard
   initial begin
     cal_safe = '0;
     cal_step = '0;
-    cal_fir0 = '0;
-    cal_fir1 = '0;
+    cal_pole1 = '0;
+    cal_pole2 = '0;
+    cal_poles_known = '0;
     clear();
   end
 
@@ -206,33 +210,36 @@ module tb_scoreboard
   // Calibration snoop
   // ==========================================================================
 
-  // Safe codes and step limits for the ramp check, taken from the table
-  // writes as they land
+  // Safe codes and step limits for the ramp check, and the board poles of
+  // each record for the line filter, taken from the table writes as they
+  // land. Word e holds electrode e.
 `ifndef TB_PORTS_ONLY
   always @(posedge i_clk) begin
     if (i_rst_n && i_tbl_wr.valid && i_tbl_wr.table_id == TBL_CAL) begin
       int   word;
-      cal_t even;
-      cal_t odd;
+      cal_t cal;
+      real  pole1;
+      real  pole2;
       word = int'(i_tbl_wr.addr);
       if (word < int'(CAL_WORDS)) begin
-        even = cal_t'(i_tbl_wr.data[127:0]);
-        odd = cal_t'(i_tbl_wr.data[255:128]);
-        cal_safe[i_tbl_wr.bank][2*word] = even.safe;
-        cal_step[i_tbl_wr.bank][2*word] = even.step;
-        cal_fir0[i_tbl_wr.bank][2*word] = even.fir0;
-        cal_fir1[i_tbl_wr.bank][2*word] = even.fir1;
-        cal_safe[i_tbl_wr.bank][2*word+1] = odd.safe;
-        cal_step[i_tbl_wr.bank][2*word+1] = odd.step;
-        cal_fir0[i_tbl_wr.bank][2*word+1] = odd.fir0;
-        cal_fir1[i_tbl_wr.bank][2*word+1] = odd.fir1;
+        cal = cal_t'(i_tbl_wr.data);
+        cal_safe[i_tbl_wr.bank][word] = cal.safe;
+        cal_step[i_tbl_wr.bank][word] = cal.step;
+        pole1 = 0.0;
+        pole2 = 0.0;
+        cal_poles_known[i_tbl_wr.bank][word] = bcy_model_cal_poles(
+            int'(cal.fir0), int'(cal.fir1), int'(cal.fir2), int'(cal.gain),
+            int'($signed(cal.offset)), pole1, pole2) == 0;
+        cal_pole1[i_tbl_wr.bank][word] = $realtobits(pole1);
+        cal_pole2[i_tbl_wr.bank][word] = $realtobits(pole2);
       end
     end
   end
 `endif
 
-  assign o_fir0 = cal_fir0[i_bank];
-  assign o_fir1 = cal_fir1[i_bank];
+  assign o_pole1       = cal_pole1[i_bank];
+  assign o_pole2       = cal_pole2[i_bank];
+  assign o_poles_known = cal_poles_known[i_bank];
 
   // ==========================================================================
   // Strobes
