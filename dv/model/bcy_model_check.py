@@ -12,6 +12,7 @@ import sys
 from fractions import Fraction
 
 import numpy as np
+from scipy.signal import lfilter
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -19,6 +20,11 @@ U_ONE = 1 << 20
 N_ELEC = 192
 RES_BRIGHT = 2
 RES_ABORTED = 6
+TBL_CAL = 4
+
+# Line filter check of the interface specification, section 4.6
+LINE_TOLERANCE = 0.55
+LINE_SKIP = 28
 
 
 class Checks:
@@ -48,8 +54,8 @@ def build_model(build):
     model.bcy_model_locate.argtypes = [ctypes.c_int64] * 5 + [
         ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_int),
         ctypes.POINTER(ctypes.c_int)]
-    model.bcy_model_post.argtypes = [ctypes.c_int64, ctypes.c_int64] + \
-        [ctypes.c_int] * 9 + [ctypes.POINTER(ctypes.c_int)]
+    model.bcy_model_post.argtypes = [ctypes.c_int64] * 3 + \
+        [ctypes.c_int] * 10 + [ctypes.POINTER(ctypes.c_int)]
     return model
 
 
@@ -155,28 +161,47 @@ def check_horner(model, checks, rng, count):
 
 
 def check_post(model, checks, rng, count):
+    """Three taps with the depth rule, against Python integers, with taps
+    that sum to one, the format's extremes and taps of any sum."""
+    tap_lo = -(1 << 20)
+    tap_hi = (1 << 20) - 1
     for i in range(count):
-        h = rng.randint(-(1 << 29), 1 << 29)
-        hp = rng.randint(-(1 << 29), 1 << 29)
-        valid = rng.randint(0, 1)
-        f0 = rng.randint(-(1 << 17), (1 << 17) - 1)
-        f1 = rng.randint(-(1 << 17), (1 << 17) - 1)
+        h = rng.choice([rng.randint(-(1 << 29), 1 << 29),
+                        -(1 << 29), 1 << 29])
+        hp1 = rng.randint(-(1 << 29), 1 << 29)
+        hp2 = rng.randint(-(1 << 29), 1 << 29)
+        depth = rng.randint(0, 2)
+        kind = rng.randint(0, 3)
+        if kind == 0:
+            f0 = rng.randint(1 << 15, 1 << 19)
+            f2 = rng.randint(0, 9 << 15)
+            f1 = (1 << 15) - f0 - f2
+        elif kind == 1:
+            f0, f1, f2 = rng.choice([(16 << 15, -24 << 15, 9 << 15),
+                                     (tap_hi, tap_lo, 0),
+                                     (tap_lo, tap_hi, tap_lo)])
+        else:
+            f0, f1, f2 = [rng.randint(tap_lo, tap_hi) for _ in range(3)]
+        if kind == 3:
+            f2 = 0
         gain = rng.randint(0, 65535)
         offset = rng.randint(-32768, 32767)
         lo = rng.randint(-32768, 32767)
         hi = rng.randint(lo, 32767)
         last = rng.randint(-32768, 32767)
         step = rng.randint(0, 4095)
-        hq = hp if valid else h
-        y = (f0 * h + f1 * hq) >> 15
+        q1 = hp1 if depth >= 1 else h
+        q2 = hp2 if depth >= 2 else q1
+        y = (f0 * h + f1 * q1 + f2 * q2) >> 15
         z = ((gain * y) >> 15) + (offset << 12)
         r = (z + 2048) >> 12
         c1 = min(max(r, lo), hi)
         c2 = min(max(c1, last - step), last + step)
         flag = 1 if c1 != r else (2 if c2 != c1 else 0)
         clamp = ctypes.c_int()
-        got = model.bcy_model_post(h, hp, valid, f0, f1, gain, offset, lo,
-                                   hi, last, step, ctypes.byref(clamp))
+        got = model.bcy_model_post(h, hp1, hp2, depth, f0, f1, f2, gain,
+                                   offset, lo, hi, last, step,
+                                   ctypes.byref(clamp))
         checks.check((got, clamp.value) == (c2, flag),
                      "post: %s, spec %s" % ((got, clamp.value), (c2, flag)))
 
@@ -197,6 +222,64 @@ def plan(case_dir):
             elif f[0] == "expect":
                 expect.append((f[1], [int(v, 0) for v in f[2:]]))
     return starts, expect
+
+
+def case_poles(case_dir):
+    """Poles of each electrode's records, from poles.txt and the
+    calibration loads of tables/loads.txt."""
+    listed = {}
+    with open(os.path.join(case_dir, "poles.txt")) as fp:
+        for line in fp:
+            word, p1, p2 = line.split()
+            listed[int(word)] = (float(p1), float(p2))
+    poles = [set() for _ in range(N_ELEC)]
+    with open(os.path.join(case_dir, "tables", "loads.txt")) as fp:
+        for line in fp:
+            f = line.split()
+            table, first, offset, length = (int(f[1]), int(f[5]), int(f[7]),
+                                            int(f[9]))
+            if table != TBL_CAL:
+                continue
+            for i in range(length):
+                poles[first + i].add(listed[offset + i])
+    return poles
+
+
+def check_line(checks, case_dir, name, code, clamp, depth):
+    """The model's codes through the board's two-pole line filter against
+    the generator's line plan, skipping LINE_SKIP frames from a clamped code
+    or a code at depth 0 or 1, as the testbench does. Each electrode's
+    filter needs one pair of poles for the whole case."""
+    path = os.path.join(case_dir, "line.bin")
+    if not os.path.exists(path):
+        return
+    frames = code.shape[0]
+    plan_v = np.fromfile(path, "<f8").reshape(frames, N_ELEC)
+    poles = case_poles(case_dir)
+    elecs = [e for e in range(N_ELEC) if len(poles[e]) == 1]
+    checks.check(elecs, "%s: a line filter for some electrode" % name)
+    worst = 0.0
+    compared = 0
+    over = 0
+    index = np.arange(frames)
+    for e in elecs:
+        p1, p2 = next(iter(poles[e]))
+        mid = lfilter([1 - p1], [1, -p1], code[:, e].astype(float))
+        out = lfilter([1 - p2], [1, -p2], mid)
+        marked = (clamp[:, e] != 0) | ((depth[:, e] >= 0) & (depth[:, e] < 2))
+        last = np.maximum.accumulate(np.where(marked, index, -LINE_SKIP))
+        use = ~np.isnan(plan_v[:, e]) & (index >= last + LINE_SKIP)
+        err = np.abs(out[use] - plan_v[use, e])
+        compared += int(use.sum())
+        if err.size:
+            worst = max(worst, float(err.max()))
+            over += int((err > LINE_TOLERANCE).sum())
+    checks.check(compared > 0 and over == 0,
+                 "%s: line filter of %d electrodes, %d samples, %d beyond "
+                 "%.2f LSB, worst %.4f LSB" % (name, len(elecs), compared,
+                                               over, LINE_TOLERANCE, worst))
+    print("%s: line filter of %d electrodes, %d samples, worst %.4f LSB" %
+          (name, len(elecs), compared, worst))
 
 
 def model_list(model, count, get, ints, longs):
@@ -221,11 +304,13 @@ def check_case(model, checks, case_dir):
     value = np.empty((frames, N_ELEC))
     code = np.empty((frames, N_ELEC), dtype=np.int64)
     clamp = np.empty((frames, N_ELEC), dtype=np.int64)
+    depth = np.empty((frames, N_ELEC), dtype=np.int64)
     for f in range(frames):
         for e in range(N_ELEC):
             value[f, e] = model.bcy_model_value(f, e)
             code[f, e] = model.bcy_model_code(f, e)
             clamp[f, e] = model.bcy_model_clamped(f, e)
+            depth[f, e] = model.bcy_model_depth(f, e)
     evaluated = ~np.isnan(value)
     checks.check((evaluated == ~np.isnan(wave)).all(),
                  "%s: model evaluates the planned frames and electrodes" %
@@ -246,6 +331,8 @@ def check_case(model, checks, case_dir):
     print("%s: %d codes, worst %.4f LSB, %.3f%% round to nearest, SciPy "
           "difference %.4f codes" % (name, plain.sum(), worst, 100 * share,
                                      diff))
+
+    check_line(checks, case_dir, name, code, clamp, depth)
 
     starts, expect = plan(case_dir)
     results = model_list(model, "bcy_model_result_count", "bcy_model_result",
