@@ -670,6 +670,7 @@ typedef struct {
   double    hp2_d[N_ELEC];
   int       depth[N_ELEC];   /* previous values present, 0 to 2 */
   int       sticky[N_ELEC];
+  int       rec_bank[N_ELEC]; /* bank whose record shaped the last code */
   int64_t   clamp_wait[N_ELEC]; /* last frame its clamp fault may wait */
   int       clamp_count;
   int64_t   clear_frame;     /* frame of the last CTRL.CLAMP_CLEAR */
@@ -3209,7 +3210,7 @@ static void frame_datapath(int64_t frame)
 
   for (e = 0; e < N_ELEC; e++) {
     value[e] = NAN;
-    flags[e] = 0;
+    flags[e] = (uint8_t)((M->rec_bank[e] < 0 ? M->bank : M->rec_bank[e]) << 5);
   }
 
   if (M->aborted) {
@@ -3314,7 +3315,9 @@ static void frame_datapath(int64_t frame)
       }
       M->sticky[e] = 1;
     }
-    flags[e] = (uint8_t)(1 | (clamp << 1) | (M->depth[e] << 3));
+    flags[e] = (uint8_t)(1 | (clamp << 1) | (M->depth[e] << 3) |
+                         (ln->bank << 5));
+    M->rec_bank[e] = ln->bank;
     M->last[e] = c2;
     M->hp2[e] = M->hp1[e];
     M->hp1[e] = h;
@@ -3442,6 +3445,7 @@ static void abort_start(int64_t frame)
   }
   for (e = 0; e < N_ELEC; e++) {
     M->depth[e] = 0;
+    M->rec_bank[e] = -1;
   }
 }
 
@@ -3626,6 +3630,7 @@ int bcy_model_open(const char *case_dir)
   }
   for (e = 0; e < N_ELEC; e++) {
     M->elec_owner[e] = -1;
+    M->rec_bank[e] = -1;
   }
   for (e = 0; e < N_JUNC; e++) {
     M->junc_owner[e] = -1;
@@ -3725,6 +3730,13 @@ int bcy_model_clamped(int frame, int elec)
   if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
     return 0;
   return (M->out_flags[(int64_t)frame * N_ELEC + elec] >> 1) & 3;
+}
+
+int bcy_model_cal_bank(int frame, int elec)
+{
+  if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
+    return -1;
+  return (M->out_flags[(int64_t)frame * N_ELEC + elec] >> 5) & 1;
 }
 
 int bcy_model_depth(int frame, int elec)

@@ -87,6 +87,10 @@ int         bcy_model_clamped(int frame, int elec);
 /* Previous Horner values (0 to 2) an evaluated code used, -1 otherwise */
 int         bcy_model_depth(int frame, int elec);
 
+/* Bank of the calibration record that shaped the electrode's latest code,
+ * or the playing bank while none has, -1 outside the run */
+int         bcy_model_cal_bank(int frame, int elec);
+
 /* Readout decisions in queue order, with the tick window of the decision */
 int         bcy_model_result_count(void);
 int         bcy_model_result(int index, int *channel, int *window,

@@ -95,6 +95,10 @@ import "DPI-C" function int bcy_model_depth(
   input int frame,
   input int elec
 );
+import "DPI-C" function int bcy_model_cal_bank(
+  input int frame,
+  input int elec
+);
 import "DPI-C" function int bcy_model_result_count();
 import "DPI-C" function int bcy_model_result(
   input  int     index,

@@ -223,12 +223,13 @@ module tb;
 
   logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][CODE_W-1:0] dac_code;
   logic        [   N_ELEC-1:0][     CODE_W-1:0]             applied;
-  logic        [   N_ELEC-1:0][           63:0]             pole1;
-  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][      63:0] stream_pole1;
-  logic        [   N_ELEC-1:0][           63:0]             pole2;
-  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][      63:0] stream_pole2;
-  logic        [   N_ELEC-1:0]                              poles_known;
-  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0]             stream_poles_known;
+  logic        [          1:0][     N_ELEC-1:0][          63:0]       pole1;
+  logic        [N_STREAMS-1:0][            1:0][N_STREAM_CH-1:0][63:0] stream_pole1;
+  logic        [          1:0][     N_ELEC-1:0][          63:0]       pole2;
+  logic        [N_STREAMS-1:0][            1:0][N_STREAM_CH-1:0][63:0] stream_pole2;
+  logic        [          1:0][     N_ELEC-1:0]                        poles_known;
+  logic        [N_STREAMS-1:0][            1:0][N_STREAM_CH-1:0]       stream_poles_known;
+  logic                                                                playing_bank;
   logic                                                     line_check;
 
   int unsigned                                              dac_mode;
@@ -264,6 +265,7 @@ module tb;
         .i_pole1         (stream_pole1[t]),
         .i_pole2         (stream_pole2[t]),
         .i_poles_known   (stream_poles_known[t]),
+        .i_bank          (playing_bank),
         .i_ready_tick    (dac_ready_tick),
         .i_line_check    (line_check)
     );
@@ -285,9 +287,11 @@ module tb;
   // Electrode e is channel e / 12 of stream e % 12
   for (genvar e = 0; e < N_ELEC; e++) begin : g_applied
     assign applied[e]                            = dac_code[e%N_STREAMS][e/N_STREAMS];
-    assign stream_pole1[e%N_STREAMS][e/N_STREAMS]       = pole1[e];
-    assign stream_pole2[e%N_STREAMS][e/N_STREAMS]       = pole2[e];
-    assign stream_poles_known[e%N_STREAMS][e/N_STREAMS] = poles_known[e];
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      assign stream_pole1[e%N_STREAMS][b][e/N_STREAMS]       = pole1[b][e];
+      assign stream_pole2[e%N_STREAMS][b][e/N_STREAMS]       = pole2[b][e];
+      assign stream_poles_known[e%N_STREAMS][b][e/N_STREAMS] = poles_known[b][e];
+    end
   end
 
   // ==========================================================================
@@ -385,7 +389,8 @@ module tb;
       .i_tbl_wr     (probe_tbl_wr),
       .o_pole1      (pole1),
       .o_pole2      (pole2),
-      .o_poles_known(poles_known)
+      .o_poles_known(poles_known),
+      .o_bank       (playing_bank)
   );
 
   tb_cover u_cover (

@@ -25,9 +25,10 @@ module tb_dac_stream
     input int unsigned                              i_stall_pct,
     input longint                                   i_overrun_frame,
     input logic                                     i_overrun_enable,
-    input logic        [N_STREAM_CH-1:0][     63:0] i_pole1,
-    input logic        [N_STREAM_CH-1:0][     63:0] i_pole2,
-    input logic        [N_STREAM_CH-1:0]            i_poles_known,
+    input logic        [1:0][N_STREAM_CH-1:0][63:0] i_pole1,
+    input logic        [1:0][N_STREAM_CH-1:0][63:0] i_pole2,
+    input logic        [1:0][N_STREAM_CH-1:0]       i_poles_known,
+    input logic                                     i_bank,
     input longint                                   i_ready_tick,
     input logic                                     i_line_check
 );
@@ -40,7 +41,9 @@ module tb_dac_stream
 
   // Line filter of the board, two real poles per channel in cascade, each
   // section with unit gain at DC: s = p * s + (1 - p) * input. The poles
-  // are those the case drew for the calibration record in play.
+  // are those the case drew for the record in play, which is in the bank
+  // the model names for the frame, or the playing bank outside the model's
+  // frames.
   real                                           line_mid       [N_STREAM_CH];
   real                                           line_out       [N_STREAM_CH];
   longint                                        line_quiet     [N_STREAM_CH];
@@ -105,11 +108,17 @@ module tb_dac_stream
 
   cg_stall cov_stall = new();
 
-  function automatic void line_filter(input int c);
+  function automatic int line_bank(input int c, input longint frame);
+    int bank;
+    bank = bcy_model_cal_bank(int'(frame), c * N_STREAMS + STREAM);
+    return bank < 0 ? int'(i_bank) : bank;
+  endfunction
+
+  function automatic void line_filter(input int c, input int bank);
     real pole1;
     real pole2;
-    pole1       = $bitstoreal(i_pole1[c]);
-    pole2       = $bitstoreal(i_pole2[c]);
+    pole1       = $bitstoreal(i_pole1[bank][c]);
+    pole2       = $bitstoreal(i_pole2[bank][c]);
     line_mid[c] = pole1 * line_mid[c] + (1.0 - pole1) * real'($signed(input_reg[c]));
     line_out[c] = pole2 * line_out[c] + (1.0 - pole2) * line_mid[c];
   endfunction
@@ -118,28 +127,27 @@ module tb_dac_stream
   // and a code evaluated with fewer than two previous Horner values, is not
   // shaped by the pre-emphasis, so its electrode is left out until the
   // filter has settled again.
-  function automatic void line_compare(input int c, input longint frame);
+  function automatic void line_compare(input int c, input longint frame, input int bank);
     int  elec;
+    bit  shallow;
     real planned;
     real error;
     elec = c * N_STREAMS + STREAM;
-    if (!i_poles_known[c]) begin
-      if (!line_unknown) begin
-        fail($sformatf(
-             "frame %0d electrode %0d: the case lists no poles for the record in play",
-             frame,
-             elec
-             ));
-      end
-      line_unknown = 1'b1;
-      return;
-    end
-    if (bcy_model_clamped(int'(frame), elec) != 0 ||
-        bcy_model_depth(int'(frame), elec) inside {[0 : 1]}) begin
+    shallow = bcy_model_depth(int'(frame), elec) inside {[0 : 1]};
+    if (shallow || bcy_model_clamped(int'(frame), elec) != 0) begin
       line_quiet[c] = frame + LINE_SETTLE_FRAMES;
     end
     planned = bcy_model_line(int'(frame), elec);
     if (planned != planned || frame < line_quiet[c]) begin
+      return;
+    end
+    if (!i_poles_known[bank][c]) begin
+      if (!line_unknown) begin
+        fail($sformatf(
+             "frame %0d electrode %0d: the case lists no poles for the record in play", frame, elec
+             ));
+      end
+      line_unknown = 1'b1;
       return;
     end
     error = line_out[c] - planned;
@@ -266,9 +274,13 @@ module tb_dac_stream
         end
         next_pair = 0;
         for (int c = 0; c < N_STREAM_CH; c++) begin
-          line_filter(c);
+          longint frame;
+          int     bank;
+          frame = (longint'(i_tick) - STROBE_TICK) / 16;
+          bank  = i_tick >= STROBE_TICK ? line_bank(c, frame) : int'(i_bank);
+          line_filter(c, bank);
           if (i_line_check && i_tick >= STROBE_TICK) begin
-            line_compare(c, (longint'(i_tick) - STROBE_TICK) / 16);
+            line_compare(c, frame, bank);
           end
         end
         o_code <= input_reg;

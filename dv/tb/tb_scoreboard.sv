@@ -26,11 +26,13 @@ module tb_scoreboard
     input logic                  i_bank,
     input tbl_wr_t               i_tbl_wr,
 
-    // Board poles of every electrode's record in the playing bank, for the
-    // line filter, as $realtobits, and whether the case lists the record
-    output logic [N_ELEC-1:0][63:0] o_pole1,
-    output logic [N_ELEC-1:0][63:0] o_pole2,
-    output logic [N_ELEC-1:0]       o_poles_known
+    // For the line filter: the board poles of every electrode's record in
+    // both banks as $realtobits, whether the case lists the record, and the
+    // playing bank
+    output logic [1:0][N_ELEC-1:0][63:0] o_pole1,
+    output logic [1:0][N_ELEC-1:0][63:0] o_pole2,
+    output logic [1:0][N_ELEC-1:0]       o_poles_known,
+    output logic                         o_bank
 );
 
   // ==========================================================================
@@ -237,9 +239,10 @@ module tb_scoreboard
   end
 `endif
 
-  assign o_pole1       = cal_pole1[i_bank];
-  assign o_pole2       = cal_pole2[i_bank];
-  assign o_poles_known = cal_poles_known[i_bank];
+  assign o_pole1       = cal_pole1;
+  assign o_pole2       = cal_pole2;
+  assign o_poles_known = cal_poles_known;
+  assign o_bank        = i_bank;
 
   // ==========================================================================
   // Strobes
