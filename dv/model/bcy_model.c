@@ -2870,11 +2870,14 @@ static void arbitrate(int64_t frame)
     }
   }
 
-  /* grants */
+  /* Grants. A lane's request is eligible only once its previous primitive
+     has ended its last settle frame, and until then is neither granted nor
+     counted, while it still takes part in the age order and the wait-for
+     relation above. */
   for (i = 0; i < N_LANES; i++) {
     int blocked = 0;
     staged_t *s = &M->lane[i].staged;
-    if (!req[i]) {
+    if (!req[i] || M->lane[i].playing) {
       continue;
     }
     for (j = 0; j < N_LANES; j++) {
