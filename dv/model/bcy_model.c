@@ -3282,8 +3282,8 @@ static void frame_datapath(int64_t frame)
     ln = &M->lane[o];
     d = &ln->desc;
 
-    /* Granted for a staged command while the lane still plays: held, and
-     * counted because the specification does not say. */
+    /* Owned outside the window being played, which no grant should give:
+     * held, and counted */
     if (e < d->win_lo || e > d->win_hi) {
       M->ambiguous++;
       code[e] = (int16_t)M->last[e];
