@@ -1616,10 +1616,22 @@ def build_junction_tie(case):
     # lane 1 gets the junction when lane 0's exit settles
     done = case.lane_cmd(1, "LANE_START", ts, issue=16 * g - 190, desc=a1,
                          start=release)
+
+    # Lane 1 is released while it owns the junction. Lane 0's approach back
+    # from the east is stamped for the same frame, but a release is decided
+    # after that boundary's grants, so the approach starts a frame late.
+    back0 = line_shape(case, "back0", 48, 71)
+    b0 = prim(case, back0, "approach", glide(elec_x(64), elec_x(56), 40),
+              junction)
+    freed = done + 4
+    case.lane_cmd(1, "LANE_RELEASE", 16 * freed)
+    done = case.lane_cmd(0, "LANE_START", 16 * freed, desc=b0,
+                         start=freed + 1)
     case.emit_issued()
     case.prog.emit("HALT")
     case.notes.append("junction released at frame %d" % release)
-    case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD})
+    case.notes.append("lane 1 released at frame %d" % freed)
+    case.end_state.update({0: LANE_HOLD, 1: LANE_IDLE})
     return done + 20
 
 def span_shape(case, name, lo, hi, e_from, e_to, pitch_um=200.0):
