@@ -276,11 +276,15 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - Passes on ``smoke``
    * - ``junction_tie``, ``junction_cross``, ``convoy``, ``convoy_same``
      - Two approaches on one junction in one frame, a later request behind a
-       waiting one, convoys that ask for electrodes they already hold
-     - Grant order through the lane start frames and the frames. Ownership,
-       atomic grants, oldest first and progress are also proved by
-       ``bcy_junction:prove`` at 4 lanes (formal/README.rst)
-     - 8.2, 13
+       waiting one, convoys that ask for electrodes they already hold, and
+       a ``LANE_RELEASE`` of a lane that owns the junction another lane
+       waits for
+     - Grant order through the lane start frames and the frames, the waiting
+       approach started in the frame after the release and counted in
+       ``LATE_START``. Ownership, atomic grants, oldest first and progress
+       are also proved by ``bcy_junction:prove`` at 4 lanes
+       (formal/README.rst)
+     - 8.1, 8.2, 13
      - Passes
    * - ``collision``
      - Two resting lanes ask for electrodes under each other, then
