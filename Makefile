@@ -44,7 +44,9 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   abort_load.123 arm_drop_swap.124 branch_strobe.111 tick_load_edge.112 \
                   arm_lost_many.113 window_drops.114 gate_blind.130 early_close.131 \
                   cut_short.132 abort_clear_early.133 run_load.134 late_owed.135 \
-                  refuse_reserved.136
+                  refuse_reserved.136 accuracy_two_pole.150 throughput_two_pole.151 \
+                  settle_two_pole.152 full_scale_rest.153 clamp_two_pole.154 \
+                  swap_poles.155
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs

@@ -4,6 +4,8 @@
 
 import copy
 
+import numpy as np
+
 # The generator module, set by register() so that the helpers of
 # bcy_gen.py are shared without a circular import
 G = None
@@ -3103,6 +3105,470 @@ def build_late_owed(case):
     return done // 16 + 20
 
 
+# ============================================================================
+# Two-pole line filter
+# ============================================================================
+
+def pole_pairs(rng, low, high, count=None):
+    """Two poles per electrode, each drawn from [low, high)."""
+    return [(float(rng.uniform(low, high)), float(rng.uniform(low, high)))
+            for _ in range(count or G.N_ELEC)]
+
+
+def coast(x0, x1, frames):
+    """Constant velocity from x0 that stops dead on x1, so the last step
+    of the trajectory still moves at full speed."""
+    return G.Trajectory(x0, [[(x1 - x0) // frames, 0, 0, frames]], x1)
+
+
+def planned_codes(case, frames):
+    """Codes of every electrode from the generator's own waveforms, with
+    the window and step clamps of section 4.5 and the abort ramp. Returns
+    the waveforms and the first clamp of each electrode as
+    {e: (frame, fault code)}. Codes are carried as the range that a
+    waveform error of 0.02 codes allows, and a clamp that this range
+    leaves open is refused, so the plan never depends on the arithmetic."""
+    wave = case.waveforms(frames)
+    first = {}
+    for e in range(G.N_ELEC):
+        lasts = {0}
+        for f in range(frames):
+            w = wave[f, e]
+            if np.isnan(w):
+                if case.abort_frame is not None and f >= case.abort_frame:
+                    c = case.cal[e]
+                    lasts = set(min(last + c["step"], c["safe"])
+                                if last < c["safe"] else
+                                max(last - c["step"], c["safe"])
+                                for last in lasts)
+                continue
+            c = cal_of(case, f, e)
+            codes = set()
+            flags = set()
+            for shift in (-0.02, 0.02):
+                r = int(np.floor(w + shift + 0.5))
+                c1 = min(max(r, c["min"]), c["max"])
+                for last in lasts:
+                    c2 = min(max(c1, last - c["step"]), last + c["step"])
+                    codes.add(c2)
+                    flags.add(1 if c1 != r else (2 if c2 != c1 else 0))
+            if len(flags) > 1:
+                raise ValueError("clamp of electrode %d in frame %d is on "
+                                 "an edge (%f)" % (e, f, w))
+            flag = flags.pop()
+            if flag and e not in first:
+                first[e] = (f, G.FLT_WINDOW_CLAMP if flag == 1
+                            else G.FLT_STEP_CLAMP)
+            lasts = codes
+    return wave, first
+
+
+def cal_of(case, f, e):
+    """Calibration record that electrode e plays in frame f."""
+    for st in case.starts:
+        d = case.start_desc(st)
+        end = st["frame"] + st["steps"] + G.SETTLE_FRAMES
+        if st["frame"] <= f <= end and e in d["shape"].elecs:
+            return (st.get("cal") or case.cal)[e]
+    return case.cal[e]
+
+
+def expect_clamps(case, first):
+    """One clamp fault per electrode, each as a group of one because the
+    clamp faults of a frame leave in no specified order."""
+    for e, (f, code) in sorted(first.items()):
+        case.expect.append("faults %d %d 1 %d %d" % (code, e, f, f + 4))
+
+
+def build_accuracy_two_pole(case):
+    case.cal = G.make_cal(case.rng, poles=2)
+    return G.build_accuracy(case)
+
+
+def build_throughput_two_pole(case):
+    case.cal = G.make_cal(case.rng, poles=2)
+    return G.build_throughput(case)
+
+
+def build_settle_two_pole(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    rng = case.rng
+    case.keys["line_check"] = 1
+
+    # Poles near 0.5 give f2 close to one, and every seventh electrode has
+    # a double pole at exactly 0.5 (taps 4, -4 and 1)
+    pairs = pole_pairs(rng, 0.42, 0.5)
+    for e in range(0, G.N_ELEC, 7):
+        pairs[e] = (0.5, 0.5)
+    case.cal = G.make_cal(rng, poles=2, pole_list=pairs)
+
+    # Lane 0 rests, then coasts to a dead stop twice. The second stop is
+    # followed by a start stamped for the sample point that ends the first
+    # settle frame, which can only act a frame later and counts as late.
+    lane0 = G.span_shape(case, "lane0", 24, 47, 24, 47)
+    r0 = G.prim(case, lane0, "linear", G.hold(x(28)))
+    c0 = G.prim(case, lane0, "linear", coast(x(28), x(43), 45))
+    c1 = G.prim(case, lane0, "linear", coast(x(43), x(31), 40))
+    c2 = G.prim(case, lane0, "linear", coast(x(31), x(38), 30))
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    move = g + 10
+    rest = case.lane_cmd(0, "LANE_START", 16 * move, desc=c0, start=move)
+    again = rest + 40
+    free = case.lane_cmd(0, "LANE_START", 16 * again, desc=c1, start=again)
+    first_settle_end = free - 1
+    done = case.lane_cmd(0, "LANE_START", 16 * first_settle_end, desc=c2,
+                         start=free)
+
+    # Lane 2 rests on the whole window, splits off 108-119 to lane 3 on a
+    # coast that stops dead, and merges it back on another one. The split
+    # evaluates the partner's part in both settle frames before the hand
+    # over, and both parts then hold their codes.
+    split = G.span_shape(case, "split", 96, 119, 96, 119)
+    part_end = x(113)
+    r2 = G.prim(case, split, "linear", G.hold(x(110)))
+    sp = G.prim(case, split, "split", coast(x(110), x(101), 40),
+                part=(108, 119, part_end))
+    mg = G.prim(case, split, "merge", coast(x(101), x(108), 35))
+    case.lane_cmd(2, "LANE_START", 16 * (g + 2), desc=r2, start=g + 2)
+    handover = case.lane_cmd(2, "SPLIT", 16 * (g + 20), desc=sp, partner=3,
+                             start=g + 20)
+    case.sets.append((3, handover, part_end))
+    merge = handover + 40
+    done = max(done, case.lane_cmd(2, "MERGE", 16 * merge, desc=mg,
+                                   partner=3, start=merge))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_pos.update({3: part_end})
+    case.end_state.update({0: G.LANE_HOLD, 2: G.LANE_HOLD, 3: G.LANE_IDLE})
+    case.notes.append("lane 0 rests from frame %d, split hands over at "
+                      "frame %d" % (rest, handover))
+    frames = done + 45
+    _, first = planned_codes(case, frames)
+    if first:
+        raise ValueError("unplanned clamps %s" % first)
+    return frames
+
+
+def rounding_pairs(rng, count):
+    """Pole pairs whose taps, each rounded on its own, would not sum to
+    one, so the stored f1 differs from its own rounded value."""
+    one = G.FIR_ONE
+    out = []
+    while len(out) < count:
+        p1 = float(rng.uniform(0.15, 0.45))
+        p2 = float(rng.uniform(0.1, 0.35))
+        f0 = one / ((1 - p1) * (1 - p2))
+        alone = round(f0) + round(-(p1 + p2) * f0) + round(p1 * p2 * f0)
+        if alone != one:
+            out.append((p1, p2))
+    return out
+
+
+class FullScale:
+    """Electrode values that climb from near zero to about 29,000 to
+    29,600 codes of one sign along a long grid, with a small ripple. The
+    climb is slow enough for the swing bound and for the step limit, so a
+    lane reaches full scale without a clamp."""
+
+    def __init__(self, rng, x_lo_um, span_um, sign):
+        self.x_lo_um = x_lo_um
+        self.span_um = span_um
+        self.top = sign * rng.uniform(29000.0, 29600.0, G.N_ELEC)
+        self.ripple = rng.uniform(40.0, 100.0, G.N_ELEC)
+        self.phase = rng.uniform(0.0, 2 * np.pi, G.N_ELEC)
+
+    def volts(self, x_um, elecs):
+        x = np.asarray(x_um, dtype=float)[:, None]
+        e = np.asarray(elecs)
+        t = np.clip((x - self.x_lo_um) / self.span_um, 0.0, 1.0)
+        rise = t * t * (3 - 2 * t)
+        wave = np.sin(2 * np.pi * x / 900.0 + self.phase[e])
+        return self.top[e] * rise + self.ripple[e] * wave
+
+
+def build_full_scale_rest(case):
+    g = case.f0 + 10
+    rng = case.rng
+    case.keys["line_check"] = 1
+    pairs = pole_pairs(rng, 0.0, 0.5)
+    lanes = ((0, 0, 23, 1), (1, 48, 71, -1), (2, 96, 119, 1),
+             (3, 144, 167, -1))
+    driven = [e for _, lo, hi, _ in lanes for e in range(lo, hi + 1)]
+    for e, pair in zip(driven, rounding_pairs(rng, len(driven))):
+        pairs[e] = pair
+    case.cal = G.make_cal(rng, poles=2, pole_list=pairs)
+
+    # Each lane climbs a 14 mm grid to full scale, rests there, coasts
+    # back 1 mm to a dead stop and rests again. Gains are close to one and
+    # offsets of 200 to 600 codes take the resting codes to about 30,000.
+    span_um = 14000.0
+    saved = case.sol
+    done = g
+    for lane, lo, hi, sign in lanes:
+        x_lo_um = G.elec_um(lo) - 3000.0
+        case.sol = FullScale(rng, x_lo_um, span_um, sign)
+        shp = G.line_shape(case, "lane%d" % lane, lo, hi, 200.0, x_lo_um,
+                           span_um)
+        case.sol = saved
+        for e in range(lo, hi + 1):
+            case.cal[e].update(
+                gain=int(round(rng.uniform(0.975, 1.0) * 32768)),
+                offset=int(sign * rng.integers(200, 601)))
+        low = G.from_um(x_lo_um + 300.0)
+        high = G.from_um(x_lo_um + span_um - 200.0)
+        near = G.from_um(x_lo_um + span_um - 1200.0)
+        r = G.prim(case, shp, "linear", G.hold(low))
+        m = G.prim(case, shp, "linear", G.glide(low, high, 320))
+        b = G.prim(case, shp, "linear", coast(high, near, 40))
+        free = case.lane_cmd(lane, "LANE_START", 16 * (g + lane), desc=r,
+                             start=g + lane)
+        start = free + 40
+        free = case.lane_cmd(lane, "LANE_START", 16 * start, desc=m,
+                             start=start)
+        start = free + 60
+        done = max(done, case.lane_cmd(lane, "LANE_START", 16 * start,
+                                       desc=b, start=start))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane, _, _, _ in lanes})
+    frames = done + 60
+    wave, first = planned_codes(case, frames)
+    if first:
+        raise ValueError("unplanned clamps %s" % first)
+    top = np.nanmax(np.abs(wave))
+    if not 29000 < top < 32000:
+        raise ValueError("codes reach %.0f, not near full scale" % top)
+    case.notes.append("codes up to %.0f" % top)
+    return frames
+
+
+def window_limit(values, after):
+    """Window maximum that the codes cross in a frame at or after `after`
+    with a clear margin, and stay under before it. Returns (limit, frame)
+    or None."""
+    below = -np.inf
+    for f, v in values:
+        if f >= after and v - below >= 8 and v > -30000:
+            return int(np.floor((below + v) / 2)), f
+        below = max(below, v)
+    return None
+
+
+def step_limit(values, after):
+    """Step limit that the codes of an electrode resting near zero first
+    exceed in a frame at or after `after`, with a clear margin."""
+    largest = 0.0
+    last = 0.0
+    for f, v in values:
+        jump = abs(v - last)
+        if f >= after and jump - largest >= 8 and jump >= 16:
+            return int(np.floor((largest + jump) / 2)), f
+        largest = max(largest, jump)
+        last = v
+    return None
+
+
+def build_clamp_two_pole(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    rng = case.rng
+    prog = case.prog
+    case.cal = G.make_cal(rng, poles=2, pole_list=pole_pairs(rng, 0.4, 0.5))
+    lane0 = G.span_shape(case, "lane0", 24, 47, 24, 47)
+    lane1 = G.span_shape(case, "lane1", 72, 95, 72, 95)
+    r0 = G.prim(case, lane0, "linear", G.hold(x(27)))
+    c0 = G.prim(case, lane0, "linear", coast(x(27), x(41), 45))
+    c0b = G.prim(case, lane0, "linear", coast(x(41), x(30), 60))
+    r1 = G.prim(case, lane1, "linear", G.hold(x(76)))
+    c1 = G.prim(case, lane1, "linear", coast(x(76), x(92), 80))
+    n0 = G.prim(case, lane0, "linear", coast(x(33), x(44), 40))
+    n1 = G.prim(case, lane1, "linear", G.glide(x(90), x(78), 50))
+
+    # Lane 0 clamps in its first coast. Lanes 0 and 1 are both in the
+    # middle of a coast when CTRL.ABORT lands.
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
+    case.lane_cmd(1, "LANE_START", 16 * (g + 1), desc=r1, start=g + 1)
+    move = g + 10
+    free = case.lane_cmd(0, "LANE_START", 16 * move, desc=c0, start=move)
+    back = free + 5
+    case.lane_cmd(0, "LANE_START", 16 * back, desc=c0b, start=back)
+    m1 = back - 20
+    case.lane_cmd(1, "LANE_START", 16 * m1, desc=c1, start=m1)
+    abort = back + 30
+    assert abort < m1 + 80
+    case.emit_issued()
+    prog.emit("HALT")
+    case.abort_frame = abort
+    case.aborted = 0
+    case.end_pos.update({0: case.position(0, abort)[0]})
+
+    # Clamp limits from the planned waveform of the first coast. Window
+    # limits go on even electrodes, step limits on odd ones, whose offsets
+    # put their resting code near zero first.
+    frames = abort + 20
+    wave = case.waveforms(frames)
+    end0 = move + G.steps_of(case, c0)
+    window = []
+    step = []
+    for e in range(24, 48):
+        values = [(f, wave[f, e]) for f in range(g, end0)
+                  if not np.isnan(wave[f, e])]
+        if e % 2 == 0 and len(window) < 5:
+            found = window_limit(values, move + 1)
+            if found:
+                case.cal[e]["max"] = found[0]
+                window.append(e)
+        elif e % 2 == 1 and len(step) < 5:
+            rest = values[0][1]
+            shift = -int(round(rest))
+            shifted = [(f, v + shift) for f, v in values]
+            found = step_limit(shifted, move + 1)
+            if found and -32768 <= case.cal[e]["offset"] + shift < 32768:
+                case.cal[e]["offset"] += shift
+                case.cal[e]["step"] = found[0]
+                step.append(e)
+    if len(window) < 3 or len(step) < 3:
+        raise ValueError("too few clamping electrodes %s %s" %
+                         (window, step))
+
+    # The ramp takes the step limits too, so the clear waits for the
+    # slowest electrode to reach its safe code
+    wave = case.waveforms(frames)
+    ramp = 0
+    for e in range(G.N_ELEC):
+        top = np.nanmax(np.abs(wave[:abort, e])) \
+            if not np.isnan(wave[:abort, e]).all() else 0.0
+        ramp = max(ramp, -(-(int(top) + 2 + abs(case.cal[e]["safe"])) //
+                           case.cal[e]["step"]))
+    done = abort + ramp + 2
+
+    # After the clear both lanes start again on electrodes whose history
+    # the abort emptied
+    restart = done + 20
+    part2 = len(prog.code)
+    prog.wait_time(16 * restart)
+    prog.emit("DELAY", imm=16 * (restart + 10) - prog.cursor)
+    prog.emit("LANE_START", a=0, b=n0)
+    prog.emit("LANE_START", a=1, b=n1)
+    prog.emit("HALT")
+    end = restart + 10
+    for lane, desc in ((0, n0), (1, n1)):
+        end = max(end, case.lane_cmd(lane, "LANE_START", 16 * (restart + 10),
+                                     issue=16 * restart, desc=desc,
+                                     start=restart + 10))
+        case.actions.pop()
+    case.at_tick(16 * abort - 12, write(G.REG_CTRL, G.CTRL_ABORT))
+    case.at_tick(16 * (done + 5) + 2,
+                 read(G.REG_STATUS, 0x0C, 0x0C),
+                 read(lane_state(0), 0xF, LANE_ABORT),
+                 read(lane_state(1), 0xF, LANE_ABORT),
+                 write(G.REG_CTRL, G.CTRL_ABORT_CLEAR),
+                 write(G.REG_SEQ_START, part2),
+                 write(G.REG_CTRL, G.CTRL_RUN))
+    frames = end + 30
+    _, first = planned_codes(case, frames)
+    planned = set(window) | set(step)
+    if set(first) != planned:
+        raise ValueError("clamps on %s, planned %s" % (sorted(first),
+                                                       sorted(planned)))
+    for e in window:
+        if first[e][1] != G.FLT_WINDOW_CLAMP:
+            raise ValueError("electrode %d clamps by step" % e)
+    for e in step:
+        if first[e][1] != G.FLT_STEP_CLAMP:
+            raise ValueError("electrode %d clamps by window" % e)
+    expect_clamps(case, first)
+    case.at_tick(16 * (abort - 3) + 2, *[
+        read(G.REG_CLAMP_STICKY + 4 * word, 0xFFFFFFFF,
+             sum(1 << (e - 32 * word) for e in planned
+                 if 32 * word <= e < 32 * word + 32))
+        for word in range(G.N_ELEC // 32)])
+    case.end_state.update({0: G.LANE_HOLD, 1: G.LANE_HOLD})
+    case.notes.append("window clamps %s, step clamps %s, abort at frame %d, "
+                      "ramp of %d frames" % (window, step, abort, ramp))
+    return frames
+
+
+def build_swap_poles(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    rng = case.rng
+    span = G.span_shape
+
+    # Three calibrations with their own poles, gains and offsets. A is in
+    # bank 0 and P in bank 1, and P is 0 when the program runs. C is
+    # loaded into bank 1 later.
+    cal_a = G.make_cal(rng, poles=2, pole_list=pole_pairs(rng, 0.3, 0.5))
+    cal_p = G.make_cal(rng, poles=2, pole_list=pole_pairs(rng, 0.05, 0.3))
+    cal_c = G.make_cal(rng, poles=2, pole_list=pole_pairs(rng, 0.4, 0.5))
+    case.cal = cal_a
+    case.bank_sets = [dict(bank=1, cal=cal_p, descs=None),
+                      dict(bank=0, cal=cal_a, descs=None)]
+    lane0 = span(case, "lane0", 24, 47, 24, 47)
+    lane2 = span(case, "lane2", 96, 119, 96, 119)
+    lane4 = span(case, "lane4", 144, 167, 144, 167)
+    r0 = G.prim(case, lane0, "linear", G.hold(x(28)))
+    m0 = G.prim(case, lane0, "linear", coast(x(28), x(44), 50))
+    r2 = G.prim(case, lane2, "linear", G.hold(x(100)))
+    m2 = G.prim(case, lane2, "linear", coast(x(100), x(114), 40))
+    b2 = G.prim(case, lane2, "linear", coast(x(114), x(104), 40))
+    m4 = G.prim(case, lane4, "linear", coast(x(150), x(162), 40))
+
+    # Lane 0 latches bank 0 and is still moving when the first swap makes
+    # bank 1 playing
+    case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g, cal=cal_a)
+    move = g + 10
+    case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move,
+                  cal=cal_a)
+    swap1 = move + 20
+    case.at_tick(16 * swap1 + 2, push_swap())
+    case.at_tick(16 * (swap1 + 5) + 2, read_bank(1))
+
+    # Lane 2 latches bank 1 after it. The second swap is applied at the
+    # sample point between lane 2's two settle frames, so lane 2 computes
+    # its last settle frame from bank 1 while bank 0 plays.
+    case.lane_cmd(2, "LANE_START", 16 * (swap1 + 10), issue=16 * (swap1 + 2),
+                  desc=r2, start=swap1 + 10, cal=cal_p)
+    go2 = swap1 + 20
+    free2 = case.lane_cmd(2, "LANE_START", 16 * go2, desc=m2, start=go2,
+                          cal=cal_p)
+    last_settle = free2 - 1
+    swap2 = last_settle
+    if move + G.steps_of(case, m0) + G.AFTER_STEPS > swap2:
+        raise ValueError("lane 0 still references bank 0 at the swap")
+
+    # A load of C into bank 1 behind the swap waits for lane 2's reference
+    # and reads nothing before the tick after the sample point that
+    # follows its end. The third swap then makes C playing.
+    hold = 16 * (last_settle + 2) + 1
+    case.at_tick(16 * (swap2 - 1) + 2, push_swap(),
+                 dict(table=G.TBL_CAL, bank=1, first=0,
+                      data=G.cal_words(cal_c), hold=hold),
+                 push_swap())
+    case.at_tick(16 * (swap2 + 1) + 2, read_bank(0))
+    words = len(G.cal_words(cal_c))
+    ready = (hold + 12 * 4 + 3 * words + 15) // 16 + 2
+    case.at_tick(16 * ready + 2, read_bank(1))
+
+    # Lane 2 coasts back and lane 4 starts, both on C
+    later = ready + 10
+    done = case.lane_cmd(2, "LANE_START", 16 * later, desc=b2, start=later,
+                         cal=cal_c)
+    done = max(done, case.lane_cmd(4, "LANE_START", 16 * (later + 3),
+                                   desc=m4, start=later + 3, cal=cal_c))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: G.LANE_HOLD, 2: G.LANE_HOLD, 4: G.LANE_HOLD})
+    case.notes.append("swaps at frames %d and %d, lane 2 settles in frames "
+                      "%d and %d" % (swap1 + 1, swap2, swap2 - 1, swap2))
+    frames = done + 20
+    _, first = planned_codes(case, frames)
+    if first:
+        raise ValueError("unplanned clamps %s" % first)
+    return frames
+
+
 CASES = {
     "seq_faults": build_seq_faults,
     "ttl_late": build_ttl_late,
@@ -3145,6 +3611,16 @@ CASES = {
     "run_load": build_run_load,
     "late_owed": build_late_owed,
     "refuse_reserved": build_refuse_reserved,
+    "settle_two_pole": build_settle_two_pole,
+    "full_scale_rest": build_full_scale_rest,
+    "clamp_two_pole": build_clamp_two_pole,
+    "swap_poles": build_swap_poles,
+}
+
+# Cases built like the random ones, from a later first frame
+RANDOM_CASES = {
+    "accuracy_two_pole": build_accuracy_two_pole,
+    "throughput_two_pole": build_throughput_two_pole,
 }
 
 
@@ -3152,4 +3628,5 @@ def register(gen, builders, directed):
     global G
     G = gen
     builders.update(CASES)
+    builders.update(RANDOM_CASES)
     directed.update(CASES)
