@@ -28,6 +28,7 @@ lint_off -rule VARHIDDEN -file "*dv/tb/tb*" -match "*'gate_event'*"
 lint_off -rule VARHIDDEN -file "*dv/tb/tb*" -match "*'record_kind'*"
 lint_off -rule VARHIDDEN -file "*dv/tb/tb*" -match "*'record_code'*"
 lint_off -rule VARHIDDEN -file "*dv/tb/tb*" -match "*'moving_lanes'*"
+lint_off -rule VARHIDDEN -file "*dv/tb/tb*" -match "*'depth_seen'*"
 
 // Monitors and models read only the fields they check from records, table
 // words and commands

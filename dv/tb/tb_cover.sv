@@ -55,6 +55,11 @@ module tb_cover
     HIT_RESET_MID_TRAFFIC,
     HIT_SAME_CYCLE_READ_WRITE,
     HIT_DMA_ERROR,
+    HIT_DEPTH0_TWO_POLE,
+    HIT_DEPTH1_TWO_POLE,
+    HIT_DEPTH2_TWO_POLE,
+    HIT_SECOND_SETTLE,
+    HIT_SWAP_BETWEEN_SETTLES,
     HIT_COUNT
   } hit_e;
 
@@ -372,6 +377,110 @@ module tb_cover
       bank_prev  = i_bank;
       abort_prev = i_abort;
       pass_prev  = any_pass;
+    end
+  end
+
+  // ==========================================================================
+  // Two-pole history and settle frames
+  // ==========================================================================
+
+  localparam int unsigned MID_PHASE = 8;
+  localparam int BANK_HISTORY = 4;
+
+  // Electrodes with a nonzero f2 in each bank, from the calibration writes
+  logic [1:0][N_ELEC-1:0] f2_nonzero;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f2_nonzero = '0;
+    end else if (i_tbl_wr.valid && i_tbl_wr.table_id == TBL_CAL) begin
+      int   elec;
+      cal_t record;
+      elec   = int'(i_tbl_wr.addr);
+      record = cal_t'(i_tbl_wr.data);
+      if (elec < int'(N_ELEC)) begin
+        f2_nonzero[i_tbl_wr.bank][elec] = record.fir2 != '0;
+      end
+    end
+  end
+
+  covergroup cg_depth with function sample (int unsigned depth_seen);
+    option.per_instance = 1;
+    cp_depth: coverpoint depth_seen {bins none = {0}; bins one = {1}; bins two = {2};}
+  endgroup
+
+  cg_depth     cov_depth = new();
+
+  // History depth of every electrode, counted over the frames in which the
+  // model evaluates it. The playing bank of the last frames is kept for
+  // the settle frame points below, because a swap reaches the bank probe
+  // only a few cycles after its sample point.
+  int unsigned history_depth     [      N_ELEC];
+  logic        bank_of_frame     [BANK_HISTORY];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (history_depth[e]) begin
+        history_depth[e] = 0;
+      end
+      foreach (bank_of_frame[i]) begin
+        bank_of_frame[i] = 1'b0;
+      end
+    end else if (i_tick[3:0] == PHASE_W'(MID_PHASE)) begin
+      int frame;
+      frame = int'(i_tick >> 4);
+      bank_of_frame[frame%BANK_HISTORY] = i_bank;
+      for (int e = 0; e < int'(N_ELEC); e++) begin
+        if (i_abort) begin
+          history_depth[e] = 0;
+        end else if (bcy_model_evaluated(frame, e) != 0) begin
+          if (f2_nonzero[i_bank][e]) begin
+            cov_depth.sample(history_depth[e]);
+            hit(hit_e'(int'(HIT_DEPTH0_TWO_POLE) + int'(history_depth[e])));
+          end
+          history_depth[e] = history_depth[e] < 2 ? history_depth[e] + 1 : 2;
+        end
+      end
+    end
+  end
+
+  // A lane's last evaluated frame, seen at the next fan-out, is its second
+  // settle frame when it followed at least two more frames at rest on the
+  // same position. A swap between the two settle frames leaves the lane's
+  // own bank as the fill bank in the second.
+  int unsigned still     [N_LANES];
+  logic        eval_prev [N_LANES];
+  logic        lane_bank [N_LANES];
+  pos_t        settle_pos[N_LANES];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (still[l]) begin
+        still[l]      = 0;
+        eval_prev[l]  = 1'b0;
+        lane_bank[l]  = 1'b0;
+        settle_pos[l] = '0;
+      end
+    end else if (fanout()) begin
+      int frame;
+      frame = int'(i_tick >> 4);
+      for (int l = 0; l < N_LANES; l++) begin
+        if (eval_prev[l] && !i_lane_ctx[l].eval && !i_abort && still[l] >= 3 && frame >= 2) begin
+          hit(HIT_SECOND_SETTLE);
+          if (lane_bank[l] != bank_of_frame[(frame-1)%BANK_HISTORY] &&
+              lane_bank[l] == bank_of_frame[(frame-2)%BANK_HISTORY]) begin
+            hit(HIT_SWAP_BETWEEN_SETTLES);
+          end
+        end
+        if (i_lane_ctx[l].eval && i_vel[l] == '0) begin
+          still[l] = eval_prev[l] && still[l] > 0 && i_pos[l] == settle_pos[l] ? still[l] + 1 : 1;
+        end else begin
+          still[l] = 0;
+        end
+        eval_prev[l]  = i_lane_ctx[l].eval;
+        lane_bank[l]  = i_lane_ctx[l].bank;
+        settle_pos[l] = i_pos[l];
+      end
     end
   end
 
