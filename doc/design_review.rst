@@ -203,3 +203,40 @@ frozen. The findings are listed below.
      - high
      - ``CTRL.RUN`` is ignored while a load into the instruction memory is queued or in progress (interface specification, section 6.1).
      - top-level ``run_load`` case; assertions ``a_imem_load_halted`` and ``a_imem_write_halted`` in bcy_regs_dma
+
+3 Review of the two-pole line filter
+====================================
+
+The two-pole line filter of release 1.1, with its three taps and two settle
+frames, was reviewed in the same way before design work. The findings are
+listed below.
+
+.. list-table:: Findings on the two-pole line filter
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 33
+     - Taps (4, -4, 1) and the last three frames of a trajectory at ``h`` = 998, 1000 and 1002. With one settle frame the electrode is evaluated once more at the endpoint, gives 4 × 1002 − 4 × 1002 + 1000 = 1000 and holds it 2 LSB off the endpoint. The accuracy check cannot see it, because the model applies the same taps.
+     - high
+     - Two settle frames, after which both previous Horner values equal the endpoint value. The split partner's part of the window is evaluated in both, and a lane's bank reference lasts until the second ends (interface specification, sections 4.2, 7.4 and 8.3).
+     - top-level ``settle_two_pole`` case (coasts, a split and a merge that stop dead at full speed, the held codes through the line filter check, a start stamped for the end of the first settle frame), which fails on a design with one settle frame; ``swap_poles`` case (a swap between the two settle frames and a load that waits for the second)
+   * - 34
+     - Taps rounded one by one can sum to one LSB of their format more or less than one (poles of 0.3 and 0.2 with each tap truncated, for example), which gives a static error of 0.9 LSB at code 30,000.
+     - medium
+     - Stored taps sum to exactly one. Software rounds ``f0`` and ``f2`` and sets ``f1 = 2^15 - f0 - f2``, and the reference model refuses a case that loads a record whose taps do not sum to one (interface specification, section 4.5).
+     - top-level ``full_scale_rest`` case (codes of about 30,000 and -30,000 at rest on taps whose one-by-one rounding would not sum to one, line filter check)
+   * - 35
+     - The fraction error of ``u`` is multiplied by the tap sum ``|f0| + |f1| + |f2|``, which is 9 with both poles at 0.5, three times that of the first release, so more codes differ from round-to-nearest.
+     - medium
+     - The fraction term is named as the dominant error of the accuracy budget. The two-pole accuracy run keeps the primitives and swings of the single-pole run, and a shortfall is fixed with a finer ``u`` in ``bcy_locate`` and ``bcy_horner``, never with a smaller test swing.
+     - top-level ``accuracy_two_pole`` run (share of codes equal to round-to-nearest printed, at least 99.5% required) and ``throughput_two_pole`` run
+   * - 36
+     - A third product after the Horner result would lengthen the post-processing path and move every strobe.
+     - medium
+     - The history term ``f1 * hp1 + f2 * hp2`` depends only on earlier frames and on the taps of the owning lane, so it is computed during the 12 Horner cycles. After the Horner result the path keeps one product and one add at full width, and every latency of the specification is unchanged.
+     - strobe timing and lane start frames of every top-level run, unchanged in ``smoke.1`` and ``lanes8.2``; decision-to-strobe runs ``arm.21`` (64-cycle limit) and ``branch_strobe.111`` (84-cycle limit); synthesis timing run of ``bcy_post``

@@ -689,6 +689,52 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        port time
      - 8.1, 8.3
      - Passes
+   * - ``accuracy_two_pole``
+     - The primitives and swings of ``accuracy`` with two poles of up to 0.5
+       per electrode
+     - Every code within 1 LSB of the double value and at least 99.5% equal
+       to its round half up, the share printed, line filter output within
+       0.55 LSB of the planned voltage
+     - 4.5, 4.6
+     - Passes
+   * - ``throughput_two_pole``
+     - All 8 lanes moving for 10,000 frames with two poles per electrode
+     - As ``throughput``
+     - 3.3, 4.6
+     - Passes
+   * - ``settle_two_pole``
+     - Coasts that stop dead at full speed with poles near 0.5, a split
+       and a merge that stop the same way, and a start stamped for the end
+       of the first settle frame
+     - Both settle frames evaluated at the endpoint, the partner's part
+       included, the held codes through the line filter within 0.55 LSB,
+       the stamped start a frame later and counted in ``LATE_START``
+     - 4.2, 4.5, 8.1, 8.3
+     - Passes
+   * - ``full_scale_rest``
+     - Codes of about 30,000 and -30,000 at rest and in motion, on taps
+       whose one-by-one rounding would not sum to one
+     - Line filter output within 0.55 LSB of the planned voltage at rest,
+       no clamp
+     - 4.5, 4.6, 5.5
+     - Passes
+   * - ``clamp_two_pole``
+     - Window and step clamps in a coast with poles near 0.5, an abort
+       while two lanes coast, the clear and a restart
+     - One ``WINDOW_CLAMP`` or ``STEP_CLAMP`` per clamping electrode in its
+       planned frame, ``CLAMP_STICKY`` before the abort, the ramp, the codes
+       after the restart at history depths 0 and 1
+     - 4.5, 10.1, 11
+     - Passes
+   * - ``swap_poles``
+     - Swaps and a load between three calibrations with their own poles,
+       one swap at the sample point between a lane's two settle frames
+     - Every lane on the taps, gain and offset of the bank it latched, both
+       settle frames included, and the load not reading its first word
+       before the tick after the sample point that follows the second
+       settle frame
+     - 7.4, 4.5
+     - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
        commit, ``ACQUIRE_TIMEOUT``
@@ -871,6 +917,19 @@ its ``cover:`` line at the end of every test.
    * - Simultaneous decisions
      - ``c_two_decisions``
      - Two channels decide in one cycle
+   * - History depth with a nonzero ``f2``
+     - ``cg_depth``
+     - Depth 0, 1 or 2 of an electrode that the model evaluates in a
+       frame, counted from reset and from every abort, when its ``f2`` in
+       the playing bank is not zero
+   * - Second settle frame
+     - Hit counter
+     - A lane's last evaluated frame, outside an abort, after at least two
+       more frames at rest on the same position
+   * - Swap between the two settle frames
+     - Hit counter
+     - The playing bank toggles at the sample point that starts a lane's
+       second settle frame, away from the bank the lane latched
 
 Every corner case above is hit by at least one test: the locate corners
 by ``knots``, the junction points by ``junction_tie`` and
@@ -879,4 +938,7 @@ by ``knots``, the junction points by ``junction_tie`` and
 ``abort_swap``, the abort in a pass by ``abort_pass``, all eight lanes
 starting in one frame by ``lanes8_lead``, backpressure by
 ``+dac_stress=1`` and ``+dac_stress=2``, reset in mid-traffic by
-``+reset_mid=1``, and the same-cycle access by ``regs``.
+``+reset_mid=1``, the same-cycle access by ``regs``, depths 0 and 1
+with a nonzero ``f2`` by ``clamp_two_pole``, the second settle frame by
+``settle_two_pole``, and the swap between the two settle frames by
+``swap_poles``.
