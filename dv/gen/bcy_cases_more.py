@@ -3173,6 +3173,18 @@ def cal_of(case, f, e):
     return case.cal[e]
 
 
+def line_swing(case):
+    """Largest change of the planned voltage from one frame to the next.
+    The line filter bound holds up to 850 codes."""
+    line = case.line
+    both = ~np.isnan(line[1:]) & ~np.isnan(line[:-1])
+    swing = np.abs(line[1:] - line[:-1])[both].max() if both.any() else 0.0
+    if swing > 850:
+        raise ValueError("planned voltage moves %.0f codes in a frame" %
+                         swing)
+    return swing
+
+
 def expect_clamps(case, first):
     """One clamp fault per electrode, each as a group of one because the
     clamp faults of a frame leave in no specified order."""
@@ -3247,6 +3259,8 @@ def build_settle_two_pole(case):
     _, first = planned_codes(case, frames)
     if first:
         raise ValueError("unplanned clamps %s" % first)
+    case.notes.append("planned voltage moves up to %.0f codes a frame" %
+                      line_swing(case))
     return frames
 
 
@@ -3339,7 +3353,8 @@ def build_full_scale_rest(case):
     top = np.nanmax(np.abs(wave))
     if not 29000 < top < 32000:
         raise ValueError("codes reach %.0f, not near full scale" % top)
-    case.notes.append("codes up to %.0f" % top)
+    case.notes.append("codes up to %.0f, planned voltage moves up to %.0f "
+                      "codes a frame" % (top, line_swing(case)))
     return frames
 
 
@@ -3401,7 +3416,6 @@ def build_clamp_two_pole(case):
     prog.emit("HALT")
     case.abort_frame = abort
     case.aborted = 0
-    case.end_pos.update({0: case.position(0, abort)[0]})
 
     # Clamp limits from the planned waveform of the first coast. Window
     # limits go on even electrodes, step limits on odd ones, whose offsets
