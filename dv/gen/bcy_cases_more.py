@@ -3560,7 +3560,7 @@ def build_swap_poles(case):
                  dict(table=G.TBL_CAL, bank=1, first=0,
                       data=G.cal_words(cal_c), hold=hold),
                  push_swap())
-    case.at_tick(16 * (swap2 + 1) + 2, read_bank(0))
+    case.at_tick(16 * (swap2 + 4) + 2, read_bank(0))
     words = len(G.cal_words(cal_c))
     ready = (hold + 12 * 4 + 3 * words + 15) // 16 + 2
     case.at_tick(16 * ready + 2, read_bank(1))
