@@ -3192,13 +3192,20 @@ def expect_clamps(case, first):
         case.expect.append("faults %d %d 1 %d %d" % (code, e, f, f + 4))
 
 
+def two_pole_cal(case):
+    """Two-pole calibration drawn from a stream of its own, so the case
+    builder draws the same primitives as its single-pole case of the same
+    seed."""
+    return G.make_cal(np.random.default_rng([case.seed, 2]), poles=2)
+
+
 def build_accuracy_two_pole(case):
-    case.cal = G.make_cal(case.rng, poles=2)
+    case.cal = two_pole_cal(case)
     return G.build_accuracy(case)
 
 
 def build_throughput_two_pole(case):
-    case.cal = G.make_cal(case.rng, poles=2)
+    case.cal = two_pole_cal(case)
     return G.build_throughput(case)
 
 
