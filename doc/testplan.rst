@@ -800,7 +800,7 @@ The checks of a case run are listed below.
      - 4.6
    * - With ``line_check``, every channel through the board's line filter
        within 0.55 LSB of the generator's planned voltage at every strobe,
-       outside the 24 frames from an evaluation without history or a
+       outside the 28 frames from a code at history depth 0 or 1 or a
        clamped code
      - 4.6
    * - Popped results equal the model's results in order, and each decision
@@ -919,9 +919,10 @@ its ``cover:`` line at the end of every test.
      - Two channels decide in one cycle
    * - History depth with a nonzero ``f2``
      - ``cg_depth``
-     - Depth 0, 1 or 2 of an electrode that the model evaluates in a
-       frame, counted from reset and from every abort, when its ``f2`` in
-       the playing bank is not zero
+     - History depth 0, 1 or 2 of every code that the model evaluates,
+       when the calibration record that shaped the code has a nonzero
+       ``f2``. The record's bank is the model's, and ``f2`` is taken from
+       the calibration writes into that bank
    * - Second settle frame
      - Hit counter
      - A lane's last evaluated frame, outside an abort, after at least two

@@ -409,20 +409,16 @@ module tb_cover
     cp_depth: coverpoint depth_seen {bins none = {0}; bins one = {1}; bins two = {2};}
   endgroup
 
-  cg_depth     cov_depth = new();
+  cg_depth cov_depth = new();
 
-  // History depth of every electrode, counted over the frames in which the
-  // model evaluates it. The playing bank of the last frames is kept for
-  // the settle frame points below, because a swap reaches the bank probe
-  // only a few cycles after its sample point.
-  int unsigned history_depth     [      N_ELEC];
-  logic        bank_of_frame     [BANK_HISTORY];
+  // Depth of every code the model evaluates, with f2 taken from the bank
+  // whose record shaped the code. The playing bank of the last frames is
+  // kept for the settle frame points below, because a swap reaches the
+  // bank probe only a few cycles after its sample point.
+  logic    bank_of_frame     [BANK_HISTORY];
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      foreach (history_depth[e]) begin
-        history_depth[e] = 0;
-      end
       foreach (bank_of_frame[i]) begin
         bank_of_frame[i] = 1'b0;
       end
@@ -431,14 +427,13 @@ module tb_cover
       frame = int'(i_tick >> 4);
       bank_of_frame[frame%BANK_HISTORY] = i_bank;
       for (int e = 0; e < int'(N_ELEC); e++) begin
-        if (i_abort) begin
-          history_depth[e] = 0;
-        end else if (bcy_model_evaluated(frame, e) != 0) begin
-          if (f2_nonzero[i_bank][e]) begin
-            cov_depth.sample(history_depth[e]);
-            hit(hit_e'(int'(HIT_DEPTH0_TWO_POLE) + int'(history_depth[e])));
-          end
-          history_depth[e] = history_depth[e] < 2 ? history_depth[e] + 1 : 2;
+        int depth;
+        int bank;
+        depth = bcy_model_depth(frame, e);
+        bank  = bcy_model_cal_bank(frame, e);
+        if (depth >= 0 && bank >= 0 && f2_nonzero[bank][e]) begin
+          cov_depth.sample(32'(depth));
+          hit(hit_e'(int'(HIT_DEPTH0_TWO_POLE) + depth));
         end
       end
     end
