@@ -236,7 +236,7 @@ listed below.
      - The fraction term is named as the dominant error of the accuracy budget. The two-pole accuracy run keeps the primitives and swings of the single-pole run, and a shortfall is fixed with a finer ``u`` in ``bcy_locate`` and ``bcy_horner``, never with a smaller test swing.
      - top-level ``accuracy_two_pole`` run (share of codes equal to round-to-nearest printed, at least 99.5% required) and ``throughput_two_pole`` run
    * - 36
-     - A third product after the Horner result would lengthen the post-processing path and move every strobe.
-     - medium
+     - A third product after the Horner result would lengthen the post-processing path by its own stages and move every strobe, the decision-to-strobe figure and the gate phase, with single-pole calibration too.
+     - low
      - The history term ``f1 * hp1 + f2 * hp2`` depends only on earlier frames and on the taps of the owning lane, so it is computed during the 12 Horner cycles. After the Horner result the path keeps one product and one add at full width, and every latency of the specification is unchanged.
-     - strobe timing and lane start frames of every top-level run, unchanged in ``smoke.1`` and ``lanes8.2``; decision-to-strobe runs ``arm.21`` (64-cycle limit) and ``branch_strobe.111`` (84-cycle limit); synthesis timing run of ``bcy_post``
+     - strobe timing and lane start frames of every top-level run, unchanged in ``smoke.1`` and ``lanes8.2``; decision-to-strobe runs ``arm.21`` (64-cycle limit) and ``branch_strobe.111`` (84-cycle limit); synthesis timing run of ``bcy_post`` (``make synth``, worst endpoint +90.4 ps, no failing endpoint)
