@@ -168,31 +168,34 @@ contained in release 1.1:
 
 ## Measured results
 
-The figures below were measured on the release RTL by the make target named
-in each row. Targets are the customer's figures.
+The figures below were measured on the release 1.1 RTL by the make target
+named in each row. Targets are the customer's figures. Runs named
+`*_two_pole` use calibration for two poles per electrode, the others keep
+the single-pole calibration of release 1.0.
 
 | Figure | Target | Measured | Target met | Make target |
 |---|---|---|---|---|
-| Codes within 1 LSB of the double-precision evaluation | every code | every code (worst 0.5007 LSB) | yes | `make test` (`accuracy`, `throughput` and every case) |
-| Codes equal to round-to-nearest | at least 99.5% | 99.962% in `accuracy` (92,712 codes), 99.969% in `throughput` (1,920,384 codes) | yes | `make test` |
-| Line-filtered electrode waveform against the planned waveform | within 0.55 LSB (interface specification, section 4.6) | worst 0.5004 LSB in `accuracy` (143,856 samples), 0.5024 LSB in `throughput` (1,923,456 samples) | yes | `make test` |
-| Frames with all 192 electrodes updated, 8 lanes moving, no underrun | 10,000 | 10,002 consecutive frames, no strobe missing | yes | `make test` (`throughput`) |
+| Codes within 1 LSB of the double-precision evaluation | every code | every code (worst 0.5011 LSB) | yes | `make test` (`accuracy`, `throughput`, their two-pole runs and every case) |
+| Codes equal to round-to-nearest, two poles per electrode | at least 99.5% | 99.970% in `accuracy_two_pole` (92,952 codes), 99.967% in `throughput_two_pole` (1,920,576 codes) | yes | `make test` |
+| Codes equal to round-to-nearest, one pole per electrode | at least 99.5% | 99.962% in `accuracy` (92,952 codes), 99.969% in `throughput` (1,920,576 codes) | yes | `make test` |
+| Line-filtered electrode waveform against the planned waveform | within 0.55 LSB (interface specification, section 4.6) | two poles: worst 0.5011 LSB in `accuracy_two_pole` (486,312 samples), 0.5045 LSB in `throughput_two_pole` (2,203,776 samples), 0.4978 LSB in `settle_two_pole` (held codes after two settle frames), 0.4971 LSB in `full_scale_rest` (codes near 30,000). One pole: 0.5004 LSB in `accuracy`, 0.5024 LSB in `throughput` | yes | `make test` |
+| Frames with all 192 electrodes updated, 8 lanes moving, no underrun | 10,000 | 10,003 consecutive frames, no strobe missing, in `throughput` and in `throughput_two_pole` | yes | `make test` |
 | Decision to first strobe of the primitive selected by `LANE_ARM` | at most 64 cycles | 45 cycles | yes | `make test` (`arm`) |
 | Decision to first strobe of a `LANE_START` directly after a `BRANCH` on the decision | the specification's bound of 84 cycles (section 12); the 64-cycle limit is met only by `LANE_ARM` | 67 to 84 cycles over all 16 phases of the decision in its frame | yes | `make test` (`branch_strobe`) |
 | Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
 | Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run | yes | `make test` |
-| RTL line coverage (after exclusions) | at least 90% | 99.4% (3,230 of 3,249 lines) | yes | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | 97.8% (1,153 of 1,179 branches) | yes | `make coverage` |
-| Test plan cover points hit | every one | 65 of 65 | yes | `make coverage` |
+| RTL line coverage (after exclusions) | at least 90% | 99.5% (3,309 of 3,324 lines); every line of bcy_post, bcy_post_calc, bcy_post_hist, bcy_post_pipe, bcy_horner, bcy_horner_pipe, bcy_junction_lane and bcy_junction_owner | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 98.1% (1,170 of 1,193 branches); the changed units all but one branch of bcy_junction_lane | yes | `make coverage` |
+| Test plan cover points hit | every one | 73 of 73 | yes | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 28 of 32 killed, 3 proved equivalent (M15, M16, M32), 1 waived (M34, dv/mutants/README.rst) | yes | `make mutants` |
 | Formal proofs | every job | 7 of 7 jobs pass: ownership, oldest first and progress (4 lanes), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order | yes | `make formal` |
-| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +96.8 ps timing report, +262 ps layout estimate, 0 failing endpoints; 1,140,698 cells | yes | `make synth` |
-| Worst path between units (synthesis of the top) | at least 100 ps where an output is driven through logic | +245.1 ps; every one of 27 outputs driven through logic at least +259.8 ps | yes | `make synth` |
+| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +90.4 ps timing report, +259 ps layout estimate, 0 failing endpoints; 1,281,738 cells. The worst endpoint is in bcy_post (gain product of `bcy_post_calc`) | yes | `make synth` |
+| Worst path between units (synthesis of the top) | at least 100 ps where an output is driven through logic | +250.2 ps; every one of 27 outputs driven through logic at least +264.3 ps | yes | `make synth` |
 | Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | all 11 units, unit by unit, every net routed, 0 DRC; worst WC setup +111.0 ps (bcy_horner), worst hold +5.0 ps (bcy_junction, BC) | yes | `make pnr` |
 | Routed unit netlists proved equal to the RTL | every unit | all 11 units (3 with x of the RTL as don't care) | yes | `make equiv` |
 | Synthesized top leaves reset with every control output known | yes | yes | yes | `make gl` |
-| Synthesized top passes the smoke case checked at the ports | yes | 19,638 cycles, 16,451 checks passed, 0 failed | yes | `make gl` |
+| Synthesized top passes the smoke case checked at the ports | yes | 19,941 cycles, 16,670 checks passed, 0 failed | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
 The first layout of `bcy_seq` on the release RTL left 2.1 ps of hold
