@@ -192,15 +192,15 @@ the single-pole calibration of release 1.0.
 | Formal proofs | every job | 7 of 7 jobs pass: ownership, oldest first and progress (4 lanes), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order | yes | `make formal` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +90.4 ps timing report, +259 ps layout estimate, 0 failing endpoints; 1,281,738 cells. The worst endpoint is in bcy_post (gain product of `bcy_post_calc`) | yes | `make synth` |
 | Worst path between units (synthesis of the top) | at least 100 ps where an output is driven through logic | +250.2 ps; every one of 27 outputs driven through logic at least +264.3 ps | yes | `make synth` |
-| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | all 11 units, unit by unit, every net routed, 0 DRC; worst WC setup +111.0 ps (bcy_horner), worst hold +5.0 ps (bcy_junction, BC) | yes | `make pnr` |
+| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | all 11 units, unit by unit, every net routed, 0 DRC; worst WC setup +171.6 ps (bcy_junction), worst hold +5.1 ps (bcy_locate, BC). bcy_post, bcy_junction, bcy_horner and bcy_regs were laid out from the release 1.1 RTL (bcy_post WC setup +227.4 ps, BC hold +8.4 ps), the other seven from release 1.0 RTL whose files are unchanged but for comments | yes | `make pnr` |
 | Routed unit netlists proved equal to the RTL | every unit | all 11 units (3 with x of the RTL as don't care) | yes | `make equiv` |
 | Synthesized top leaves reset with every control output known | yes | yes | yes | `make gl` |
 | Synthesized top passes the smoke case checked at the ports | yes | 19,941 cycles, 16,670 checks passed, 0 failed | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
-The first layout of `bcy_seq` on the release RTL left 2.1 ps of hold
-violation at the fast corner. Its repair margin was widened to 20 ps, as
-for `bcy_horner`, and the row above is from the second layout.
+The first layout of `bcy_horner` on the release 1.1 RTL left 4.3 ps of hold
+violation at the fast corner. Its repair margin was widened from 20 ps to
+30 ps, and the row above is from the second layout.
 
 ## Known issues
 
