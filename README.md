@@ -242,3 +242,18 @@ limitations below are known, each with its reason.
   into play (interface specification, section 7.4).
 - Verible's default formatting, which the RTL follows, does not keep the
   values of `localparam` lists in aligned columns.
+- `swap_poles` swaps in calibration with other poles while lanes move, and
+  has no line-filter check, because a board's poles do not change with a
+  bank swap. Its codes are checked against the model.
+- One branch of `bcy_junction_lane` is reached by no test: an arm whose
+  DARK candidate is an approach, decided BRIGHT. Coverage of the unit's
+  branches is 108 of 109.
+- The Horner value on the bus from bcy_horner to bcy_post holds 30
+  significant bits in its 36. A fault in the top bits of the history or
+  current-tap pieces of bcy_post is therefore caught by the post unit test
+  (`unit:post`, as for mutant M39), not by a top-level run.
+- The reference model takes a command that reaches a reserved split partner
+  in the boundary tick itself as not refused, and completes a load that
+  waits on a bank reference at the sample point that ends the reference,
+  where the specification starts it one frame and a tick later (section
+  7.4). No case depends on either difference.
