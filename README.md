@@ -255,5 +255,6 @@ limitations below are known, each with its reason.
 - The reference model takes a command that reaches a reserved split partner
   in the boundary tick itself as not refused, and completes a load that
   waits on a bank reference at the sample point that ends the reference,
-  where the specification starts it one frame and a tick later (section
-  7.4). No case depends on either difference.
+  where the specification starts it one frame and a tick later (interface
+  specification, sections 8.3 and 7.4). No case depends on either
+  difference.
