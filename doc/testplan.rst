@@ -489,7 +489,7 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - 7.4
      - Passes
    * - ``swap_same_frame``
-     - A swap applied at the end of a settle frame, a lane staging at that
+     - A swap applied at the end of a last settle frame, a lane staging at that
        sample point and one a frame later, a load into the bank still
        referenced
      - The first lane plays the old bank throughout, the second the new,
