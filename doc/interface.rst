@@ -1312,11 +1312,11 @@ descriptor of another kind, when a partner or donor is the lane itself, or
 when a split's partner or a merge's donor is not free (section 8.3). A
 refused command is dropped and the lane stays as it was.
 
-Requests are granted only as a whole, at frame boundaries. A junction
-released by an exit or a start, and a split's part, can be granted at the
-boundary where they are released. Electrodes released by a start, and
-electrodes and junctions released by ``LANE_RELEASE``, can be granted from
-the next boundary. Electrodes granted for a staged command are not evaluated
+Requests are granted only as a whole, at frame boundaries. The junctions of
+an exit and a split's part can be granted at the boundary where they are
+released. Electrodes and junctions released by a start (including those of
+an arm's candidate not taken) or by ``LANE_RELEASE`` can be granted from the
+next boundary. Electrodes granted for a staged command are not evaluated
 until that command starts. The age order
 puts a request that started waiting in an earlier frame ahead of a younger
 one, and requests that started in the same frame in lane order, lowest
