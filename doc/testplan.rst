@@ -653,7 +653,7 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        with every lane IDLE, one ABORTED result per abort and the TTL safe
        levels
      - 3.1, 11
-     - Fails, an RTL assertion in ``bcy_post``
+     - Passes
    * - ``run_load``
      - With the sequencer halted, an 8,192-word load into the instruction
        memory queued behind a 1,024-word load of table 5, with
