@@ -46,7 +46,7 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   cut_short.132 abort_clear_early.133 run_load.134 late_owed.135 \
                   refuse_reserved.136 accuracy_two_pole.150 throughput_two_pole.151 \
                   settle_two_pole.152 full_scale_rest.153 clamp_two_pole.154 \
-                  swap_poles.155
+                  swap_poles.155 arm_dark_approach.156
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs

@@ -422,6 +422,22 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        lanes granted and started on their stamps
      - 6.2, 8.2, 8.3
      - Passes
+   * - ``arm_dark_approach``
+     - Two arms whose BRIGHT candidate is a linear move and whose DARK
+       candidate is an approach onto a free junction, each holding its
+       union while another lane's approach onto the same junction waits.
+       The first window decides BRIGHT and the other lane's approach is
+       stamped three frames after the arm's start. The second decides DARK,
+       and the armed lane goes on to a pass and an exit
+     - The BRIGHT arm starting its move in the frame after the decision
+       and the waiting approach starting on its stamp, with no late start
+       and no ``DEADLOCK``. The DARK arm starting its approach, its pass
+       accepted on the junction it kept, and the waiting approach starting
+       at the end of the exit's last settle frame, counted in
+       ``LATE_START`` and posting ``LATE_START``. ``LANE_STATE`` of all four
+       lanes after each start
+     - 8.1, 8.2, 8.3
+     - Passes
    * - ``wait_lost``
      - Four runs, each ending on a wait or branch that names a window never
        issued since its ``CTRL.RUN``: a branch 1 back after one decided

@@ -373,6 +373,109 @@ def build_arm_undecided(case):
 
 
 # ============================================================================
+# Arm whose dark candidate is an approach
+# ============================================================================
+
+def build_arm_dark_approach(case):
+    g = case.f0 + 10
+    span = G.span_shape
+    glide = G.glide
+    x = G.elec_x
+    late_fault = G.H["FAULT_LATE_START"]
+    state_move = G.H["LANE_MOVE"]
+    state_approach = G.H["LANE_APPROACH"]
+    case.at_tick(16 * g + 2, write(G.H["REG_LATE_START_ENABLE"],
+                                   G.H["LATE_START_ENABLE_FAULT_MASK"]))
+
+    # BRIGHT half, lanes 0 and 1 on junction 2
+    near = 0x04
+    _, r0 = rest_lane(case, 0, 24, 35, 30)
+    b0 = G.prim(case, span(case, "down0", 12, 35, 12, 35), "linear",
+                glide(x(30), x(18), 40))
+    c0 = G.prim(case, span(case, "approach0", 24, 47, 24, 47), "approach",
+                glide(x(30), x(42), 40), near)
+    _, r1 = rest_lane(case, 1, 72, 83, 78)
+    a1 = G.prim(case, span(case, "approach1", 60, 83, 60, 83), "approach",
+                glide(x(78), x(66), 40), near)
+
+    # DARK half, lanes 2 and 3 on junction 3
+    far = 0x08
+    _, r2 = rest_lane(case, 2, 120, 131, 126)
+    b2 = G.prim(case, span(case, "down2", 108, 131, 108, 131), "linear",
+                glide(x(126), x(114), 40))
+    c2 = G.prim(case, span(case, "approach2", 120, 143, 120, 143),
+                "approach", glide(x(126), x(138), 40), far)
+    p2 = G.prim(case, span(case, "pass2", 132, 155, 132, 155), "pass",
+                glide(x(138), x(150), 40), far)
+    e2 = G.prim(case, span(case, "exit2", 144, 167, 144, 167), "exit",
+                glide(x(150), x(160), 40), far)
+    _, r3 = rest_lane(case, 3, 180, 191, 186)
+    a3 = G.prim(case, span(case, "approach3", 168, 191, 168, 191),
+                "approach", glide(x(186), x(174), 40), far)
+    for lane, desc in ((0, r0), (1, r1), (2, r2), (3, r3)):
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
+
+    # Lane 0 holds the union with junction 2 before lane 1 asks for it.
+    # The window decides BRIGHT, so lane 0 moves down and its start frees
+    # the junction. Lane 1's approach is stamped three frames later, to
+    # stay clear of the frame in which a junction freed by a start can
+    # first be granted, and must start on its stamp.
+    f8 = g + 15
+    case.zones[8] = G.parked_zone(case, 0, 30)
+    case.action(16 * f8, 16 * f8 - 100, "WINDOW", a=8, imm=20)
+    for f in (f8 + 1, f8 + 2, f8 + 3):
+        case.photon(8, 16 * f + 48)
+    result, tick = case.window(8, 1, f8, 20)
+    assert result == G.RES_BRIGHT
+    go0 = tick // 16 + 1
+    case.lane_cmd(0, "LANE_ARM", 16 * f8, issue=16 * f8 - 100,
+                  desc=(b0, c0), arm=(8, 0, G.RES_BRIGHT), start=go0)
+    done = case.lane_cmd(1, "LANE_START", 16 * (go0 + 3),
+                         issue=16 * f8 - 40, desc=a1, start=go0 + 3)
+    case.at_tick(16 * (go0 + 6) + 2,
+                 read(lane_state(0), 0xF, state_move),
+                 read(lane_state(1), 0xF, state_approach))
+
+    # Lane 2's window decides DARK, so lane 2 approaches and keeps
+    # junction 3 through its pass and exit. Lane 3's approach, stamped
+    # three frames after lane 2's start, waits until the exit's last
+    # settle frame ends and starts late there.
+    f10 = done + 10
+    case.zones[10] = G.parked_zone(case, 2, 126)
+    case.action(16 * f10, 16 * f10 - 100, "WINDOW", a=10, imm=20)
+    result, tick = case.window(10, 1, f10, 20)
+    assert result == G.RES_DARK
+    go2 = tick // 16 + 1
+    free = case.lane_cmd(2, "LANE_ARM", 16 * f10, issue=16 * f10 - 100,
+                         desc=(b2, c2), arm=(10, 0, G.RES_DARK), start=go2)
+    stamp3 = go2 + 3
+    case.action(16 * stamp3, 16 * f10 - 40, "LANE_START", a=3, b=a3)
+    free = case.lane_cmd(2, "LANE_START", 16 * (free + 13), desc=p2,
+                         start=free + 13)
+    release = case.lane_cmd(2, "LANE_START", 16 * (free + 13), desc=e2,
+                            start=free + 13)
+    case.starts.append(dict(lane=3, desc=a3, frame=release,
+                            steps=G.steps_of(case, a3), op="LANE_START",
+                            partner=0, cal=None, ts=16 * stamp3))
+    case.expect_fault(late_fault, 3, release, release + 2)
+    done = release + G.steps_of(case, a3) + G.AFTER_STEPS
+    case.at_tick(16 * (go2 + 6) + 2,
+                 read(lane_state(2), 0xF, state_approach),
+                 read(lane_state(3), 0xF, G.LANE_HOLD))
+    case.at_tick(16 * (release + 3) + 2,
+                 read(lane_state(3), 0xF, state_approach))
+    case.at_tick(16 * done + 2, read(G.H["REG_LATE_START"], 0xFFFF, 1))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.notes.append("lane 0 moves from frame %d, lane 1 approaches at "
+                      "frame %d" % (go0, go0 + 3))
+    case.notes.append("lane 2 approaches from frame %d, junction 3 free at "
+                      "frame %d" % (go2, release))
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(4)})
+    return done + 20
+
+
+# ============================================================================
 # Acquire timeout
 # ============================================================================
 
@@ -3595,6 +3698,7 @@ CASES = {
     "ttl_late": build_ttl_late,
     "readout_timeout": build_readout_timeout,
     "arm_undecided": build_arm_undecided,
+    "arm_dark_approach": build_arm_dark_approach,
     "acquire_timeout": build_acquire_timeout,
     "outside_grid": build_outside_grid,
     "endpoint_miss": build_endpoint_miss,
