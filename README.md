@@ -186,9 +186,9 @@ the single-pole calibration of release 1.0.
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
 | Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run | yes | `make test` |
 | RTL line coverage (after exclusions) | at least 90% | 99.5% (3,309 of 3,324 lines); every line of bcy_post, bcy_post_calc, bcy_post_hist, bcy_post_pipe, bcy_horner, bcy_horner_pipe, bcy_junction_lane and bcy_junction_owner | yes | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | 98.1% (1,170 of 1,193 branches); the changed units all but one branch of bcy_junction_lane | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 98.2% (1,171 of 1,193 branches); every branch of the changed units named above | yes | `make coverage` |
 | Test plan cover points hit | every one | 73 of 73 | yes | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most two waived | 28 of 32 killed, 3 proved equivalent (M15, M16, M32), 1 waived (M34, dv/mutants/README.rst) | yes | `make mutants` |
+| Mutants killed or proved equivalent | every one, at most two waived | 34 of 38 killed (M35 to M40 drawn from the lines changed by release 1.1), 3 proved equivalent (M15, M16, M32), 1 waived (M34, dv/mutants/README.rst) | yes | `make mutants` |
 | Formal proofs | every job | 7 of 7 jobs pass: ownership, oldest first and progress (4 lanes), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order | yes | `make formal` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +90.4 ps timing report, +259 ps layout estimate, 0 failing endpoints; 1,281,738 cells. The worst endpoint is in bcy_post (gain product of `bcy_post_calc`) | yes | `make synth` |
 | Worst path between units (synthesis of the top) | at least 100 ps where an output is driven through logic | +250.2 ps; every one of 27 outputs driven through logic at least +264.3 ps | yes | `make synth` |
@@ -245,9 +245,6 @@ limitations below are known, each with its reason.
 - `swap_poles` swaps in calibration with other poles while lanes move, and
   has no line-filter check, because a board's poles do not change with a
   bank swap. Its codes are checked against the model.
-- One branch of `bcy_junction_lane` is reached by no test: an arm whose
-  DARK candidate is an approach, decided BRIGHT. Coverage of the unit's
-  branches is 108 of 109.
 - The Horner value on the bus from bcy_horner to bcy_post holds 30
   significant bits in its 36. A fault in the top bits of the history or
   current-tap pieces of bcy_post is therefore caught by the post unit test
