@@ -302,31 +302,87 @@ truncation named in this section is a floor.
 --------------
 
 A trajectory is a start position, an endpoint and a list of segments, each
-with differences ``d1``, ``d2``, ``d3`` and a frame count ``n`` of at least 1. A
-lane that starts at frame ``F0`` has position ``x = start`` in ``F0``. Each frame
-step computes, in this order and with 64-bit wrap-around adds::
+with differences ``d1``, ``d2``, ``d3`` and a step count ``n`` of at least 1.
+Segments are stored at a fine time step. A lane plays a trajectory at a rate
+of ``r`` fine steps per frame, ``r`` from 1 to 64, which the lane command
+gives (section 6.3). A fine step computes, in this order and with 64-bit
+wrap-around adds::
 
     x  = x + d1
     d1 = d1 + d2
     d2 = d2 + d3
 
 A segment loads its three differences into ``d1``, ``d2`` and ``d3`` before its
-first step and takes ``n`` steps. When the last step of the last segment has
-been taken, the position must equal the endpoint bit for bit. A mismatch
-raises ``ENDPOINT`` (section 10). The position is never corrected. The
-velocity of a frame is the ``d1`` that will be added to reach the next frame,
-and zero for a lane that is not moving. A segment may change the sign of
-``d1``, so a trajectory may reverse inside a segment.
+first step and takes ``n`` steps. A lane that starts at frame ``F0`` has
+position ``x = start`` in ``F0``, and each frame advances it by a jump of ``k``
+fine steps, ``k = r`` except as given below. Within one segment a jump of
+``k`` is computed as::
 
-With ``S`` steps in all, frames ``F0`` to ``F0 + S`` are the trajectory frames,
-frame ``F0 + S`` is the endpoint frame, and ``F0 + S + 1`` and ``F0 + S + 2`` are
-the two settle frames, which evaluate the lane's electrodes twice more at the
-endpoint. The second of them is the last settle frame, and "the settle frame"
-of a rule means it. From ``F0 + S + 3`` the lane evaluates nothing until its
-next start, which can take effect at that sample point at the earliest. Two
-settle frames are needed because the three-tap pre-emphasis of section 4.5
-reaches its resting code only when both previous Horner values of an
-electrode equal its endpoint value.
+    x  = x  + k*d1 + C(k,2)*d2 + C(k,3)*d3
+    d1 = d1 + k*d2 + C(k,2)*d3
+    d2 = d2 + k*d3
+
+with ``C(k,2) = k(k-1)/2``, ``C(k,3) = k(k-1)(k-2)/6`` and every product and
+sum taken modulo 2^64. This equals ``k`` fine steps bit for bit, so the
+position of frame ``F0 + m`` is the fine-step position after the steps of the
+first ``m`` frames, and the endpoint is exact at every rate.
+
+The steps of one frame are taken as follows, starting from the lane's
+segment and its steps left.
+
+1. A segment with no steps left that is not the last is left by loading the
+   next segment. This is not a crossing.
+2. The frame takes ``a = min(r, steps left)`` steps in the segment.
+3. When the segment ends with fewer than ``r`` steps taken, the trajectory
+   is complete if it was the last segment. Otherwise the frame crosses into
+   the next segment (its one crossing), loads it and takes
+   ``b = min(r - a, n)`` steps there.
+4. A frame never leaves a second segment. When it reaches the end of the
+   segment it crossed into with steps of ``r`` still untaken, it stops there.
+
+The frame's jump is ``k = a + b``. A segment that ends exactly at the end of a
+frame is therefore left at the start of the next frame by rule 1, which then
+plays its whole rate in the following segment and may cross once more.
+
+Every segment but a trajectory's last must have ``n >= r``. Then a frame
+crosses at most one boundary and every frame but the last takes exactly
+``r`` steps. The last frame takes the steps that are left, so a trajectory of
+``T`` fine steps has ``S = ceil(T / r)`` frames that take steps. A frame that
+takes fewer than ``r`` steps and does not complete the trajectory is a short
+frame. Short frames occur only when a segment other than the last is shorter
+than ``r``. Positions stay exact and the endpoint is still reached, later,
+and ``S`` counts the frames actually taken. The lane posts ``SHORT_SEGMENT``
+(section 10) once per primitive, in the fan-out cycle of the first short
+frame that becomes the lane's current frame. A frame in which an abort takes
+effect takes no steps, and a short frame computed ahead that never plays (the
+candidate of an arm that is not taken, or a frame at or after an abort)
+posts nothing.
+
+When the last step of the last segment has been taken, the position must
+equal the endpoint bit for bit. A mismatch raises ``ENDPOINT`` (section 10).
+The position is never corrected. The velocity of frame ``F`` is
+``x(F + 1) - x(F)``, the position change to the next frame, and zero for a lane
+that is not moving, from its endpoint frame on, and in the frame in which an
+abort takes effect. At ``r = 1`` it is the ``d1`` that will be added to reach
+the next frame. A segment may change the sign of ``d1``, so a trajectory may
+reverse inside a segment and inside a frame.
+
+With ``S`` frames that take steps, frames ``F0`` to ``F0 + S`` are the
+trajectory frames, frame ``F0 + S`` is the endpoint frame, and ``F0 + S + 1``
+and ``F0 + S + 2`` are the two settle frames, which evaluate the lane's
+electrodes twice more at the endpoint. The second of them is the last settle
+frame, and "the settle frame" of a rule means it. From ``F0 + S + 3`` the lane
+evaluates nothing until its next start, which can take effect at that sample
+point at the earliest. Two settle frames are needed because the three-tap
+pre-emphasis of section 4.5 reaches its resting code only when both previous
+Horner values of an electrode equal its endpoint value.
+
+A table written with 16 fine steps per nominal frame plays at its nominal
+speed at ``r = 16``, and from 1/16 to 4 times that speed in steps of 1/16.
+Codes depend on the position only, so a faster playback moves codes further
+per frame. The step limit clamps them as section 4.5 gives, and the
+line-filter bound of section 4.6 holds while codes move within the swing it
+assumes.
 
 4.3 Locate
 ----------
@@ -496,7 +552,11 @@ an error with a gain of at most 1. The stored ``f0`` and ``f2`` are each
 within ``2^-16`` of their exact values, and ``f1`` completes the sum to one,
 so the stored taps cancel ``H`` except for a filter of zero gain at DC. The
 bound holds while ``gain * h`` changes by at most 850 codes from one frame
-to the next. It holds only for taps that sum to one, because every
+to the next, at every rate. A primitive played at ``r`` fine steps per frame
+changes ``h`` about ``r`` times as much per frame as at one step, so a table
+meant for fast playback keeps its swing within this limit at its highest
+rate. The fraction and truncation terms above do not depend on the rate,
+because a code depends on the position only. It holds only for taps that sum to one, because every
 ``2^-15`` of excess moves a resting electrode at code 30,000 by 0.92 LSB.
 
 A clamped code, and a code at history depth 0 or 1, enter ``H`` as a step
@@ -569,7 +629,7 @@ knot and holds the spline's value there in ``a``, with ``b``, ``c`` and ``d`` ze
    * - 191:128
      - ``d3``
    * - 223:192
-     - Frame count ``n`` (section 4.2)
+     - Step count ``n`` in fine steps (section 4.2)
    * - 255:224
      - Reserved, zero
 
@@ -745,11 +805,18 @@ have not yet been accepted by the fault arbiter holds at most 248 of them,
 and the sequencer also stalls on a command of that unit while 248 are
 owed. A command is checked when it
 leaves the buffer, not when it is issued, so a command issued on time turns
-late when its target stays full past its timestamp.
+late when its target stays full past its timestamp. The sequencer offers its
+faults to the fault arbiter one at a time. A fault that halts it
+(``ILLEGAL_INSTR`` or ``RESULT_LOST``) goes first, and owed ``LATE_CMD``
+faults follow, lowest unit index first (lane 0, window 1, TTL 2), so the
+faults of a higher unit wait while a lower unit owes any.
 
 A wait resolves in the cycle that the sequencer sees its condition, and sets
 the cursor to that tick plus the issue latency. A wait until time
-therefore resolves at its time, or at once when that time has passed.
+therefore resolves at its time, or at once when that time has passed. A
+``WAIT_RESULT`` or ``BRANCH`` sees a decision in the tick after the one in
+which it is broadcast, which is two ticks after the result is posted
+(section 8.5), and resolves in that tick.
 
 The trigger is synchronized like a detector input and must keep to the same
 pulse and gap times (section 8.4), so that each rising edge is seen exactly
@@ -958,6 +1025,11 @@ be zero.
      - HALT
      - Halt
 
+``LANE_START``, ``LANE_ARM``, ``SPLIT`` and ``MERGE`` carry the rate ``r`` of
+section 4.2 as ``r - 1`` in ``imm[5:0]``, so every code is legal and a zero
+field plays at one fine step per frame. ``LANE_ARM`` plays either candidate at
+that rate. The other bits of ``imm`` are ignored by these instructions.
+
 The result codes used by BRANCH masks and in result records are 2 BRIGHT,
 3 DARK, 4 UNDECIDED, 5 TIMEOUT and 6 ABORTED. An undefined opcode posts
 ``ILLEGAL_INSTR`` with the low 8 bits of its index and halts. A wait or branch
@@ -1101,7 +1173,11 @@ earliest in the tick after the first sample point that is later than the
 last tick of the reference. That is tick ``16(F + 2) + 1`` after a last
 settle frame ``F``, which is ``16(F0 + S + 4) + 1`` for the lane of the
 example above, and tick ``16(F + 1) + 1`` after an abort that takes effect at
-``16F`` or after a command dropped in any tick of frame ``F``.
+``16F`` or after a command dropped in any tick of frame ``F``. A load that
+has waited at the head of the queue for such a reference starts in exactly
+that tick, and a load offers the address of its first burst on
+``o_m_araddr`` with ``o_m_arvalid`` two ticks after the tick in which it
+starts.
 
 The calibration-valid flag (``STATUS.CAL_VALID``) is set by the first swap
 whose new playing bank has received a calibration load since reset that
@@ -1166,6 +1242,21 @@ descriptor words ``w`` read.
      - None
      - 6
 
+A command played at ``r > 1`` stages the first jump of each candidate as
+well (section 4.2), so its staging takes ``D`` ticks longer, with ``D`` = 64
+for ``LANE_START``, ``SPLIT`` and ``MERGE`` and ``D`` = 96 for ``LANE_ARM``. Its
+staging ends in tick ``E + 15 + D``, where ``E`` is the tick of its last
+descriptor word, and it is ready to start at the first sample point ``S``
+with ``S >= E + 17 + D``. Its ``K`` is therefore ``w + 19 + D`` (86 for
+``LANE_START`` and ``MERGE``, 87 for ``SPLIT`` and 121 for ``LANE_ARM``). The
+request reaches the arbiter as at ``r = 1``, so it can be granted, counted and
+dropped from the same frame on, and only the start waits for the longer
+staging. A candidate whose first or second segment is shorter than ``r``
+(section 4.2) reads up to two more segments, and its start waits until that
+staging has ended, which can be later than ``E + 15 + D``. At ``r = 1``
+nothing changes, so a program that leaves the rate field zero starts every
+command on the tick it started on before the rate was added.
+
 For example, a ``LANE_START`` that directly follows a ``WAIT_TIME`` resolving
 at tick ``W`` leaves the sequencer at ``W + 2`` with timestamp ``W + 12``, and
 starts at the first sample point at or after ``W + 24``. It is a late start
@@ -1198,8 +1289,9 @@ reads its last word in tick ``Em``, with::
     E1 = L1 + 2 + w1
     Em = max(Lm + 2, E(m-1)) + wm
 
-and is ready to start at the first sample point at or after ``Em + 17``.
-The sequencer's lane buffer lets at most one command leave per tick. For
+and is ready to start at the first sample point at or after ``Em + 17``,
+or ``Em + 17 + D`` for a command played at ``r > 1``. The descriptor reads,
+and so every ``Em``, do not depend on the rates. The sequencer's lane buffer lets at most one command leave per tick. For
 example, eight ``LANE_START`` commands that leave in ticks ``L`` to ``L + 7``
 read their last words in ticks ``L + 5``, ``L + 8``, and so on to
 ``L + 26``, and all eight are ready at the first sample point at or after
@@ -1237,7 +1329,9 @@ for a ``SPLIT``, whose last word is its fourth) unless segment prefetches of
 moving lanes or the lane's own playing primitive delay the staging reads.
 After a refusal at ``E + 2`` with no other lane control fault waiting, the
 next command is therefore taken in tick ``E + 4`` and asks in tick ``E + 14``
-(``E + 13`` after a ``SPLIT``).
+(``E + 13`` after a ``SPLIT``). When the refused command was played at
+``r > 1`` its staging ends in tick ``E + 15 + D``, and the next command asks
+in tick ``E + 16 + D``.
 
 A ``LANE_START``, ``SPLIT`` or ``MERGE`` that starts at a sample point later
 than the first sample point at or after its timestamp is a late start,
@@ -1947,6 +2041,11 @@ are listed below.
      - LATE_START
      - lane
      - A lane starts late while ``LATE_START_ENABLE.FAULT`` is set (section 8.1)
+   * - 19
+     - SHORT_SEGMENT
+     - lane
+     - The first short frame of a primitive becomes the lane's current frame
+       (section 4.2)
 
 A fault starts an abort when it is accepted from its source, so a fault that
 the full queue drops still starts an abort when its bit in ``ABORT_ENABLE``
@@ -1977,7 +2076,7 @@ source offers its own faults one at a time.
        ``ACQUIRE_TIMEOUT``, ``DEADLOCK``, ``LATE_START``
    * - 3
      - Trajectories
-     - ``ENDPOINT``
+     - ``ENDPOINT``, ``SHORT_SEGMENT``
    * - 4
      - Locators
      - ``OUTSIDE_GRID``
@@ -1993,6 +2092,13 @@ source offers its own faults one at a time.
    * - 8
      - TTL
      - ``LATE_TTL``
+
+The trajectory source raises ``SHORT_SEGMENT`` in the fan-out cycle of the
+short frame, and ``ENDPOINT`` two ticks after the fan-out cycle of the
+endpoint frame. It offers the waiting ``ENDPOINT`` faults before the
+waiting ``SHORT_SEGMENT`` faults. Each kind is offered in lane order,
+starting at the lane after the one whose fault of that kind was offered last
+(after reset, as if lane 0 had been) and wrapping from lane 7 to lane 0.
 
 Lane control holds one fault for the arbiter and loads the next in the tick
 in which that one is accepted, or at once when it holds none. The fault is
@@ -2100,7 +2206,7 @@ The feedback latencies are listed below, measured with every DAC ready high,
 zero TTL delay, and a lane that holds its grant before the decision.
 
 The 64-cycle limit on a decision-selected primitive is met by the armed
-start. A ``LANE_ARM`` stages both candidates and is granted their union
+start, at every rate. A ``LANE_ARM`` stages both candidates and is granted their union
 before the decision, so only the wait for the next sample point remains
 (section 8.3). A ``LANE_START`` issued after a ``BRANCH`` on the decision
 must first stage its primitive (``K`` of section 8.1), so that path has a
@@ -2120,8 +2226,10 @@ lane is granted and started only from the end of that frame (section 8.1).
      - 1 cycle
    * - Decision to the strobe of the first frame of the primitive selected by ``LANE_ARM``
      - 64 cycles
-   * - Decision to the strobe of the first frame of a primitive started by a ``LANE_START`` directly after a ``BRANCH`` on the decision
+   * - Decision to the strobe of the first frame of a primitive started by a ``LANE_START`` directly after a ``BRANCH`` on the decision, at ``r = 1``
      - 84 cycles
+   * - The same at ``r > 1``, which adds the ``D`` of a ``LANE_START`` (section 8.1)
+     - 148 cycles
    * - Decision to a TTL edge issued after a wait on it
      - 16 cycles
    * - Lane start sample point to first strobe
@@ -2256,3 +2364,19 @@ the table below.
        not in HOLD, or either with a queued or staged command, at the check
      - The ``SPLIT`` or ``MERGE`` is refused with ``ILLEGAL_LANE``
        (section 8.3)
+   * - A rate with ``LANE_ARM``, ``SPLIT`` or ``MERGE``
+     - ``LANE_ARM`` plays either candidate at the rate, a ``SPLIT`` plays at
+       it while its partner takes its part with zero velocity, and a
+       ``MERGE`` survivor plays at it. The rate is fixed for the primitive
+       (section 4.2)
+   * - An abort in the middle of a frame's jump, or with a jump computed
+       ahead
+     - The lane keeps the position of the frame in which the abort takes
+       effect, and the jump computed ahead is discarded (section 11)
+   * - An abort that takes effect at the sample point of a short frame, or
+       before it, with the short frame already computed ahead
+     - No ``SHORT_SEGMENT`` is posted. A frame in which the abort takes
+       effect takes no steps, so it is not a short frame (section 4.2)
+   * - Two short frames and an ``ENDPOINT`` of different lanes at one tick
+     - The trajectory source offers the ``ENDPOINT`` first once it is
+       raised, and the ``SHORT_SEGMENT`` faults in the order of section 10

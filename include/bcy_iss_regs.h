@@ -131,9 +131,9 @@
 #define BCY_ID_MINOR_MASK           0x000000FFu
 #define BCY_ID_BLOCK                0x4243u
 #define BCY_ID_MAJOR                1
-#define BCY_ID_MINOR                1
-#define BCY_ID_VALUE                0x42430101u
-#define BCY_ID_RESET                0x42430101u
+#define BCY_ID_MINOR                2
+#define BCY_ID_VALUE                0x42430102u
+#define BCY_ID_RESET                0x42430102u
 
 /* CTRL (write only, reads zero) */
 #define BCY_CTRL_RUN_SHIFT          0
@@ -428,6 +428,7 @@
 #define BCY_FAULT_READOUT_TIMEOUT   16
 #define BCY_FAULT_LATE_TTL          17
 #define BCY_FAULT_LATE_START        18
+#define BCY_FAULT_SHORT_SEGMENT     19
 
 /* Index of LATE_CMD */
 #define BCY_LATE_CMD_LANE           0
@@ -499,8 +500,8 @@
 #define BCY_SEG_D2_WIDTH            64
 #define BCY_SEG_D3_SHIFT            128
 #define BCY_SEG_D3_WIDTH            64
-#define BCY_SEG_FRAMES_SHIFT        192
-#define BCY_SEG_FRAMES_WIDTH        32
+#define BCY_SEG_STEPS_SHIFT         192
+#define BCY_SEG_STEPS_WIDTH         32
 
 /* ============================================================================
  * Primitive descriptor (1,024 bits over four words)
@@ -614,6 +615,16 @@
 #define BCY_OPERAND_LOOP_MASK       0x03
 #define BCY_OPERAND_LOOP_SET_MASK   0xFFFFFFFFu
 #define BCY_OPERAND_WINDOW_MASK     0xFFFFu
+
+/* Playback rate of LANE_START, LANE_ARM, SPLIT and MERGE: imm[5:0] = r - 1 */
+#define BCY_INSTR_RATE_SHIFT        0
+#define BCY_INSTR_RATE_MASK         0x3Fu
+#define BCY_RATE_MIN                1
+#define BCY_RATE_MAX                64
+
+/* Staging ticks added at r > 1 (interface specification, section 8.1) */
+#define BCY_STAGE_JUMP_TICKS        64
+#define BCY_STAGE_JUMP_TICKS_ARM    96
 
 /* Opcodes */
 #define BCY_OPCODE_NOP              0x00

@@ -121,6 +121,12 @@ package bcy_pkg;
   localparam int unsigned WIN_LEN_W = 16;
   localparam int unsigned GATE_DELAY_W = 8;
   localparam int unsigned TTL_DELAY_W = 16;
+  // Playback rate r (1 to 64 fine steps per frame), carried as r - 1
+  localparam int unsigned RATE_W = 6;
+  localparam int unsigned RATE_MAX = 64;
+  // Extra staging ticks of a command played at r > 1 (first jump staged)
+  localparam int unsigned STAGE_JUMP_TICKS = 64;
+  localparam int unsigned STAGE_JUMP_TICKS_ARM = 96;
 
   typedef logic signed [63:0] pos_t;
   typedef logic [63:0] tick_t;
@@ -190,7 +196,7 @@ package bcy_pkg;
   // One trajectory segment per word
   typedef struct packed {
     logic [31:0] reserved;
-    logic [31:0] frames;
+    logic [31:0] steps;
     pos_t        d3;
     pos_t        d2;
     pos_t        d1;
@@ -358,6 +364,7 @@ package bcy_pkg;
     logic [DESC_IDX_W-1:0] desc_a;
     logic [DESC_IDX_W-1:0] desc_b;
     lane_t                 partner;
+    logic [RATE_W-1:0]     rate;
     win_ref_t              arm;
     tick_t                 time_stamp;
   } lane_cmd_t;
@@ -422,11 +429,12 @@ package bcy_pkg;
 
   // Trajectory start of a lane
   typedef struct packed {
-    logic             bank;
-    pos_t             start;
-    pos_t             endpoint;
-    logic [SEG_W-1:0] seg_first;
-    logic [SEG_W-1:0] seg_count;
+    logic              bank;
+    pos_t              start;
+    pos_t              endpoint;
+    logic [SEG_W-1:0]  seg_first;
+    logic [SEG_W-1:0]  seg_count;
+    logic [RATE_W-1:0] rate;
   } traj_start_t;
 
   // ==========================================================================
@@ -526,7 +534,8 @@ package bcy_pkg;
     FLT_UNDERRUN        = 5'd15,
     FLT_READOUT_TIMEOUT = 5'd16,
     FLT_LATE_TTL        = 5'd17,
-    FLT_LATE_START      = 5'd18
+    FLT_LATE_START      = 5'd18,
+    FLT_SHORT_SEGMENT   = 5'd19
   } fault_e;
 
   localparam int unsigned FAULT_INDEX_W = 8;
@@ -575,7 +584,7 @@ package bcy_pkg;
 
   localparam logic [15:0] ID_BLOCK = 16'h4243;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd1;
+  localparam logic [7:0] ID_MINOR = 8'd2;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // ==========================================================================
