@@ -531,6 +531,9 @@ module bcy_seq
     lane_cmd_new.desc_b     = exec_c_r;
     lane_cmd_new.partner    = exec_c_r[LANE_W-1:0];
     lane_cmd_new.time_stamp = cursor_stamp;
+    if (exec_lane_op_r != LCMD_RELEASE) begin
+      lane_cmd_new.rate = exec_imm_r[RATE_W-1:0];
+    end
     if (exec_kind_r.lane_arm) begin
       lane_cmd_new.arm = exec_ref_next;
     end
@@ -695,6 +698,13 @@ module bcy_seq
   endproperty
   a_single_retire :
   assert property (p_single_retire);
+
+  property p_release_no_rate;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      lane_push && (lane_cmd_new.op == LCMD_RELEASE) |-> (lane_cmd_new.rate == '0);
+  endproperty
+  a_release_no_rate :
+  assert property (p_release_no_rate);
 
   property p_retire_valid;
     @(posedge i_clk) i_rst_n && (exec_retire || exec_fault) |-> exec_valid_r && !halted_r;
