@@ -229,6 +229,7 @@ module bcy_junction_fetch
   logic  [DESC_WORD_W-1:0] ret_word_r;
   logic                    ret_last_r;
   logic                    ret_bank_r;
+  logic  [     RATE_W-1:0] ret_rate_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -238,6 +239,7 @@ module bcy_junction_fetch
       ret_word_r  <= '0;
       ret_last_r  <= 1'b0;
       ret_bank_r  <= 1'b0;
+      ret_rate_r  <= '0;
     end else begin
       ret_valid_r <= issue;
       ret_lane_r  <= lane_r;
@@ -245,6 +247,7 @@ module bcy_junction_fetch
       ret_word_r  <= word_r;
       ret_last_r  <= last_issue;
       ret_bank_r  <= info_r.bank;
+      ret_rate_r  <= info_r.rate;
     end
   end
 
@@ -301,6 +304,7 @@ module bcy_junction_fetch
       stage_traj_r.endpoint  <= traj_word.endpoint;
       stage_traj_r.seg_first <= traj_word.seg_first;
       stage_traj_r.seg_count <= traj_word.seg_count;
+      stage_traj_r.rate      <= ret_rate_r;
       stage_grid_r.origin    <= grid_hold_r.origin;
       stage_grid_r.pitch     <= grid_hold_r.pitch;
       stage_grid_r.length    <= traj_word.length;

@@ -170,6 +170,8 @@ module bcy_junction_lane
   logic                                             armed;
   logic                                             settled;
   logic                                             staged;
+  logic                                             jump_wait_r;
+  logic                                             jump_busy_r;
 
   // The lane field of a command only steers it to this queue
   logic                                             unused_cmd_lane;
@@ -285,8 +287,8 @@ module bcy_junction_lane
   logic go_base_nxt;
   logic rel_base_nxt;
 
-  assign go_base_nxt  = (state_r == CMD_STAGE) && staged && granted_r && ts_due && settled
-                     && !i_abort;
+  assign go_base_nxt  = (state_r == CMD_STAGE) && staged && !jump_wait_r && granted_r && ts_due
+                     && settled && !i_abort;
   assign rel_base_nxt = (state_r == CMD_RELEASE) && ts_due && settled && !i_abort;
 
   assign go = sample && go_base_r && (state_r == CMD_STAGE) && (!armed || dec_valid_r);
@@ -335,13 +337,18 @@ module bcy_junction_lane
         end
       end
 
+      // A pop comes only in CMD_EMPTY. Its clears stay out of the state case,
+      // where they would leave the equivalence reference an x.
+      if (pop) begin
+        fetch_taken_r <= 1'b0;
+        granted_r     <= 1'b0;
+        landed_r      <= 1'b0;
+        dec_valid_r   <= 1'b0;
+      end
+
       case (state_r)
         CMD_EMPTY: begin
           if (pop) begin
-            fetch_taken_r <= 1'b0;
-            granted_r     <= 1'b0;
-            landed_r      <= 1'b0;
-            dec_valid_r   <= 1'b0;
             if (refuse_pop) begin
               state_r <= CMD_EMPTY;
             end else if (queue_op == LCMD_RELEASE) begin
@@ -472,7 +479,40 @@ module bcy_junction_lane
     end
   end
 
-  assign o_fetch_req = (state_r == CMD_FETCH) && !fetch_taken_r && staged && !i_abort;
+  // ==========================================================================
+  // First jump staging at r > 1
+  // ==========================================================================
+
+  // The timer holds the start decision until the PH_PREP of tick E + 15 + D
+  // and the next descriptor request one tick longer, even when bcy_traj is
+  // done earlier. Both flags are registered to keep the count off the
+  // PH_PREP decision.
+  logic [JUMP_COUNT_W-1:0] jump_count_r;
+  logic                    jump_load;
+  logic [JUMP_COUNT_W-1:0] jump_start;
+
+  assign jump_load = i_rd_valid && i_rd_last && (state_r == CMD_FETCH) && (cmd_r.rate != '0);
+  assign jump_start = armed ? JUMP_COUNT_W'(JUMP_WAIT_BASE + STAGE_JUMP_TICKS_ARM - 1)
+                            : JUMP_COUNT_W'(JUMP_WAIT_BASE + STAGE_JUMP_TICKS - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort_clear) begin
+      jump_count_r <= '0;
+      jump_wait_r  <= 1'b0;
+      jump_busy_r  <= 1'b0;
+    end else begin
+      if (jump_load) begin
+        jump_count_r <= jump_start;
+      end else if (jump_count_r != '0) begin
+        jump_count_r <= jump_count_r - JUMP_COUNT_W'(1);
+      end
+      jump_wait_r <= jump_load || (jump_count_r > JUMP_COUNT_W'(1));
+      jump_busy_r <= jump_wait_r;
+    end
+  end
+
+  assign o_fetch_req = (state_r == CMD_FETCH) && !fetch_taken_r && staged && !jump_wait_r
+                    && !jump_busy_r && !i_abort;
 
   always_comb begin
     o_fetch.bank  = bank_r;
@@ -480,11 +520,24 @@ module bcy_junction_lane
     o_fetch.desc1 = cmd_r.desc_b;
     o_fetch.two   = armed;
     o_fetch.split = (cmd_r.op == LCMD_SPLIT);
+    o_fetch.rate  = cmd_r.rate;
   end
 
   // ==========================================================================
   // Playing primitive and frame context
   // ==========================================================================
+
+  play_e play_nxt;
+
+  // Settle steps, with a default so that the equivalence reference has no x
+  always_comb begin
+    case (play_r)
+      PLAY_DONE:        play_nxt = PLAY_SETTLE;
+      PLAY_SETTLE:      play_nxt = PLAY_SETTLE_LAST;
+      PLAY_SETTLE_LAST: play_nxt = PLAY_IDLE;
+      default:          play_nxt = play_r;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort_clear) begin
@@ -507,12 +560,7 @@ module bcy_junction_lane
         eval_r      <= 1'b1;
       end else begin
         eval_r <= (play_r == PLAY_RUN) || (play_r == PLAY_DONE) || (play_r == PLAY_SETTLE);
-        case (play_r)
-          PLAY_DONE:        play_r <= PLAY_SETTLE;
-          PLAY_SETTLE:      play_r <= PLAY_SETTLE_LAST;
-          PLAY_SETTLE_LAST: play_r <= PLAY_IDLE;
-          default:          play_r <= play_r;
-        endcase
+        play_r <= play_nxt;
         if (release_now || i_donor_idle) begin
           idle_r      <= 1'b1;
           last_pass_r <= 1'b0;
@@ -805,6 +853,73 @@ module bcy_junction_lane
   endproperty
   a_settle_frames :
   assert property (p_settle_frames);
+
+  // Ticks since the last descriptor word of the latest fetched command
+  // reached the lane, and how that command plays
+  localparam int unsigned SINCE_W = 8;
+
+  logic [SINCE_W-1:0] since_last_r;
+  logic               last_fast_r;
+  logic               last_arm_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort_clear) begin
+      since_last_r <= '1;
+      last_fast_r  <= 1'b0;
+      last_arm_r   <= 1'b0;
+    end else if (i_rd_valid && i_rd_last && (state_r == CMD_FETCH)) begin
+      since_last_r <= SINCE_W'(1);
+      last_fast_r  <= (cmd_r.rate != '0);
+      last_arm_r   <= armed;
+    end else if (since_last_r != '1) begin
+      since_last_r <= since_last_r + SINCE_W'(1);
+    end
+  end
+
+  // Earliest start and port request after the last word, E + 17 + D and
+  // E + 16 + D
+  logic [SINCE_W-1:0] start_min;
+  logic [SINCE_W-1:0] port_min;
+
+  assign start_min = armed ? SINCE_W'(16 + STAGE_JUMP_TICKS_ARM) : SINCE_W'(16 + STAGE_JUMP_TICKS);
+  assign port_min  = last_arm_r ? SINCE_W'(15 + STAGE_JUMP_TICKS_ARM)
+                                : SINCE_W'(15 + STAGE_JUMP_TICKS);
+
+  property p_jump_start_late;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort_clear)
+      go && (cmd_r.rate != '0) |-> (since_last_r >= start_min);
+  endproperty
+  a_jump_start_late :
+  assert property (p_jump_start_late);
+
+  property p_jump_port_late;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort_clear)
+      o_fetch_req && last_fast_r |-> (since_last_r >= port_min);
+  endproperty
+  a_jump_port_late :
+  assert property (p_jump_port_late);
+
+  // At r = 1 the timer is idle whenever a command is checked or staged
+  property p_rate_one_untimed;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort_clear)
+      ((state_r == CMD_CHECK) || (state_r == CMD_STAGE)) && (cmd_r.rate == '0)
+        |-> !jump_wait_r && !jump_busy_r && (jump_count_r == '0);
+  endproperty
+  a_rate_one_untimed :
+  assert property (p_rate_one_untimed);
+
+  property p_jump_load_idle;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort_clear)
+      jump_load |-> (jump_count_r == '0) && !jump_busy_r;
+  endproperty
+  a_jump_load_idle :
+  assert property (p_jump_load_idle);
+
+  property p_jump_wait_count;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort_clear) jump_wait_r == (jump_count_r != '0);
+  endproperty
+  a_jump_wait_count :
+  assert property (p_jump_wait_count);
 
   property p_ctx_at_sample;
     @(posedge i_clk) disable iff (!i_rst_n) !$past(

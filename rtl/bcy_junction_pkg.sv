@@ -22,6 +22,16 @@ package bcy_junction_pkg;
   localparam int unsigned SETTLE_FRAMES = 2;
 
   // ==========================================================================
+  // Staging of the first jump at r > 1
+  // ==========================================================================
+
+  // A command at r > 1 may decide its start JUMP_WAIT_BASE + D cycles after
+  // its last descriptor word reaches the lane, which is one cycle after the
+  // word is read
+  localparam int unsigned JUMP_WAIT_BASE = 14;
+  localparam int unsigned JUMP_COUNT_W = $clog2(JUMP_WAIT_BASE + STAGE_JUMP_TICKS_ARM);
+
+  // ==========================================================================
   // Descriptor words
   // ==========================================================================
 
@@ -52,6 +62,7 @@ package bcy_junction_pkg;
     logic [DESC_IDX_W-1:0] desc1;
     logic                  two;
     logic                  split;
+    logic [RATE_W-1:0]     rate;
   } fetch_req_t;
 
   // Resource request of one lane as the arbiter sees it
