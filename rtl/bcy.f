@@ -28,6 +28,11 @@ rtl/bcy_junction_arbiter.sv
 rtl/bcy_junction_owner.sv
 rtl/bcy_junction.sv
 rtl/bcy_traj_lane.sv
+rtl/bcy_traj_plan.sv
+rtl/bcy_traj_ahead.sv
+rtl/bcy_traj_jump.sv
+rtl/bcy_traj_stage.sv
+rtl/bcy_traj_fault.sv
 rtl/bcy_traj.sv
 rtl/bcy_locate_lane.sv
 rtl/bcy_locate.sv

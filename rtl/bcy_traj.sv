@@ -45,12 +45,14 @@ module bcy_traj
   logic     [N_LANES-1:0]                         fetch_grant;
   logic     [N_LANES-1:0]                         fetch_load;
   logic     [N_LANES-1:0][N_CANDS-1:0]            cand_req;
+  logic     [N_LANES-1:0][N_CANDS-1:0]            cand_late;
   logic     [N_LANES-1:0][N_CANDS-1:0]            cand_bank;
   logic     [N_LANES-1:0][N_CANDS-1:0][SEG_W-1:0] cand_addr;
   logic     [N_LANES-1:0][N_CANDS-1:0]            cand_grant;
   logic     [N_LANES-1:0][N_CANDS-1:0]            cand_load;
   seg_row_t [N_BANKS-1:0]                         rdata;
   logic     [N_LANES-1:0]                         miss;
+  logic     [N_LANES-1:0]                         short_frame;
 
   for (genvar l = 0; l < N_LANES; l++) begin : g_lane
     bcy_traj_lane u_lane (
@@ -72,6 +74,7 @@ module bcy_traj
         .i_fetch_grant   (fetch_grant[l]),
         .i_fetch_load    (fetch_load[l]),
         .o_cand_req      (cand_req[l]),
+        .o_cand_late     (cand_late[l]),
         .o_cand_bank     (cand_bank[l]),
         .o_cand_addr     (cand_addr[l]),
         .i_cand_grant    (cand_grant[l]),
@@ -82,7 +85,8 @@ module bcy_traj
         .o_pos           (o_pos[l]),
         .o_vel           (o_vel[l]),
         .o_done          (o_done[l]),
-        .o_miss          (miss[l])
+        .o_miss          (miss[l]),
+        .o_short         (short_frame[l])
     );
   end
 
@@ -93,6 +97,7 @@ module bcy_traj
   readers_t [N_BANKS-1:0]            bank_req;
   readers_t [N_BANKS-1:0]            bank_grant;
   readers_t [N_BANKS-1:0]            bank_grant_r;
+  readers_t                          reader_late;
   logic     [N_BANKS-1:0]            bank_wr;
   logic     [N_BANKS-1:0][SEG_W-1:0] bank_rd_addr;
   logic     [  SEG_W-1:0]            wr_addr;
@@ -114,6 +119,15 @@ module bcy_traj
   assign wr_addr = entry_wr.addr[SEG_W-1:0];
 
   always_comb begin
+    reader_late = '0;
+    for (int l = 0; l < N_LANES; l++) begin
+      for (int c = 0; c < N_CANDS; c++) begin
+        reader_late[N_LANES+N_CANDS*l+c] = cand_late[l][c];
+      end
+    end
+  end
+
+  always_comb begin
     for (int b = 0; b < N_BANKS; b++) begin
       bank_wr[b] = wr_seg && entry_wr.bank == b[0];
       for (int l = 0; l < N_LANES; l++) begin
@@ -126,7 +140,9 @@ module bcy_traj
   end
 
   // Prefetches go first, round robin over the lanes so that no lane waits
-  // behind another lane's early refill. Stagings take the lowest reader.
+  // behind another lane's early refill. Stagings take the lowest reader. The
+  // later segment reads of a staging at r > 1 come after every first read,
+  // so a first read waits only for prefetches and lower first reads.
   lane_t [N_BANKS-1:0] fetch_next_r;
   lane_t [N_BANKS-1:0] fetch_next_nxt;
 
@@ -136,7 +152,13 @@ module bcy_traj
       bank_grant[b]     = '0;
       fetch_next_nxt[b] = fetch_next_r[b];
       for (int r = N_READERS - 1; r >= N_LANES; r--) begin
-        if (bank_req[b][r]) begin
+        if (bank_req[b][r] && reader_late[r]) begin
+          bank_grant[b]    = '0;
+          bank_grant[b][r] = 1'b1;
+        end
+      end
+      for (int r = N_READERS - 1; r >= N_LANES; r--) begin
+        if (bank_req[b][r] && !reader_late[r]) begin
           bank_grant[b]    = '0;
           bank_grant[b][r] = 1'b1;
         end
@@ -210,15 +232,14 @@ module bcy_traj
   end
 
   // ==========================================================================
-  // Endpoint faults
+  // Endpoint and short-segment faults
   // ==========================================================================
 
-  bcy_lane_fault #(
-      .CODE(FLT_ENDPOINT)
-  ) u_fault (
+  bcy_traj_fault u_fault (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_post       (miss),
+      .i_endpoint   (miss),
+      .i_short      (short_frame),
       .o_fault_valid(o_fault_valid),
       .o_fault      (o_fault),
       .i_fault_ready(i_fault_ready)

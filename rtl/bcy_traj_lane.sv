@@ -29,6 +29,7 @@ module bcy_traj_lane
     input  logic                                 i_fetch_grant,
     input  logic                                 i_fetch_load,
     output logic        [N_CANDS-1:0]            o_cand_req,
+    output logic        [N_CANDS-1:0]            o_cand_late,
     output logic        [N_CANDS-1:0]            o_cand_bank,
     output logic        [N_CANDS-1:0][SEG_W-1:0] o_cand_addr,
     input  logic        [N_CANDS-1:0]            i_cand_grant,
@@ -39,13 +40,20 @@ module bcy_traj_lane
     output pos_t                                 o_pos,
     output pos_t                                 o_vel,
     output logic                                 o_done,
-    output logic                                 o_miss
+    output logic                                 o_miss,
+    output logic                                 o_short
 );
 
   localparam int unsigned HALF_W = 32;
   localparam int unsigned QUARTER_W = 16;
   localparam int unsigned FRAMES_W = 32;
-  localparam int unsigned DONE_CNT_W = 2;
+  localparam int unsigned STEPS_W = 32;
+  localparam int unsigned JUMP_W = RATE_W + 1;
+  localparam int unsigned N_BUF = 2;
+  localparam int unsigned N_JOBS = 2;
+  localparam int unsigned JOB_PLAY = 0;
+  localparam int unsigned JOB_STAGE = 1;
+  localparam int unsigned PH_NEXT_LOAD = 2;
 
   typedef struct packed {
     logic [FRAMES_W-1:0] frames;
@@ -81,7 +89,7 @@ module bcy_traj_lane
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic seg_t seg_of(input seg_row_t row);
     seg_t seg;
-    seg.frames = row.frames;
+    seg.frames = row.steps;
     seg.d3     = row.d3;
     seg.d2     = row.d2;
     seg.d1     = row.d1;
@@ -90,107 +98,191 @@ module bcy_traj_lane
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
-  // Candidates and their first segments
+  // Candidates, staging and the jump engine
   // ==========================================================================
 
-  traj_start_t [   N_CANDS-1:0] cand_r;
-  seg_t        [   N_CANDS-1:0] cand_seg_r;
-  logic        [   N_CANDS-1:0] cand_req_r;
-  logic        [   N_CANDS-1:0] cand_req_nxt;
-  logic        [   N_CANDS-1:0] cand_busy_r;
-  logic        [   N_CANDS-1:0] cand_busy_nxt;
-  logic        [DONE_CNT_W-1:0] done_cnt_r;
-  logic        [DONE_CNT_W-1:0] done_cnt_nxt;
-  logic                         stage_done_r;
-  logic                         stage_done_nxt;
-  logic                         stage_empty;
+  logic                                  go_busy;
+  traj_start_t                           go_start;
+  seg_row_t                              go_row;
+  pos_t                                  go_x;
+  pos_t                                  go_dx;
+  pos_t                                  go_d1;
+  pos_t                                  go_d2;
+  pos_t                                  go_d3;
+  logic        [STEPS_W-1:0]             go_left;
+  logic        [  SEG_W-1:0]             go_segs;
+  logic        [  SEG_W-1:0]             go_addr;
+  logic        [  SEG_W-1:0]             go_unread;
+  logic        [        1:0]             go_buf_count;
+  seg_row_t    [  N_BUF-1:0]             go_buf;
+  logic                                  go_last;
+  logic                                  go_short;
 
-  assign stage_empty = i_stage.seg_count == '0;
+  logic        [ N_JOBS-1:0]             job_start;
+  pos_t        [ N_JOBS-1:0]             job_x;
+  pos_t        [ N_JOBS-1:0]             job_d1_old;
+  pos_t        [ N_JOBS-1:0]             job_d2_old;
+  pos_t        [ N_JOBS-1:0]             job_d3_old;
+  logic        [ N_JOBS-1:0][JUMP_W-1:0] job_steps_old;
+  pos_t        [ N_JOBS-1:0]             job_d1;
+  pos_t        [ N_JOBS-1:0]             job_d2;
+  pos_t        [ N_JOBS-1:0]             job_d3;
+  logic        [ N_JOBS-1:0][JUMP_W-1:0] job_steps;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [ N_JOBS-1:0]             job_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ N_JOBS-1:0]             job_done;
+  pos_t                                  job_x_out;
+  pos_t                                  job_dx_out;
+  pos_t                                  job_d1_out;
+  pos_t                                  job_d2_out;
+  pos_t                                  job_d3_out;
 
-  // Completions of both candidates can meet, so done pulses are counted out
-  always_comb begin
-    logic [DONE_CNT_W-1:0] total;
-    cand_req_nxt  = cand_req_r & ~i_cand_grant;
-    cand_busy_nxt = cand_busy_r & ~i_cand_load;
-    total         = done_cnt_r + DONE_CNT_W'(i_cand_load[0]) + DONE_CNT_W'(i_cand_load[1]);
-    if (i_stage_valid) begin
-      cand_busy_nxt[i_stage_cand] = !stage_empty;
-      cand_req_nxt[i_stage_cand]  = !stage_empty;
-      if (stage_empty) begin
-        total = total + DONE_CNT_W'(1);
-      end
-    end
-    stage_done_nxt = total != '0;
-    done_cnt_nxt   = total - DONE_CNT_W'(stage_done_nxt);
-  end
+  bcy_traj_stage u_stage (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_stage_valid  (i_stage_valid),
+      .i_stage_cand   (i_stage_cand),
+      .i_stage        (i_stage),
+      .o_stage_done   (o_stage_done),
+      .o_cand_req     (o_cand_req),
+      .o_cand_late    (o_cand_late),
+      .o_cand_bank    (o_cand_bank),
+      .o_cand_addr    (o_cand_addr),
+      .i_cand_grant   (i_cand_grant),
+      .i_cand_load    (i_cand_load),
+      .i_rdata        (i_rdata),
+      .o_job_start    (job_start[JOB_STAGE]),
+      .o_job_x        (job_x[JOB_STAGE]),
+      .o_job_d1_old   (job_d1_old[JOB_STAGE]),
+      .o_job_d2_old   (job_d2_old[JOB_STAGE]),
+      .o_job_d3_old   (job_d3_old[JOB_STAGE]),
+      .o_job_steps_old(job_steps_old[JOB_STAGE]),
+      .o_job_d1       (job_d1[JOB_STAGE]),
+      .o_job_d2       (job_d2[JOB_STAGE]),
+      .o_job_d3       (job_d3[JOB_STAGE]),
+      .o_job_steps    (job_steps[JOB_STAGE]),
+      .i_job_done     (job_done[JOB_STAGE]),
+      .i_job_x        (job_x_out),
+      .i_job_dx       (job_dx_out),
+      .i_job_d1       (job_d1_out),
+      .i_job_d2       (job_d2_out),
+      .i_job_d3       (job_d3_out),
+      .i_go_cand      (i_go_cand),
+      .o_go_busy      (go_busy),
+      .o_go_start     (go_start),
+      .o_go_seg       (go_row),
+      .o_go_x         (go_x),
+      .o_go_dx        (go_dx),
+      .o_go_d1        (go_d1),
+      .o_go_d2        (go_d2),
+      .o_go_d3        (go_d3),
+      .o_go_left      (go_left),
+      .o_go_segs      (go_segs),
+      .o_go_addr      (go_addr),
+      .o_go_unread    (go_unread),
+      .o_go_buf_count (go_buf_count),
+      .o_go_buf       (go_buf),
+      .o_go_last      (go_last),
+      .o_go_short     (go_short)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cand_req_r   <= '0;
-      cand_busy_r  <= '0;
-      done_cnt_r   <= '0;
-      stage_done_r <= 1'b0;
-    end else begin
-      cand_req_r   <= cand_req_nxt;
-      cand_busy_r  <= cand_busy_nxt;
-      done_cnt_r   <= done_cnt_nxt;
-      stage_done_r <= stage_done_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < N_CANDS; c++) begin
-      if (i_stage_valid && i_stage_cand == c[0]) begin
-        cand_r[c] <= i_stage;
-      end
-      if (i_cand_load[c]) begin
-        cand_seg_r[c] <= seg_of(i_rdata[cand_r[c].bank]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < N_CANDS; c++) begin
-      o_cand_req[c]  = cand_req_r[c];
-      o_cand_bank[c] = cand_r[c].bank;
-      o_cand_addr[c] = cand_r[c].seg_first;
-    end
-  end
-
-  assign o_stage_done = stage_done_r;
+  bcy_traj_jump #(
+      .WIDTH  ($bits(pos_t)),
+      .COUNT_W(JUMP_W)
+  ) u_jump (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (job_start),
+      .i_x        (job_x),
+      .i_d1_old   (job_d1_old),
+      .i_d2_old   (job_d2_old),
+      .i_d3_old   (job_d3_old),
+      .i_steps_old(job_steps_old),
+      .i_d1       (job_d1),
+      .i_d2       (job_d2),
+      .i_d3       (job_d3),
+      .i_steps    (job_steps),
+      .o_busy     (job_busy),
+      .o_done     (job_done),
+      .o_x        (job_x_out),
+      .o_dx       (job_dx_out),
+      .o_d1       (job_d1_out),
+      .o_d2       (job_d2_out),
+      .o_d3       (job_d3_out)
+  );
 
   // ==========================================================================
   // Active trajectory
   // ==========================================================================
 
-  pos_t                       x_r;
-  pos_t                       d1_r;
-  pos_t                       d2_r;
-  pos_t                       d3_r;
-  logic        [FRAMES_W-1:0] steps_r;
-  logic        [   SEG_W-1:0] segs_left_r;
-  logic        [   SEG_W-1:0] fetch_left_r;
-  logic        [   SEG_W-1:0] fetch_addr_r;
-  logic                       bank_r;
-  pos_t                       endpoint_r;
-  logic                       moving_r;
-  buf_state_e                 buf_r;
-  seg_t                       buf_seg_r;
-  logic                       switch_r;
-  logic                       done_pend_r;
+  pos_t                                   x_r;
+  pos_t                                   d1_r;
+  pos_t                                   d2_r;
+  pos_t                                   d3_r;
+  logic       [FRAMES_W-1:0]              steps_r;
+  logic       [   SEG_W-1:0]              segs_left_r;
+  logic       [   SEG_W-1:0]              fetch_left_r;
+  logic       [   SEG_W-1:0]              fetch_addr_r;
+  logic                                   bank_r;
+  pos_t                                   endpoint_r;
+  logic                                   moving_r;
+  buf_state_e                             buf_r;
+  seg_t                                   buf_seg_r;
+  logic                                   switch_r;
+  logic                                   done_pend_r;
 
-  logic                       go_now;
-  traj_start_t                go_start;
-  seg_t                       go_seg;
-  logic                       go_moves;
-  logic                       set_now;
-  logic                       switch_now;
+  logic                                   go_now;
+  seg_t                                   go_seg;
+  logic                                   go_moves;
+  logic                                   go_fast;
+  logic                                   fast_moving;
+  logic                                   set_now;
+  logic                                   switch_now;
+
+  logic                                   fast_r;
+  logic       [  RATE_W-1:0]              rate_r;
+  pos_t                                   next_x_r;
+  pos_t                                   next_d1_r;
+  pos_t                                   next_d2_r;
+  pos_t                                   next_d3_r;
+  logic       [ STEPS_W-1:0]              next_left_r;
+  logic       [   SEG_W-1:0]              next_segs_r;
+  logic                                   frame_steps_r;
+  logic                                   frame_last_r;
+  logic                                   frame_short_r;
+  logic                                   short_posted_r;
+  logic                                   plan_issued_r;
+  logic                                   job_run_r;
+  seg_row_t   [   N_BUF-1:0]              ahead_rows;
+  logic       [         1:0]              ahead_count;
+
+  logic                                   plan_go;
+  logic                                   job_go;
+  logic                                   plan_load;
+  logic                                   plan_crossing;
+  logic       [         1:0]              plan_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   plan_lack;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [ STEPS_W-1:0]              plan_left;
+  logic       [   SEG_W-1:0]              plan_segs;
+  logic                                   plan_last;
+  logic                                   plan_short;
+  logic       [   N_BUF-1:0][STEPS_W-1:0] ahead_steps;
+  // Only the differences of the two segments go to the jump
+  /* verilator lint_off UNUSEDSIGNAL */
+  seg_row_t                               seg_old;
+  seg_row_t                               seg_new;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   fast_commit;
+  logic                                   short_post;
 
   assign go_now     = i_time.sample && i_go;
-  assign go_start   = cand_r[i_go_cand];
-  assign go_seg     = cand_seg_r[i_go_cand];
+  assign go_seg     = seg_of(go_row);
   assign go_moves   = go_start.seg_count != '0;
-  assign set_now    = i_set_valid && !moving_r && !go_now;
+  assign go_fast    = go_moves && go_start.rate != '0;
+  assign set_now    = i_set_valid && !moving_r && !fast_moving && !go_now;
   assign switch_now = switch_r && buf_r == BUF_FULL;
 
   // ==========================================================================
@@ -306,7 +398,7 @@ module bcy_traj_lane
     end
 
     if (i_time.sample) begin
-      done_nxt      = done_pend_r;
+      done_nxt      = done_pend_r || (fast_r && frame_steps_r && frame_last_r);
       done_pend_nxt = 1'b0;
     end
 
@@ -315,7 +407,7 @@ module bcy_traj_lane
       segs_left_nxt  = go_start.seg_count - SEG_W'(1);
       fetch_left_nxt = go_start.seg_count - SEG_W'(1);
       fetch_addr_nxt = go_start.seg_first + SEG_W'(1);
-      moving_nxt     = go_moves;
+      moving_nxt     = go_moves && !go_fast;
       buf_nxt        = BUF_EMPTY;
       switch_nxt     = 1'b0;
       done_pend_nxt  = 1'b0;
@@ -360,9 +452,165 @@ module bcy_traj_lane
     end
   end
 
-  assign o_fetch_req  = buf_r == BUF_REQ;
-  assign o_fetch_bank = bank_r;
-  assign o_fetch_addr = fetch_addr_r;
+  // ==========================================================================
+  // Play at r > 1, one frame further ahead
+  // ==========================================================================
+
+  // During frame F the lane holds the state of frame F + 1 and the jump
+  // engine computes that of F + 2, so pos and vel of F + 1 are ready at its
+  // sample point. The plan is made in the fan-out cycle and the jump starts
+  // in the next, which lets it end in the sample-point cycle.
+  assign fast_moving = fast_r && frame_steps_r && !frame_last_r;
+  assign plan_go     = fast_moving && !i_abort && i_time.phase == PHASE_W'(PH_FANOUT);
+  assign job_go      = plan_issued_r && !i_abort;
+  assign fast_commit = fast_r && i_time.sample && !go_now && !set_now;
+
+  always_comb begin
+    for (int b = 0; b < N_BUF; b++) begin
+      ahead_steps[b] = ahead_rows[b].steps;
+    end
+  end
+
+  bcy_traj_plan u_plan (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (plan_go),
+      .i_rate     (rate_r),
+      .i_left     (next_left_r),
+      .i_segs     (next_segs_r),
+      .i_buf_count(ahead_count),
+      .i_buf_steps(ahead_steps),
+      .o_load     (plan_load),
+      .o_crossing (plan_crossing),
+      .o_pop      (plan_pop),
+      .o_lack     (plan_lack),
+      .o_steps_old(job_steps_old[JOB_PLAY]),
+      .o_steps    (job_steps[JOB_PLAY]),
+      .o_left     (plan_left),
+      .o_segs     (plan_segs),
+      .o_last     (plan_last),
+      .o_short    (plan_short)
+  );
+
+  always_comb begin
+    seg_old.reserved = '0;
+    seg_old.steps    = '0;
+    seg_old.d1       = next_d1_r;
+    seg_old.d2       = next_d2_r;
+    seg_old.d3       = next_d3_r;
+    if (plan_load) begin
+      seg_old = ahead_rows[0];
+    end
+    seg_new = plan_crossing ? ahead_rows[plan_load] : seg_old;
+  end
+
+  assign job_start[JOB_PLAY]  = job_go;
+  assign job_x[JOB_PLAY]      = next_x_r;
+  assign job_d1_old[JOB_PLAY] = seg_old.d1;
+  assign job_d2_old[JOB_PLAY] = seg_old.d2;
+  assign job_d3_old[JOB_PLAY] = seg_old.d3;
+  assign job_d1[JOB_PLAY]     = seg_new.d1;
+  assign job_d2[JOB_PLAY]     = seg_new.d2;
+  assign job_d3[JOB_PLAY]     = seg_new.d3;
+
+  // Frame state, committed at the sample point
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fast_r         <= 1'b0;
+      frame_steps_r  <= 1'b0;
+      frame_last_r   <= 1'b0;
+      frame_short_r  <= 1'b0;
+      short_posted_r <= 1'b0;
+      plan_issued_r  <= 1'b0;
+      job_run_r      <= 1'b0;
+    end else begin
+      plan_issued_r <= plan_go;
+      if (job_go) begin
+        job_run_r <= 1'b1;
+      end
+      if (go_now) begin
+        fast_r         <= go_fast;
+        frame_steps_r  <= go_fast;
+        frame_last_r   <= go_last;
+        frame_short_r  <= go_short;
+        short_posted_r <= 1'b0;
+        job_run_r      <= 1'b0;
+      end else if (set_now) begin
+        fast_r        <= 1'b0;
+        frame_steps_r <= 1'b0;
+        job_run_r     <= 1'b0;
+      end else if (fast_commit) begin
+        frame_steps_r <= job_run_r;
+        frame_last_r  <= job_run_r && plan_last;
+        frame_short_r <= job_run_r && plan_short;
+        job_run_r     <= 1'b0;
+      end
+      if (short_post) begin
+        short_posted_r <= 1'b1;
+      end
+      if (i_abort) begin
+        frame_steps_r <= 1'b0;
+        frame_last_r  <= 1'b0;
+        plan_issued_r <= 1'b0;
+        job_run_r     <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (go_now) begin
+      rate_r      <= go_start.rate;
+      next_x_r    <= go_x;
+      next_d1_r   <= go_d1;
+      next_d2_r   <= go_d2;
+      next_d3_r   <= go_d3;
+      next_left_r <= go_left;
+      next_segs_r <= go_segs;
+    end else if (fast_commit && job_run_r) begin
+      next_x_r    <= job_x_out;
+      next_d1_r   <= job_d1_out;
+      next_d2_r   <= job_d2_out;
+      next_d3_r   <= job_d3_out;
+      next_left_r <= plan_left;
+      next_segs_r <= plan_segs;
+    end
+  end
+
+  // ==========================================================================
+  // Two-entry segment buffer at r > 1
+  // ==========================================================================
+
+  logic ahead_fetch_req;
+  logic ahead_fetch_busy;
+  logic ahead_fetch_reading;
+  logic [SEG_W-1:0] ahead_fetch_addr;
+
+  bcy_traj_ahead u_ahead (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sample       (i_time.sample),
+      .i_go           (go_now),
+      .i_go_count     (go_fast ? go_buf_count : 2'd0),
+      .i_go_rows      (go_buf),
+      .i_go_addr      (go_addr),
+      .i_go_unread    (go_fast ? go_unread : '0),
+      .i_active       (fast_r && frame_steps_r && !i_abort),
+      .i_pop_valid    (job_go),
+      .i_pop          (plan_pop),
+      .i_planned      (job_run_r && !job_go),
+      .i_rate         (rate_r),
+      .i_plan_left    (plan_left),
+      .i_plan_segs    (plan_segs),
+      .o_fetch_req    (ahead_fetch_req),
+      .o_fetch_busy   (ahead_fetch_busy),
+      .o_fetch_reading(ahead_fetch_reading),
+      .o_fetch_addr   (ahead_fetch_addr),
+      .i_fetch_grant  (i_fetch_grant),
+      .i_fetch_load   (i_fetch_load),
+      .i_rdata        (i_rdata[bank_r]),
+      .o_count        (ahead_count),
+      .o_rows         (ahead_rows)
+  );
 
   // ==========================================================================
   // Position, differences and frame outputs
@@ -379,7 +627,8 @@ module bcy_traj_lane
       vel_r            <= '0;
       pos_next_valid_r <= 1'b0;
     end else begin
-      pos_next_valid_r <= step_a_r;
+      pos_next_valid_r <= step_a_r
+                        || (fast_r && frame_steps_r && i_time.phase == PHASE_W'(PH_NEXT_LOAD));
       if (go_now) begin
         x_r <= go_start.start;
       end else if (set_now) begin
@@ -390,10 +639,15 @@ module bcy_traj_lane
       if (i_time.sample) begin
         if (go_now) begin
           o_pos_r <= go_start.start;
-          vel_r   <= go_moves ? go_seg.d1 : '0;
+          vel_r   <= go_fast ? go_dx : go_moves ? go_seg.d1 : '0;
         end else if (set_now) begin
           o_pos_r <= i_set_pos;
           vel_r   <= '0;
+        end else if (fast_r) begin
+          if (frame_steps_r) begin
+            o_pos_r <= next_x_r;
+          end
+          vel_r <= job_run_r ? job_dx_out : '0;
         end else begin
           o_pos_r <= x_r;
           vel_r   <= moving_r ? d1_r : '0;
@@ -423,7 +677,10 @@ module bcy_traj_lane
   end
 
   assign o_pos_next_valid = pos_next_valid_r;
-  assign o_pos_next       = x_r;
+  assign o_pos_next       = fast_r ? next_x_r : x_r;
+  assign o_fetch_req      = buf_r == BUF_REQ || ahead_fetch_req;
+  assign o_fetch_bank     = bank_r;
+  assign o_fetch_addr     = ahead_fetch_busy ? ahead_fetch_addr : fetch_addr_r;
   assign o_pos            = o_pos_r;
 
   // The abort edge is also a sample edge, so the frozen frame shows zero speed
@@ -436,10 +693,13 @@ module bcy_traj_lane
   logic cmp_r;
   logic eq_lo_r;
   logic eq_hi_r;
+  pos_t x_end;
+
+  assign x_end = fast_r ? o_pos_r : x_r;
 
   always_ff @(posedge i_clk) begin
-    eq_lo_r <= x_r[HALF_W-1:0] == endpoint_r[HALF_W-1:0];
-    eq_hi_r <= x_r[2*HALF_W-1:HALF_W] == endpoint_r[2*HALF_W-1:HALF_W];
+    eq_lo_r <= x_end[HALF_W-1:0] == endpoint_r[HALF_W-1:0];
+    eq_hi_r <= x_end[2*HALF_W-1:HALF_W] == endpoint_r[2*HALF_W-1:HALF_W];
   end
 
   always_ff @(posedge i_clk) begin
@@ -453,25 +713,19 @@ module bcy_traj_lane
   end
 
   // ==========================================================================
+  // Short frame, posted once per primitive
+  // ==========================================================================
+
+  assign short_post = fast_r && frame_steps_r && frame_short_r && !short_posted_r && !i_abort
+                   && i_time.phase == PHASE_W'(PH_FANOUT);
+  assign o_short = short_post;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  localparam int unsigned STAGE_WAIT_MAX = 4 * FRAME_CYCLES;
-  localparam int unsigned WAIT_W = 8;
   localparam int unsigned PH_NEXT_LAST = 3;
-
-  logic [WAIT_W-1:0] stage_wait_r[N_CANDS];
-
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < N_CANDS; c++) begin
-      if (!i_rst_n || !cand_req_r[c]) begin
-        stage_wait_r[c] <= '0;
-      end else if (stage_wait_r[c] != '1) begin
-        stage_wait_r[c] <= stage_wait_r[c] + WAIT_W'(1);
-      end
-    end
-  end
 
   property p_pos_at_sample;
     @(posedge i_clk) disable iff (!i_rst_n) !i_time.sample |=> $stable(
@@ -496,36 +750,37 @@ module bcy_traj_lane
   assert property (p_no_lost_fetch);
 
   property p_fetch_load_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_fetch_load |-> buf_r == BUF_READ;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_fetch_load |-> (buf_r == BUF_READ) != ahead_fetch_reading;
   endproperty
   a_fetch_load_expected :
   assert property (p_fetch_load_expected);
 
+  property p_one_fetch_source;
+    @(posedge i_clk) disable iff (!i_rst_n) !(buf_r != BUF_EMPTY && ahead_fetch_busy);
+  endproperty
+  a_one_fetch_source :
+  assert property (p_one_fetch_source);
+
   property p_go_staged;
-    @(posedge i_clk) disable iff (!i_rst_n) go_now |-> !cand_busy_r[i_go_cand] && buf_r != BUF_READ;
+    @(posedge i_clk) disable iff (!i_rst_n) go_now |-> !go_busy && buf_r != BUF_READ;
   endproperty
   a_go_staged :
   assert property (p_go_staged);
 
-  property p_stage_one_at_a_time;
-    @(posedge i_clk) disable iff (!i_rst_n) i_stage_valid |-> !cand_busy_r[i_stage_cand];
+  // A jump at r > 1 finds the segments it crosses into already read
+  property p_ahead_in_time;
+    @(posedge i_clk) disable iff (!i_rst_n) job_go |-> !plan_lack;
   endproperty
-  a_stage_one_at_a_time :
-  assert property (p_stage_one_at_a_time);
+  a_ahead_in_time :
+  assert property (p_ahead_in_time);
 
-  for (genvar c = 0; c < N_CANDS; c++) begin : g_check
-    property p_stage_read_served;
-      @(posedge i_clk) disable iff (!i_rst_n) stage_wait_r[c] < WAIT_W'(STAGE_WAIT_MAX);
-    endproperty
-    a_stage_read_served :
-    assert property (p_stage_read_served);
-  end
-
-  property p_done_count;
-    @(posedge i_clk) disable iff (!i_rst_n) done_cnt_r != '1;
+  // The play jump ends in the sample-point cycle that commits it
+  property p_jump_by_sample;
+    @(posedge i_clk) disable iff (!i_rst_n) fast_commit && job_run_r |-> job_done[JOB_PLAY];
   endproperty
-  a_done_count :
-  assert property (p_done_count);
+  a_jump_by_sample :
+  assert property (p_jump_by_sample);
 `endif
 
 endmodule
