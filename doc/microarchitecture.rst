@@ -115,11 +115,26 @@ with the number of instances where there is more than one.
      - bcy_junction
      - Electrode and junction owner maps
    * - bcy_lane_fault
-     - bcy_junction, bcy_traj, bcy_locate
+     - bcy_junction, bcy_locate
      - Per-lane fault counts onto one fault port
    * - bcy_traj_lane
      - bcy_traj (8)
      - Stepping and segment prefetch of one lane
+   * - bcy_traj_stage
+     - bcy_traj_lane
+     - Candidate staging and the first jump at r > 1
+   * - bcy_traj_plan
+     - bcy_traj_lane, bcy_traj_stage
+     - Step counts of one frame at r > 1
+   * - bcy_traj_jump
+     - bcy_traj_lane
+     - Jump engine, one multiplier for two jobs
+   * - bcy_traj_ahead
+     - bcy_traj_lane
+     - Two-entry segment buffer at r > 1
+   * - bcy_traj_fault
+     - bcy_traj
+     - ``ENDPOINT`` and ``SHORT_SEGMENT`` faults onto one port
    * - bcy_locate_lane
      - bcy_locate (8)
      - Locator pipeline and grids of one lane
@@ -330,10 +345,11 @@ sent before the previous one is done. An arm stages both candidates in one
 descriptor read, and the done pulses carry no candidate, so bcy_junction
 counts them per lane and their order does not matter.
 
-* ``traj_stage``: trajectory start, endpoint, first segment, segment count
-  and bank. bcy_traj reads the first segment into the candidate's staging
-  registers and pulses ``traj_stage_done``. A candidate without segments is
-  done without a read.
+* ``traj_stage``: trajectory start, endpoint, first segment, segment count,
+  bank and rate. bcy_traj reads the first segment into the candidate's
+  staging registers and pulses ``traj_stage_done``. A candidate without
+  segments is done without a read. At ``r > 1`` bcy_traj also computes the
+  candidate's first jump before the done pulse.
 * ``loc_stage``: the candidate's grid and start position. bcy_locate locates
   the start position on its idle cycles, keeps the grid and the result in the
   candidate's staging registers and pulses ``loc_stage_done`` with the outside
@@ -354,6 +370,15 @@ command it dropped are still out. Both stage requests are sent in the cycle
 after word 1 of a candidate comes back. ``a_take_oldest`` checks the service
 order against a count of the cycles that each lane has waited.
 
+The rate (``r - 1``) comes with the lane command, is held in the queue entry
+and the staged command (``cmd_r.rate``), and is fixed for the primitive. The
+lane passes it to bcy_junction_fetch in ``fetch_req_t.rate``, which returns it
+with the words and places it in ``traj_start_t.rate`` of every stage request
+of the command. Both candidates of an arm therefore play at the arm's rate,
+and a split or merge plays at its own command's rate. A split partner takes
+no rate, because it only receives its part and end position through
+``traj_set`` and never moves.
+
 After the last word of a lane is read in cycle ``E``, its request reaches
 the arbiter in cycle ``E + 3``, which is in time for the snapshot in phase 2
 when ``E`` is at least 17 cycles before the sample point at which the lane
@@ -361,7 +386,37 @@ starts. bcy_locate reports the staged location at most 14 cycles after the
 last word, one cycle before the lane decides its start in phase 14. A staged
 segment read in bcy_traj gives way to prefetches of moving lanes, but at
 most seven prefetches and two earlier stagings can go ahead of it, so it
-also ends at least one cycle before that decision.
+also ends at least one cycle before that decision. Later segment reads of a
+staging at ``r > 1`` come after every first read (section 4.7).
+
+A command at ``r > 1`` adds ``D`` cycles to its staging, 64 for a start, split
+or merge and 96 for an arm. The lane loads a stage timer when the last word
+comes back in cycle ``E + 1``, and the timer holds the start decision until
+the ``PH_PREP`` of cycle ``E + 15 + D``, so the command starts at the first
+sample point at or after ``E + 17 + D``. It holds the lane's next descriptor
+request one cycle longer, to ``E + 16 + D``, which is the rule for a command
+that is refused or dropped while it stages. The done pulses are still
+awaited. They normally arrive well inside the timer, but a first or second
+segment shorter than ``r`` makes bcy_traj read more segments and can make
+them later. At ``r = 1`` the timer is never loaded and every cycle of the
+staging is as before. The timer registers of each lane are listed below.
+
+.. list-table:: Stage timer of one lane
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Meaning
+   * - ``jump_count_r``
+     - 7
+     - Loaded with ``13 + D`` in cycle ``E + 1`` at ``r > 1``, counts down to zero
+   * - ``jump_wait_r``
+     - 1
+     - Set while ``jump_count_r`` is nonzero, blocks the start decision
+   * - ``jump_busy_r``
+     - 1
+     - ``jump_wait_r`` one cycle later, blocks the next descriptor request
+       together with it
 
 4.2 Arbitration and decision
 ----------------------------
@@ -401,10 +456,14 @@ which a lane starts are listed in the table below, by phase.
        effect
 
 In phase 14 a lane decides to start when its command is staged and granted,
-its stamp is due at the coming sample point and its last primitive has
-reached its last settle frame or ended. An arm starts only when it has also
+its stage timer has run out, its stamp is due at the coming sample point and
+its last primitive has reached its last settle frame or ended. The timer is
+read from a register, so it adds no logic level to the decision. An arm starts only when it has also
 taken its decision before the sample-point cycle. A release is decided in the
-same phase on its stamp and the same condition on the last primitive. The stamp compare
+same phase on its stamp and the same condition on the last primitive. A
+command at ``r > 1`` requests its resources exactly as at ``r = 1``, so it is
+granted, counts frames, is dropped and takes part in the deadlock check
+from the same frame on, and only its start waits for the timer. The stamp compare
 in bcy_junction_stamp takes two register stages from the copy of the lead
 tick, so the result in phase 14 compares the stamp with the tick that the
 sample point shows.
@@ -414,8 +473,8 @@ sample point shows.
 
 ``go[l]`` is a one-cycle pulse in the sample-point cycle of frame F, with
 ``go_cand[l]`` naming the candidate. Frame F is the lane's first frame at the
-start position. bcy_traj makes the candidate's trajectory active and presents
-the start position as ``pos`` of frame F. bcy_locate presents the staged
+start position. bcy_traj makes the candidate's trajectory active, at the
+rate staged with it, and presents the start position as ``pos`` of frame F. bcy_locate presents the staged
 location as ``loc`` of frame F and makes the candidate's grid active.
 
 4.4 Late starts
@@ -427,7 +486,8 @@ halves over two register stages after the command is loaded, and the
 compare takes two more stages on the same copy of the lead tick as the
 stamp compare. The result is valid five cycles after the pop and is latched
 with the start decision in phase 14 (``late_base_r``). A start whose
-timestamp was due by the sample point before is late. The lane raises
+timestamp was due by the sample point before is late, including a start
+held back by the stage timer at ``r > 1``. The lane raises
 ``o_late_start`` with ``go``, except for an arm.
 
 bcy_junction registers the late starts of all lanes, adds their number to
@@ -441,20 +501,83 @@ command.
 4.5 Stepping and done
 ---------------------
 
-While a lane has steps left, bcy_traj computes the position of frame F + 1
-during frame F and pulses ``pos_next_valid[l]`` with ``pos_next[l]`` in
-phase 3. bcy_locate accepts it up to phase 5, locates it during frame F and
-presents the result as ``loc`` of frame F + 1. A lane without a
-``pos_next_valid`` pulse in frame F keeps its ``loc``.
+A lane that plays at ``r = 1`` takes one fine step per frame. The step adds
+``x += d1``, ``d1 += d2`` and ``d2 += d3`` in two half-word adds in phases 1
+and 2, and bcy_traj pulses ``pos_next_valid[l]`` with ``pos_next[l]``, the
+position of frame F + 1, in phase 3. bcy_locate accepts it up to phase 5,
+locates it during frame F and presents the result as ``loc`` of frame F + 1.
+A lane without a ``pos_next_valid`` pulse in frame F keeps its ``loc``. The
+next segment is prefetched into a one-entry buffer as soon as the buffer is
+free, and it is switched in at the end of the segment.
 
-When the step that produced frame F's position was the trajectory's last,
-bcy_traj pulses ``done[l]`` in the fan-out cycle of frame F and compares the
-position with the endpoint. Frame F is the endpoint frame, frames F + 1 and
-F + 2 are the two settle frames, and the lane evaluates nothing from frame
-F + 3 on. bcy_traj counts no settle frame. It stops stepping after the last
-step, so ``pos`` stays at the endpoint and ``vel`` is zero from frame F on.
-The settle frames are counted by the play state of bcy_junction_lane, whose
-states are listed in the table below. Each change is made at a sample point,
+A lane that plays at ``r > 1`` runs one frame further ahead, because a jump
+takes most of a frame. At the sample point of frame F it commits the state of
+frame F + 1, and during frame F the jump engine of the lane (section 4.6)
+computes the state of frame F + 2. ``pos`` and ``vel`` still change only at
+the sample point, and ``pos_next`` is still handed over in phase 3. The
+schedule of one frame is given in the table below.
+
+.. list-table:: Frame schedule of a lane at r > 1
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Phase
+     - Step
+   * - 0
+     - Sample point. ``pos`` takes ``x(F)``, ``vel`` takes ``x(F + 1) - x(F)``
+       and the lane state takes the result of the jump of the frame before
+       (``x(F + 1)``, differences, steps left and segments left)
+   * - 1
+     - bcy_traj_plan applies rules 1 to 4 of the interface specification
+       (section 4.2) to the lane state and the segment buffer. A short frame
+       that became current is posted
+   * - 2
+     - The play job starts with the step counts of the plan, and the segments
+       it loads or crosses into leave the buffer
+   * - 3
+     - ``pos_next_valid`` with ``x(F + 1)``. The plan gives the steps and
+       segments left after the jump
+   * - 3 to 11
+     - Nine products issued to the multiplier
+   * - 0 of F + 1
+     - The jump result is valid and is committed
+
+The position delta of the jump is the velocity of the frame, so ``vel``
+needs no subtraction. ``a_jump_by_sample`` checks that the play job ends in
+the sample-point cycle that commits it.
+
+At ``r > 1`` the buffer holds two segments. A legal table consumes at most
+one segment per frame, and the lane refills at most one segment per frame, as
+the one-entry buffer does at ``r = 1``, so the bank ports carry the same load
+at every rate. When the plan shows that the next
+frame must load or cross into segments the buffer does not yet hold, which
+only a segment shorter than ``r`` can cause, the lane asks for them at once.
+``a_ahead_in_time`` checks that no jump starts without its segments. Such a
+refill can still be late when frames that load two short segments follow
+each other while every lane refills from the same bank, and the assertion
+then fires.
+
+A frame that takes fewer than ``r`` steps and does not complete the
+trajectory is marked short by the plan. The lane raises ``SHORT_SEGMENT`` in
+the fan-out cycle of the first short frame of the primitive that becomes its
+current frame, unless ``abort`` is high in that cycle. bcy_traj_fault offers
+the waiting ``ENDPOINT`` faults before the waiting ``SHORT_SEGMENT`` faults,
+each kind in round-robin lane order, with three waiting faults per lane and
+kind.
+
+An abort freezes a lane at every rate. The lane keeps the position of the
+frame in which ``abort`` rose, takes no step, shows zero velocity, and drops
+the jump computed ahead. A segment read in flight still completes, and the
+next ``go`` reloads every register of the lane.
+
+When the step or jump that produced frame F's position was the trajectory's
+last, bcy_traj pulses ``done[l]`` in the fan-out cycle of frame F and
+compares the position with the endpoint. Frame F is the endpoint frame,
+frames F + 1 and F + 2 are the two settle frames, and the lane evaluates
+nothing from frame F + 3 on. bcy_traj counts no settle frame. It stops
+stepping after the last step, so ``pos`` stays at the endpoint and ``vel`` is
+zero from frame F on. The settle frames are counted by the play state of
+bcy_junction_lane, whose states are listed in the table below. Each change is made at a sample point,
 except the change to ``PLAY_DONE``, which is made by ``done[l]``.
 
 .. list-table:: Play states of a lane
@@ -497,6 +620,104 @@ eligibility and the bank reference against a count of the frames since
 velocity. bcy_junction uses it for the partner of a split at the frame
 boundary after the last settle frame, so the partner shows its part end
 position from frame F + 3.
+
+4.6 Jump engine
+---------------
+
+Every lane has its own jump engine (bcy_traj_jump), which computes a jump of
+``j`` steps in an old segment followed by ``k`` steps in a new one. The old
+segment adds to the position only, and the new one also updates ``d1`` and
+``d2``. A jump that stays in one segment has ``j = 0``. The engine serves two
+jobs, the play job of section 4.5 and the staging job of section 4.7, on one
+64 x 16-bit multiplier that keeps the low 64 bits of each product. The play
+job always has the multiplier, so its latency is fixed at 14 cycles from its
+start, and the staging job issues its products in the cycles that the play
+job leaves free.
+
+The products are issued in the order given in the table below. ``C2`` and
+``C3`` stand for ``C(n,2)`` and ``C(n,3)`` of the step count ``n`` of the
+column, and they are read from constant tables indexed by the count. The
+staging job skips the last three products when ``j`` is zero.
+
+.. list-table:: Products of one jump
+   :header-rows: 1
+
+   * - Slot
+     - Product
+     - Added to
+   * - 0
+     - ``k * d1``
+     - ``x``, ``dx``
+   * - 1
+     - ``C2(k) * d2``
+     - ``x``, ``dx``
+   * - 2
+     - ``C3(k) * d3``
+     - ``x``, ``dx``
+   * - 3
+     - ``k * d2``
+     - ``d1``
+   * - 4
+     - ``C2(k) * d3``
+     - ``d1``
+   * - 5
+     - ``k * d3``
+     - ``d2``
+   * - 6
+     - ``j * d1`` of the old segment
+     - ``x``, ``dx``
+   * - 7
+     - ``C2(j) * d2`` of the old segment
+     - ``x``, ``dx``
+   * - 8
+     - ``C3(j) * d3`` of the old segment
+     - ``x``, ``dx``
+
+The pipeline has three stages. The first registers the selected operand and
+coefficient, the second forms the four 16 x 16 partial products, and the
+third adds them, shifted, into carry-save accumulators of the job. Each job
+has accumulators for ``x``, ``dx``, ``d1`` and ``d2``, loaded at its start
+with ``x``, zero, ``d1`` and ``d2``. A product added to ``x`` is added to
+``dx`` in the same cycle, so the new position and its delta resolve
+together. After the last product the accumulators are resolved once, by a
+low half-word add and then a high half-word add, and the engine pulses
+``o_done`` of the job with the results for one cycle. No path holds a
+multiply and an add in one cycle.
+
+The word width, count width, coefficient width and partial-product width are
+parameters, so that the formal proof of the jump can run at a reduced width.
+
+4.7 Staging at r > 1
+--------------------
+
+A candidate of rate ``r > 1`` reads its first segment and, when there is one,
+its second, and computes the first jump of the primitive on the staging job
+of section 4.6. The jump starts as soon as the first segment is in, or the
+second one as well when the first is shorter than ``r``. The candidate then
+holds the state of frame F0 + 1, the delta that is ``vel`` of frame F0, and
+the segments that the play job of frame F0 may load or cross into. When the
+first jump leaves the lane with fewer than ``r`` steps in its segment, the
+candidate reads up to two more segments before it is done. ``traj_stage_done``
+pulses once per candidate when the jump and these reads are complete. Both
+candidates of an arm share the staging job, the lower candidate first.
+
+Segment reads after the first one of a staging have the lowest priority on
+the bank port, below every first read, so the first read of a staging waits
+only for prefetches and for first reads of lower readers, at every rate, and
+the bound of section 4.1 holds for it. ``a_stage_bound`` checks that a
+candidate whose first two segments are at least ``r`` steps long is staged
+within 72 cycles of its request, or 104 for the later candidate of an arm.
+The bounds measured are listed in the table below.
+
+.. list-table:: Staging time at r > 1, in cycles from the request
+   :header-rows: 1
+
+   * - Test
+     - Single candidate
+     - Later candidate of an arm
+   * - traj unit test
+     - 35
+     - 51
 
 5 Frame datapath records
 ========================
