@@ -63,20 +63,19 @@ module bcy_regs_axil
   assign w_take      = i_s_wvalid && o_s_wready;
   assign perform     = aw_full_r && w_full_r && !b_valid_r;
 
+  // Each flag loads its take whenever it changes. Set and clear arms would
+  // never meet, and the equivalence reference would leave the next value x
+  // outside both.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_full_r <= 1'b0;
       w_full_r  <= 1'b0;
     end else begin
-      if (aw_take) begin
-        aw_full_r <= 1'b1;
-      end else if (perform) begin
-        aw_full_r <= 1'b0;
+      if (aw_take || perform) begin
+        aw_full_r <= aw_take;
       end
-      if (w_take) begin
-        w_full_r <= 1'b1;
-      end else if (perform) begin
-        w_full_r <= 1'b0;
+      if (w_take || perform) begin
+        w_full_r <= w_take;
       end
     end
   end
