@@ -34,9 +34,11 @@ done
 
 # An x in the reference (a read past the end of an array, a parallel or
 # full case) leaves the netlist free there; otherwise the netlist must
-# agree whatever the x holds, which it cannot.
+# agree whatever the x holds, which it cannot where the x reaches a
+# register. EQCHECK_GOLDEN_X=free keeps free for a unit whose x cannot.
 golden_x=free
-if grep -Eq '^(x|z|undriven|full_case|parallel_case) ' "$synth_dir/ref/$top.findings"; then
+if [ "${EQCHECK_GOLDEN_X:-}" != free ] &&
+   grep -Eq '^(x|z|undriven|full_case|parallel_case) ' "$synth_dir/ref/$top.findings"; then
   golden_x=dont_care
 fi
 

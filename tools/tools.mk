@@ -58,9 +58,14 @@ pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
           NUM_CORES=$(PNR_CORES) finish \
           > $(3).log 2>&1
 
+# Units whose reference keeps an x that no register can take, proved with
+# the x free all the same
+EQUIV_X_FREE   ?= bcy_dacout
+
 # Prove netlist $(3) of module $(1) against the reference in synthesis
 # folder $(2), working in folder $(4)
 equiv_cmd = EQUIV=$(EQUIV) SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_BUDGET=$(EQUIV_BUDGET) \
+            EQCHECK_GOLDEN_X=$(if $(filter $(1),$(EQUIV_X_FREE)),free) \
             tools/eqcheck.sh $(1) $(2) $(3) $(4)
 
 # Simulate netlist $(1) from unknown state under testbench $(2) of file $(3)
