@@ -42,11 +42,14 @@
 #define WORDS_START    3    /* descriptor words of a start or merge,     */
 #define WORDS_SPLIT    4    /* a split and an arm                        */
 #define WORDS_ARM      6
+#define JUMP_TICKS     64   /* staging added at r > 1, start, split, merge */
+#define JUMP_TICKS_ARM 96   /* and arm                                   */
+#define JUMP_SLACK     32   /* first or second segment shorter than r    */
+#define RATE_MASK      0x3f /* imm[5:0] = r - 1                          */
 #define ARRIVE_TICKS   1    /* sequencer issue to lane or unit queue     */
 #define TTL_LEAD       5    /* TTL queue entry to the earliest due tick  */
-#define DEC_SLACK      4    /* decision after its interval ends          */
-#define SEE_MIN        1    /* decision to sequencer condition, earliest */
-#define SEE_MAX        4    /* decision to sequencer condition, latest   */
+#define POST_TICKS     3    /* interval end to its result posted         */
+#define SEE_TICKS      2    /* result posted to the wait that sees it    */
 #define TRIG_MIN       2    /* trigger rise to pending flag, earliest    */
 #define TRIG_MAX       5    /* trigger rise to pending flag, latest      */
 #define ARM_TICKS      2    /* decision to armed lane selection          */
@@ -95,7 +98,7 @@ enum {
   FLT_LATE_CMD, FLT_RESULT_LOST, FLT_ILLEGAL_LANE, FLT_ARM_NO_DECISION,
   FLT_ACQUIRE_TIMEOUT, FLT_DEADLOCK, FLT_OUTSIDE_GRID, FLT_ENDPOINT,
   FLT_WINDOW_CLAMP, FLT_STEP_CLAMP, FLT_UNDERRUN, FLT_READOUT_TIMEOUT,
-  FLT_LATE_TTL, FLT_LATE_START
+  FLT_LATE_TTL, FLT_LATE_START, FLT_SHORT_SEGMENT
 };
 
 enum {
@@ -360,6 +363,17 @@ typedef struct {
   uint32_t n;
 } seg_t;
 
+/* Trajectory registers between frames */
+typedef struct {
+  int64_t x;
+  int64_t d1;
+  int64_t d2;
+  int64_t d3;
+  int     seg_index;        /* next segment to load */
+  int     segs_left;        /* segments not loaded yet */
+  int64_t steps_left;       /* in the loaded segment */
+} traj_t;
+
 typedef struct {
   int     lane;
   int64_t x_lo;
@@ -411,6 +425,7 @@ typedef struct {
   int     arm_channel;
   int64_t arm_window;
   int     arm_marked;
+  int     rate;
   int64_t ts_lo;
   int64_t ts_hi;
   int64_t arrive;
@@ -441,6 +456,7 @@ typedef struct {
   int       ncand;
   int64_t   ready_tick;     /* request ready for arbitration */
   int64_t   ready_hi;       /* latest tick it may be ready */
+  int64_t   start_tick;     /* first jump staged, ready to start */
   int       requesting;
   int64_t   age_frame;
   int64_t   wait_frames;
@@ -459,16 +475,20 @@ typedef struct {
   staged_t  staged;
   int       reserved_by;    /* split partner or merge donor, -1 free */
   int64_t   reserved_until; /* frame after which a split reservation ends */
+  int64_t   reserved_end;   /* boundary that ended the last reservation */
   int64_t   take_from;      /* first tick of the next take after a drop */
   int64_t   ask_by;         /* and its latest port request */
+  int64_t   ask_floor;      /* earliest port request of the next one */
 
   /* playing primitive */
   int       playing;
   desc_t    desc;
   int       bank;
   int64_t   f_start;
-  int64_t   steps_total;
-  int64_t   steps_done;
+  int64_t   frames_total;   /* frames that take steps, S */
+  int       rate;
+  int       short_reported;
+  traj_t    next;           /* registers after this frame's jump */
   int       seg_index;
   int       segs_left;
   int64_t   seg_steps_left;
@@ -509,6 +529,7 @@ typedef struct {
   int64_t f_open;
   int64_t f_last;          /* last open frame, latest and earliest */
   int64_t f_last_lo;
+  int     place;           /* channel place it holds, 0 or 1 */
   int     gate_delay;
   int64_t llr;
   int     any_open;
@@ -516,6 +537,8 @@ typedef struct {
   int64_t f_decided;
   int64_t post_lo;         /* ticks in which the result is posted */
   int64_t post_hi;
+  int64_t end_tick;        /* end of the interval it decided on */
+  int     post_moved;
 } win_t;
 
 typedef struct {
@@ -678,11 +701,15 @@ typedef struct {
   int       late_ttls;
   int       late_starts;
   int       late_start_fault;
+  int       short_last;      /* lane of the latest SHORT_SEGMENT */
 
   /* descriptor read port */
   int64_t   port_free;       /* tick of the next word it can read */
   int64_t   port_ask;        /* last request served, for the order check */
   int       port_lane;
+
+  /* first tick of a load that waits on a bank reference, 0 for none */
+  int64_t   load_begin[2];
 
   /* readout */
   chan_t    chan[N_DET];
@@ -714,6 +741,8 @@ typedef struct {
   /* outputs */
   int16_t  *out_code;
   double   *out_value;
+  int64_t  *out_pos;         /* per frame and lane */
+  int64_t  *out_vel;
   double   *line_plan;
   uint8_t  *out_flags;
   uint8_t  *out_active;
@@ -1310,6 +1339,10 @@ static void dma_service(int64_t frame, int setup, int sample)
     } else {
       int i;
       if (d->table != TBL_IMEM && bank_referenced(d->bank)) {
+        return;
+      }
+      if (d->table != TBL_IMEM && !setup &&
+          16 * frame < M->load_begin[d->bank]) {
         return;
       }
       for (i = 0; i < d->length; i++) {
@@ -1932,8 +1965,8 @@ static void seq_advance(int64_t limit)
           exec_wait_until(limit);
           return;
         }
-        lo += SEE_MIN;
-        hi += SEE_MAX;
+        lo += SEE_TICKS;
+        hi += SEE_TICKS;
         if (lo >= limit) {
           exec_wait_until(limit);
           return;
@@ -1980,6 +2013,7 @@ static void seq_advance(int64_t limit)
         c.desc_a = fb;
         c.desc_b = fc;
         c.partner = fc & 7;
+        c.rate = op == OP_LANE_RELEASE ? 1 : (int)(imm & RATE_MASK) + 1;
         if (op == OP_LANE_ARM) {
           c.arm_channel = fd & 31;
           c.arm_window = M->win_num[fd & 31] - fe;
@@ -2184,6 +2218,8 @@ static void chan_push(int ch, const cmd_buf_t *b)
   chan_t *c = &M->chan[ch];
   win_t *first;
   win_t *w;
+  int taken = 0;
+  int i;
   if (chan_held(c, &first) >= CHAN_PLACES && first) {
     first->held = 0;
   }
@@ -2191,8 +2227,17 @@ static void chan_push(int ch, const cmd_buf_t *b)
     warn("channel %d has no slot for window %lld", ch, (long long)b->number);
     return;
   }
+
+  /* a place is free again from the tick of its window's post */
+  for (i = 0; i < c->n; i++) {
+    const win_t *x = &c->win[i];
+    if (x->held && !(x->decided && x->post_lo <= b->leave_lo)) {
+      taken |= 1 << x->place;
+    }
+  }
   w = &c->win[c->n++];
   memset(w, 0, sizeof *w);
+  w->place = (taken & 1) ? 1 : 0;
   w->number = b->number;
   w->length = b->length < 1 ? 1 : b->length;
   w->ts_lo = b->ts_lo;
@@ -2233,14 +2278,75 @@ static void chan_retire(int ch, int64_t f)
   }
 }
 
+/* The other decided window of a channel whose interval ended in end_tick */
+static win_t *same_end(int ch, const win_t *w, int64_t end_tick)
+{
+  chan_t *c = &M->chan[ch];
+  int i;
+  for (i = 0; i < c->n; i++) {
+    win_t *x = &c->win[i];
+    if (x != w && x->decided && x->end_tick == end_tick) {
+      return x;
+    }
+  }
+  return NULL;
+}
+
+/* Posts a decided window's result one tick later, with its entry, its
+ * record and the pulses that count only before the post */
+static void post_later(int ch, win_t *x)
+{
+  rentry_t *e = &M->rfile[ch][x->number & 3];
+  int i;
+  x->post_lo++;
+  x->post_hi++;
+  x->post_moved = 1;
+  if (e->window == x->number) {
+    e->tick_lo++;
+    e->tick_hi++;
+  }
+  for (i = M->n_results - 1; i >= 0; i--) {
+    result_rec_t *r = &M->results[i];
+    if (r->channel == ch && r->number == x->number) {
+      r->tick_lo++;
+      r->tick_hi++;
+      break;
+    }
+  }
+  for (i = 0; i < M->n_counted; i++) {
+    counted_t *k = &M->counted[i];
+    if (k->channel == ch && k->window == x->number) {
+      k->post_lo++;
+      k->post_hi++;
+    }
+  }
+}
+
+/* Both windows of a channel end an interval in one tick. The older one
+ * decides first in the model, so it is moved once the newer one's
+ * interval is known, when it holds the second place. */
+static void interval_meet(int ch, win_t *w, int64_t end_tick)
+{
+  win_t *x = same_end(ch, w, end_tick);
+  if (x && x->place == 1 && !x->post_moved) {
+    post_later(ch, x);
+  }
+}
+
 static void decide(int ch, win_t *w, int result, int64_t f, int64_t end_tick)
 {
   rentry_t *e = &M->rfile[ch][w->number & 3];
-  int64_t lo = end_tick;
-  int64_t hi = end_tick + DEC_SLACK;
+  int64_t lo = end_tick + POST_TICKS;
+  int64_t hi;
   int64_t last = w->f_open + w->length - 1;
+  if (w->place == 1 && same_end(ch, w, end_tick)) {
+    lo++;
+    w->post_moved = 1;
+  }
+  hi = lo;
   w->decided = 1;
   w->f_decided = f;
+  w->end_tick = end_tick;
   w->post_lo = lo;
   w->post_hi = hi;
 
@@ -2385,6 +2491,7 @@ static void readout_frame(int64_t f)
     gate = zone_gate(ch);
     start = 16 * f + 41 + w->gate_delay;
     end = 16 * f + 57 + w->gate_delay;
+    interval_meet(ch, w, end);
     if (start < c->prev_end) {
       if (f == w->f_open + w->length - 1) {
         decide(ch, w, w->any_open ? RES_UNDECIDED : RES_TIMEOUT, f, end);
@@ -2542,7 +2649,7 @@ static int stage_words(int op)
  * which is counted when the lane order breaks. */
 static int64_t port_read(int l, int64_t at, int words)
 {
-  int64_t ask = at + STAGE_ASK;
+  int64_t ask = imax64(at + STAGE_ASK, M->lane[l].ask_floor);
   int64_t first = imax64(ask + 1, M->port_free);
   if (ask < M->port_ask || (ask == M->port_ask && l < M->port_lane)) {
     M->ambiguous++;
@@ -2551,6 +2658,49 @@ static int64_t port_read(int l, int64_t at, int words)
   M->port_lane = l;
   M->port_free = first + words;
   return first + words - 1;
+}
+
+/* Ticks that staging the first jump adds */
+static int64_t stage_jump(const lane_cmd_t *c)
+{
+  if (c->rate <= 1 || c->op == LCMD_RELEASE) {
+    return 0;
+  }
+  return c->op == LCMD_ARM ? JUMP_TICKS_ARM : JUMP_TICKS;
+}
+
+/* First or second segment, not the last, shorter than the rate */
+static int short_lead(int bank, const desc_t *d, int rate)
+{
+  int i;
+  for (i = 0; i < 2 && i < d->seg_count - 1; i++) {
+    if (M->seg[bank][(d->seg_first + i) & (SEG_DEPTH - 1)].n <
+        (uint32_t)rate) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* Last tick of a bank reference. A load into that bank starts in the tick
+ * after the first sample point later than it. */
+static void ref_end(int bank, int64_t tick)
+{
+  M->load_begin[bank] = imax64(M->load_begin[bank], 16 * (tick / 16 + 1) + 1);
+}
+
+/* A refused or lost command is dropped in tick E + 2 of its last word E.
+ * Its fault is offered two ticks later, when the lane takes its next
+ * command, which asks for the port once the dropped command's start
+ * location is staged (E + 13, E + 12 for a split). */
+static void drop_staging(lane_t *ln, const lane_cmd_t *c, int64_t last_word)
+{
+  ref_end(ln->staged.bank, last_word + 2);
+  stage_drop(ln);
+  ln->take_from = last_word + 3;
+  ln->ask_floor = imax64(ln->ask_floor,
+                         last_word + (c->op == LCMD_SPLIT ? 13 : 14));
+  ln->ask_by = ln->ask_floor;
 }
 
 /* Tick in which an idle lane takes its queue head */
@@ -2577,9 +2727,11 @@ static void lane_take(int l, int64_t tick)
             (size_t)(ln->qcount - 1) * sizeof(lane_cmd_t));
     ln->qcount--;
 
-    /* Reserved lane: refused in its take tick without the port. The lane
-       takes its next command when its fault is offered, two ticks later. */
-    if (ln->reserved_by >= 0) {
+    /* Reserved lane: refused in its take tick without the port, also when
+       it takes the command in the tick of the boundary that ends the
+       reservation. The lane takes its next command when its fault is
+       offered, two ticks later. */
+    if (ln->reserved_by >= 0 || at + 1 <= ln->reserved_end) {
       post_fault(FLT_ILLEGAL_LANE, l, frame,
                  imax64(frame + 2, (at + 1 + FAULT_TICKS) / 16 + 1));
       stage_drop(ln);
@@ -2596,6 +2748,9 @@ static void lane_take(int l, int64_t tick)
     s->arm_choice = -1;
     if (c.op != LCMD_RELEASE) {
       last_word = port_read(l, at, stage_words(c.op));
+      if (c.rate > 1) {
+        ln->ask_floor = last_word + STAGE_READY - 1 + stage_jump(&c);
+      }
 
       /* After a drop the lane asks once the dropped command's staging
          ends, which may take the 17 ticks after its last word. The model
@@ -2657,9 +2812,7 @@ static void lane_take(int l, int64_t tick)
     if (refuse) {
       post_fault(FLT_ILLEGAL_LANE, l, frame,
                  imax64(frame + 2, (last_word + FAULT_TICKS) / 16 + 1));
-      stage_drop(ln);
-      ln->take_from = last_word + 1;
-      ln->ask_by = last_word + STAGE_READY + 1;
+      drop_staging(ln, &c, last_word);
       return;
     }
 
@@ -2674,16 +2827,24 @@ static void lane_take(int l, int64_t tick)
       if (arm_lost(&c, at) || !arm_decision(&c, at, &result, &lo, &hi)) {
         post_fault(FLT_RESULT_LOST, c.arm_channel, frame,
                    (last_word + STAGE_READY + FAULT_TICKS) / 16);
-        stage_drop(ln);
-        ln->take_from = last_word + 1;
-        ln->ask_by = last_word + STAGE_READY + 1;
+        drop_staging(ln, &c, last_word);
         return;
       }
       M->ambiguous++;
     }
     s->valid = 1;
     s->ready_tick = last_word + STAGE_READY;
-    s->ready_hi = s->ready_tick + imax64(0, c.arrive_hi - at);
+    s->start_tick = s->ready_tick + stage_jump(&c);
+    s->ready_hi = s->start_tick + imax64(0, c.arrive_hi - at);
+
+    /* Extra segment reads of a short lead-in have no fixed time, so the
+       start is kept as a range of frames */
+    for (i = 0; i < s->ncand; i++) {
+      if (short_lead(s->bank, &s->cand[i], c.rate)) {
+        s->ready_hi += JUMP_SLACK;
+        break;
+      }
+    }
     if (c.op == LCMD_SPLIT || c.op == LCMD_MERGE) {
       M->lane[c.partner].reserved_by = l;
       M->lane[c.partner].reserved_until = -1;
@@ -2691,25 +2852,25 @@ static void lane_take(int l, int64_t tick)
   }
 }
 
-/* Idle lanes take their queue heads in the order of their take ticks,
+/* Idle lanes take their queue heads in the order of their port requests,
  * lower lane first within one tick, so that the port serves them in the
  * order they ask */
 static void lanes_take(int64_t tick)
 {
   for (;;) {
     int best = -1;
-    int64_t best_at = 0;
+    int64_t best_ask = 0;
     int l;
     for (l = 0; l < N_LANES; l++) {
       lane_t *ln = &M->lane[l];
-      int64_t at;
+      int64_t ask;
       if (ln->staged.valid || ln->qcount == 0 || M->aborted) {
         continue;
       }
-      at = take_tick(ln, tick);
-      if (best < 0 || at < best_at) {
+      ask = imax64(take_tick(ln, tick) + STAGE_ASK, ln->ask_floor);
+      if (best < 0 || ask < best_ask) {
         best = l;
-        best_at = at;
+        best_ask = ask;
       }
     }
     if (best < 0) {
@@ -2888,6 +3049,7 @@ static void arbitrate(int64_t frame)
       if (M->acq_timeout && s->wait_frames >= M->acq_timeout) {
         post_fault(FLT_ACQUIRE_TIMEOUT, i, frame - WAIT_SLACK,
                    frame + WAIT_SLACK + 1);
+        ref_end(s->bank, 16 * frame);
         if (s->cmd.op == LCMD_SPLIT || s->cmd.op == LCMD_MERGE) {
           M->lane[s->cmd.partner].reserved_by = -1;
         }
@@ -2916,8 +3078,158 @@ static void arbitrate(int64_t frame)
       }
       dl->state = LANE_IDLE;
       dl->reserved_by = -1;
+      dl->reserved_end = 16 * frame;
     }
   }
+}
+
+/* ============================================================================
+ * Trajectory
+ * ============================================================================
+ */
+
+static void traj_load(traj_t *t, const seg_t *table)
+{
+  const seg_t *sg = &table[t->seg_index & (SEG_DEPTH - 1)];
+  t->d1 = sg->d1;
+  t->d2 = sg->d2;
+  t->d3 = sg->d3;
+  t->steps_left = sg->n;
+  t->seg_index++;
+  t->segs_left--;
+}
+
+/* Single fine steps, so that the model does not share the jump formula */
+static int traj_steps(traj_t *t, int count)
+{
+  int taken = 0;
+  while (taken < count && t->steps_left > 0) {
+    t->x = (int64_t)((uint64_t)t->x + (uint64_t)t->d1);
+    t->d1 = (int64_t)((uint64_t)t->d1 + (uint64_t)t->d2);
+    t->d2 = (int64_t)((uint64_t)t->d2 + (uint64_t)t->d3);
+    t->steps_left--;
+    taken++;
+  }
+  return taken;
+}
+
+/* One frame at rate r. Returns the steps taken, and sets done once no
+ * step is left. */
+static int traj_frame(traj_t *t, const seg_t *table, int rate, int *done)
+{
+  int taken;
+
+  /* leave a finished segment, not a crossing */
+  while (t->steps_left == 0 && t->segs_left > 0) {
+    traj_load(t, table);
+  }
+
+  taken = traj_steps(t, rate);
+
+  /* one crossing at most */
+  if (taken < rate && t->segs_left > 0) {
+    traj_load(t, table);
+    taken += traj_steps(t, rate - taken);
+  }
+
+  *done = t->steps_left == 0 && t->segs_left == 0;
+  return taken;
+}
+
+/* Frames that take steps, from the step counts alone */
+static int64_t traj_frames(const seg_t *table, int first, int count,
+                           int rate)
+{
+  int64_t frames = 0;
+  int64_t left = 0;
+  int next = first;
+  int more = count;
+
+  for (;;) {
+    int64_t need;
+    while (left == 0 && more > 0) {
+      left = table[next++ & (SEG_DEPTH - 1)].n;
+      more--;
+    }
+    if (left == 0) {
+      return frames;
+    }
+
+    /* whole frames inside the segment */
+    frames += left / rate;
+    left %= rate;
+    if (left == 0) {
+      continue;
+    }
+
+    /* the partial frame, which ends the trajectory or crosses once */
+    frames++;
+    if (more == 0) {
+      return frames;
+    }
+    need = rate - left;
+    left = table[next++ & (SEG_DEPTH - 1)].n;
+    more--;
+    left = left > need ? left - need : 0;
+  }
+}
+
+static void traj_get(const lane_t *ln, traj_t *t)
+{
+  t->x = ln->x;
+  t->d1 = ln->d1;
+  t->d2 = ln->d2;
+  t->d3 = ln->d3;
+  t->seg_index = ln->seg_index;
+  t->segs_left = ln->segs_left;
+  t->steps_left = ln->seg_steps_left;
+}
+
+static void traj_put(lane_t *ln, const traj_t *t)
+{
+  ln->x = t->x;
+  ln->d1 = t->d1;
+  ln->d2 = t->d2;
+  ln->d3 = t->d3;
+  ln->seg_index = t->seg_index;
+  ln->segs_left = t->segs_left;
+  ln->seg_steps_left = t->steps_left;
+}
+
+/* Positions of a trajectory played alone, for the unit check */
+int64_t bcy_model_traj(const int64_t *segs, int count, int rate,
+                       int64_t start, int max_frames, int64_t *pos,
+                       int *steps)
+{
+  seg_t *table;
+  traj_t t;
+  int64_t frames;
+  int m;
+  int done = count == 0;
+  if (count < 0 || count > SEG_DEPTH || rate < 1 || rate > RATE_MASK + 1 ||
+      max_frames < 1) {
+    return -1;
+  }
+  table = (seg_t *)calloc(SEG_DEPTH, sizeof *table);
+  if (!table) {
+    return -1;
+  }
+  for (m = 0; m < count; m++) {
+    table[m].d1 = segs[4 * m];
+    table[m].d2 = segs[4 * m + 1];
+    table[m].d3 = segs[4 * m + 2];
+    table[m].n = (uint32_t)segs[4 * m + 3];
+  }
+  memset(&t, 0, sizeof t);
+  t.x = start;
+  t.segs_left = count;
+  frames = traj_frames(table, 0, count, rate);
+  for (m = 0; m < max_frames; m++) {
+    pos[m] = t.x;
+    steps[m] = done ? 0 : traj_frame(&t, table, rate, &done);
+  }
+  free(table);
+  return frames;
 }
 
 /* Makes a staged candidate the lane's playing primitive */
@@ -2927,8 +3239,6 @@ static void lane_go(int l, int cand, int64_t frame)
   staged_t *s = &ln->staged;
   desc_t *d = &s->cand[cand];
   int e;
-  int i;
-  int64_t total = 0;
   int64_t due;
   uint64_t keep[3] = {0, 0, 0};
 
@@ -2966,11 +3276,10 @@ static void lane_go(int l, int cand, int64_t frame)
   ln->seg_index = d->seg_first;
   ln->segs_left = d->seg_count;
   ln->seg_steps_left = 0;
-  for (i = 0; i < d->seg_count; i++) {
-    total += M->seg[ln->bank][(d->seg_first + i) & (SEG_DEPTH - 1)].n;
-  }
-  ln->steps_total = total;
-  ln->steps_done = 0;
+  ln->rate = s->cmd.rate;
+  ln->frames_total = traj_frames(M->seg[ln->bank], d->seg_first,
+                                 d->seg_count, ln->rate);
+  ln->short_reported = 0;
   if (ln->n_starts < 4096) {
     int64_t late = tick_frame_ceil(imax64(imax64(s->cmd.ts_hi, s->ready_hi),
                                           s->arm_ready_tick));
@@ -3000,30 +3309,16 @@ static void lane_go(int l, int cand, int64_t frame)
   if (s->cmd.op == LCMD_SPLIT) {
     lane_t *p = &M->lane[s->cmd.partner];
     p->reserved_by = l;
-    p->reserved_until = frame + total + SETTLE_FRAMES;
+    p->reserved_until = frame + ln->frames_total + SETTLE_FRAMES;
   }
   stage_drop(ln);
-}
-
-/* Loads the next segment when the current one has no steps left */
-static void traj_prepare(lane_t *ln)
-{
-  while (ln->seg_steps_left == 0 && ln->segs_left > 0) {
-    seg_t *sg = &M->seg[ln->bank][ln->seg_index & (SEG_DEPTH - 1)];
-    ln->d1 = sg->d1;
-    ln->d2 = sg->d2;
-    ln->d3 = sg->d3;
-    ln->seg_steps_left = sg->n;
-    ln->seg_index++;
-    ln->segs_left--;
-  }
 }
 
 /* Trajectory frames, then the settle frames at the endpoint */
 static int lane_eval(const lane_t *ln, int64_t frame)
 {
   return ln->playing && frame >= ln->f_start &&
-         frame <= ln->f_start + ln->steps_total + SETTLE_FRAMES;
+         frame <= ln->f_start + ln->frames_total + SETTLE_FRAMES;
 }
 
 /* Ends of the last settle frames at the sample point of a frame */
@@ -3036,7 +3331,8 @@ static void lanes_settle(int64_t frame)
 
     /* end of the last settle frame */
     if (ln->playing &&
-        frame == ln->f_start + ln->steps_total + SETTLE_FRAMES + 1) {
+        frame == ln->f_start + ln->frames_total + SETTLE_FRAMES + 1) {
+      ref_end(ln->bank, 16 * frame);
       ln->playing = 0;
       ln->state = LANE_HOLD;
       if (ln->desc.kind == KIND_EXIT) {
@@ -3060,6 +3356,7 @@ static void lanes_settle(int64_t frame)
         p->x = ln->desc.part_end;
         p->vel = 0;
         p->reserved_by = -1;
+        p->reserved_end = 16 * frame;
         ln->split_partner = -1;
       }
     }
@@ -3113,6 +3410,7 @@ static void lanes_sample(int64_t frame)
         }
         /* the fault may be stamped from the decision's frame on */
         post_fault(FLT_ARM_NO_DECISION, l, lo / 16, frame + 1);
+        ref_end(s->bank, hi + 1);
         stage_drop(ln);
         continue;
       }
@@ -3128,6 +3426,7 @@ static void lanes_sample(int64_t frame)
            so the request still took part in this frame's arbitration. */
         post_fault(FLT_RESULT_LOST, s->cmd.arm_channel, frame - 1,
                    frame + 1);
+        ref_end(s->bank, tick);
         stage_drop(ln);
         continue;
       }
@@ -3146,7 +3445,7 @@ static void lanes_sample(int64_t frame)
       stage_drop(ln);
       continue;
     }
-    if (!s->granted) {
+    if (!s->granted || tick < s->start_tick) {
       continue;
     }
     if (s->cmd.op == LCMD_ARM) {
@@ -3199,6 +3498,40 @@ static double eval_double(const lane_t *ln, const coef_t *row)
           t * ((double)row->c + t * (double)row->d))) / 256.0;
 }
 
+/* Trajectory faults of a frame, lane masks of its short frames and missed
+ * endpoints. SHORT_SEGMENT is raised in the fan-out cycle and ENDPOINT two
+ * ticks later, when the source has passed on two short frames at most, so
+ * any later short frames wait behind the endpoints. Short frames go in
+ * round-robin order from the lane after the one posted last. */
+static void traj_faults(int64_t frame, int shorts, int ends)
+{
+  int order[N_LANES];
+  int count = 0;
+  int i;
+
+  for (i = 1; i <= N_LANES; i++) {
+    int l = (M->short_last + i) % N_LANES;
+    if ((shorts >> l) & 1) {
+      order[count++] = l;
+    }
+  }
+
+  for (i = 0; i < count && i < 2; i++) {
+    post_fault(FLT_SHORT_SEGMENT, order[i], frame, frame + 1);
+  }
+  for (i = 0; i < N_LANES; i++) {
+    if ((ends >> i) & 1) {
+      post_fault(FLT_ENDPOINT, i, frame, frame + 1);
+    }
+  }
+  for (i = 2; i < count; i++) {
+    post_fault(FLT_SHORT_SEGMENT, order[i], frame, frame + 1 + i / 4);
+  }
+  if (count > 0) {
+    M->short_last = order[count - 1];
+  }
+}
+
 static void frame_datapath(int64_t frame)
 {
   int l;
@@ -3207,6 +3540,8 @@ static void frame_datapath(int64_t frame)
   double *value = &M->out_value[frame * N_ELEC];
   uint8_t *flags = &M->out_flags[frame * N_ELEC];
   int active = 0;
+  int shorts = 0;
+  int ends = 0;
   int clamp_faults = 0;
   int clamp_code[N_ELEC];
   int clamp_elec[N_ELEC];
@@ -3239,23 +3574,48 @@ static void frame_datapath(int64_t frame)
         M->aborts[M->n_aborts - 1].done = M->abort_done_tick;
       }
     }
+    for (l = 0; l < N_LANES; l++) {
+      M->out_pos[frame * N_LANES + l] = M->lane[l].x;
+      M->out_vel[frame * N_LANES + l] = 0;
+    }
     M->out_active[frame] = 0;
     return;
   }
 
+  /* This frame's jump, kept until the frame has been evaluated. The
+     velocity is the position change to the next frame. */
   for (l = 0; l < N_LANES; l++) {
     lane_t *ln = &M->lane[l];
     if (ln->playing && frame >= ln->f_start &&
-        frame <= ln->f_start + ln->steps_total) {
-      traj_prepare(ln);
-      ln->vel = (ln->steps_done < ln->steps_total) ? ln->d1 : 0;
+        frame <= ln->f_start + ln->frames_total) {
+      int done;
+      int taken;
+      traj_get(ln, &ln->next);
+      taken = traj_frame(&ln->next, M->seg[ln->bank], ln->rate, &done);
+      ln->vel = (int64_t)((uint64_t)ln->next.x - (uint64_t)ln->x);
+      if (taken > 0 && done &&
+          frame + 1 != ln->f_start + ln->frames_total) {
+        warn("lane %d ends its steps in frame %lld, planned %lld", l,
+             (long long)frame, (long long)(ln->f_start + ln->frames_total));
+      }
+      if (taken > 0 && taken < ln->rate && !done && !ln->short_reported) {
+        ln->short_reported = 1;
+        shorts |= 1 << l;
+      }
+      if (frame == ln->f_start + ln->frames_total &&
+          ln->x != ln->desc.endpoint) {
+        ends |= 1 << l;
+      }
       locate_lane(l, frame);
     } else {
       ln->vel = 0;
     }
     ln->frame_x = ln->x;
     ln->frame_vel = ln->vel;
+    M->out_pos[frame * N_LANES + l] = ln->x;
+    M->out_vel[frame * N_LANES + l] = ln->vel;
   }
+  traj_faults(frame, shorts, ends);
 
   for (e = 0; e < N_ELEC; e++) {
     int o = M->elec_owner[e];
@@ -3348,20 +3708,10 @@ static void frame_datapath(int64_t frame)
   for (l = 0; l < N_LANES; l++) {
     lane_t *ln = &M->lane[l];
     if (!ln->playing || frame < ln->f_start ||
-        frame > ln->f_start + ln->steps_total) {
+        frame > ln->f_start + ln->frames_total) {
       continue;
     }
-    if (ln->steps_done < ln->steps_total) {
-      traj_prepare(ln);
-      ln->x += ln->d1;
-      ln->d1 += ln->d2;
-      ln->d2 += ln->d3;
-      ln->seg_steps_left--;
-      ln->steps_done++;
-    }
-    if (frame == ln->f_start + ln->steps_total && ln->x != ln->desc.endpoint) {
-      post_fault(FLT_ENDPOINT, l, frame, frame + 1);
-    }
+    traj_put(ln, &ln->next);
   }
 }
 
@@ -3400,6 +3750,12 @@ static void abort_start(int64_t frame)
   memset(M->cmd_buf_leave_hi, 0, sizeof M->cmd_buf_leave_hi);
   for (l = 0; l < N_LANES; l++) {
     lane_t *ln = &M->lane[l];
+    if (ln->staged.valid && ln->staged.cmd.op != LCMD_RELEASE) {
+      ref_end(ln->staged.bank, 16 * frame);
+    }
+    if (ln->playing) {
+      ref_end(ln->bank, 16 * frame);
+    }
     ln->qcount = 0;
     stage_drop(ln);
     ln->playing = 0;
@@ -3589,6 +3945,8 @@ void bcy_model_close(void)
   free(M->pulses);
   free(M->counted);
   free(M->out_code);
+  free(M->out_pos);
+  free(M->out_vel);
   free(M->out_value);
   free(M->line_plan);
   free(M->poles);
@@ -3623,7 +3981,10 @@ int bcy_model_open(const char *case_dir)
   M->out_value = (double *)calloc((size_t)M->frames * N_ELEC, sizeof(double));
   M->out_flags = (uint8_t *)calloc((size_t)M->frames * N_ELEC, 1);
   M->out_active = (uint8_t *)calloc((size_t)M->frames, 1);
-  if (!M->out_code || !M->out_value || !M->out_flags || !M->out_active) {
+  M->out_pos = (int64_t *)calloc((size_t)M->frames * N_LANES, sizeof(int64_t));
+  M->out_vel = (int64_t *)calloc((size_t)M->frames * N_LANES, sizeof(int64_t));
+  if (!M->out_code || !M->out_value || !M->out_flags || !M->out_active ||
+      !M->out_pos || !M->out_vel) {
     set_error("out of memory for %lld frames", (long long)M->frames);
     return -1;
   }
@@ -3839,6 +4200,16 @@ int bcy_model_fault(int index, int *code, int *fault_index, int *frame_lo,
   /* records carry the block's frame numbers, which follow a tick load */
   *frame_lo = (int)(f->frame_lo + f->shift);
   *frame_hi = (int)(f->frame_hi + f->shift);
+  return 0;
+}
+
+int bcy_model_lane_pos(int frame, int lane, int64_t *pos, int64_t *vel)
+{
+  if (!M || frame < 0 || frame >= M->frames || lane < 0 || lane >= N_LANES) {
+    return -1;
+  }
+  *pos = M->out_pos[(int64_t)frame * N_LANES + lane];
+  *vel = M->out_vel[(int64_t)frame * N_LANES + lane];
   return 0;
 }
 

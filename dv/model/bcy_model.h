@@ -108,6 +108,10 @@ int         bcy_model_fault_count(void);
 int         bcy_model_fault(int index, int *code, int *fault_index,
                             int *frame_lo, int *frame_hi);
 
+/* Position and velocity of a lane in a frame */
+int         bcy_model_lane_pos(int frame, int lane, int64_t *pos,
+                               int64_t *vel);
+
 /* State after the last frame */
 int64_t     bcy_model_end_pos(int lane);
 int         bcy_model_end_state(int lane);
@@ -154,6 +158,14 @@ int         bcy_model_post(int64_t h, int64_t hp1, int64_t hp2, int depth,
                            int f0, int f1, int f2, int gain, int offset,
                            int code_min, int code_max, int last, int step,
                            int *clamp);
+
+/* Trajectory of count segments (d1, d2, d3, n in segs[4i] to segs[4i + 3])
+ * played at rate from start: the position of each of max_frames frames and
+ * the steps each takes. Returns the frames that take steps, -1 on a bad
+ * argument. */
+int64_t     bcy_model_traj(const int64_t *segs, int count, int rate,
+                           int64_t start, int max_frames, int64_t *pos,
+                           int *steps);
 
 #ifdef __cplusplus
 }

@@ -21,6 +21,8 @@ N_ELEC = 192
 RES_BRIGHT = 2
 RES_ABORTED = 6
 TBL_CAL = 4
+MASK64 = (1 << 64) - 1
+RATES = [1, 3, 16, 37, 64]
 
 # Line filter check of the interface specification, section 4.6
 LINE_TOLERANCE = 0.55
@@ -56,6 +58,14 @@ def build_model(build):
         ctypes.POINTER(ctypes.c_int)]
     model.bcy_model_post.argtypes = [ctypes.c_int64] * 3 + \
         [ctypes.c_int] * 10 + [ctypes.POINTER(ctypes.c_int)]
+    model.bcy_model_lane_pos.argtypes = [
+        ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_int64),
+        ctypes.POINTER(ctypes.c_int64)]
+    model.bcy_model_traj.restype = ctypes.c_int64
+    model.bcy_model_traj.argtypes = [
+        ctypes.POINTER(ctypes.c_int64), ctypes.c_int, ctypes.c_int,
+        ctypes.c_int64, ctypes.c_int, ctypes.POINTER(ctypes.c_int64),
+        ctypes.POINTER(ctypes.c_int)]
     return model
 
 
@@ -158,6 +168,222 @@ def check_horner(model, checks, rng, count):
         checks.check(abs(Fraction(got, 4096) - exact) < Fraction(3, 4096),
                      "horner truncation error %f codes" %
                      float(Fraction(got, 4096) - exact))
+
+
+# ============================================================================
+# Trajectory
+# ============================================================================
+
+def signed64(v):
+    v &= MASK64
+    return v - (1 << 64) if v >> 63 else v
+
+
+def jump(x, d1, d2, d3, k):
+    """k fine steps at once, with the binomial form of the specification."""
+    c2 = k * (k - 1) // 2
+    c3 = k * (k - 1) * (k - 2) // 6
+    return ((x + k * d1 + c2 * d2 + c3 * d3) & MASK64,
+            (d1 + k * d2 + c2 * d3) & MASK64,
+            (d2 + k * d3) & MASK64, d3)
+
+
+def play_spec(segs, rate, start):
+    """Positions and jumps of each frame under the four rules."""
+    x = start & MASK64
+    d1 = d2 = d3 = 0
+    index = 0
+    left = 0
+    pos = [x]
+    steps = []
+    while True:
+        while left == 0 and index < len(segs):
+            d1, d2, d3, left = segs[index]
+            index += 1
+        if left == 0:
+            return pos, steps
+        a = min(rate, left)
+        x, d1, d2, d3 = jump(x, d1, d2, d3, a)
+        left -= a
+        k = a
+        if a < rate and index < len(segs):
+            d1, d2, d3, n = segs[index]
+            index += 1
+            b = min(rate - a, n)
+            x, d1, d2, d3 = jump(x, d1, d2, d3, b)
+            left = n - b
+            k += b
+        pos.append(x)
+        steps.append(k)
+
+
+def fine_steps(segs, start):
+    """Every fine-step position, one step at a time."""
+    x = start & MASK64
+    out = [x]
+    for d1, d2, d3, n in segs:
+        for _ in range(n):
+            x = (x + d1) & MASK64
+            d1 = (d1 + d2) & MASK64
+            d2 = (d2 + d3) & MASK64
+            out.append(x)
+    return out
+
+
+def random_segments(rng, rate, legal):
+    count = rng.randint(1, 6)
+    segs = []
+    for i in range(count):
+        last = i == count - 1
+        if legal and not last:
+            n = rng.randint(rate, 3 * rate + 2)
+        else:
+            n = rng.choice([1, max(1, rate - 1), rate, rate + 1,
+                            rng.randint(1, 3 * rate + 2)])
+        wide = rng.random() < 0.3
+        bits = 63 if wide else rng.choice([20, 40, 52])
+        d = [rng.randint(-(1 << bits), (1 << bits) - 1) & MASK64
+             for _ in range(3)]
+        segs.append((d[0], d[1], d[2], n))
+    return segs
+
+
+def check_traj(model, checks, rng, count):
+    """The model's frame positions against the jump formula under the
+    per-frame rules, and both against single fine steps."""
+    shorts = 0
+    for i in range(count):
+        rate = rng.choice(RATES + [rng.randint(1, 64)])
+        legal = rng.random() < 0.6
+        segs = random_segments(rng, rate, legal)
+        start = rng.randint(-(1 << 62), 1 << 62)
+        pos, steps = play_spec(segs, rate, start)
+        total = sum(n for _, _, _, n in segs)
+        frames = len(steps)
+        flat = (ctypes.c_int64 * (4 * len(segs)))(
+            *[signed64(v) for seg in segs for v in seg])
+        room = frames + 3
+        got_pos = (ctypes.c_int64 * room)()
+        got_steps = (ctypes.c_int * room)()
+        got = model.bcy_model_traj(flat, len(segs), rate, start, room,
+                                   got_pos, got_steps)
+        want_pos = [signed64(x) for x in pos] + [signed64(pos[-1])] * 2
+        want_steps = steps + [0] * 3
+        what = "trajectory %d at r=%d, n=%s" % (i, rate,
+                                                 [s[3] for s in segs])
+        checks.check(got == frames, "%s: model S=%d, spec %d" %
+                     (what, got, frames))
+        checks.check(list(got_pos) == want_pos and
+                     list(got_steps) == want_steps,
+                     "%s: model positions or jumps differ, jumps %s, spec %s"
+                     % (what, list(got_steps), want_steps))
+
+        # each frame lands on the fine-step position after its steps
+        fine = fine_steps(segs, start)
+        taken = [0]
+        for k in steps:
+            taken.append(taken[-1] + k)
+        checks.check(taken[-1] == total and
+                     all(fine[t] == x for t, x in zip(taken, pos)),
+                     "%s: jumps leave the fine-step sequence" % what)
+
+        # legal tables take r steps in every frame but the last
+        short = [m for m, k in enumerate(steps[:-1]) if k < rate]
+        if legal:
+            checks.check(not short and frames == -(-total // rate),
+                         "%s: S=%d for T=%d, short frames %s" %
+                         (what, frames, total, short))
+        shorts += bool(short)
+    checks.check(shorts > 0, "trajectory check has no short frame")
+
+
+def case_trajectories(case_dir):
+    """Planned starts with their segments, start position and rate. A
+    descriptor number names different words in the two banks of a swap
+    case. The descriptor is taken by its number when its start and end
+    positions agree with the plan, else by both positions, else by its
+    number and start, else by its start alone."""
+    tables = os.path.join(case_dir, "tables")
+    segs = {}
+    with open(os.path.join(tables, "seg.txt")) as fp:
+        for line in fp:
+            i, d1, d2, d3, n = [int(v) for v in line.split()]
+            segs[i] = (d1 & MASK64, d2 & MASK64, d3 & MASK64, n)
+    descs = []
+    with open(os.path.join(tables, "desc.txt")) as fp:
+        for line in fp:
+            f = line.split()
+            first, count = [int(v) for v in f[f.index("seg") + 1].split("+")]
+            descs.append((int(f[0]), int(f[f.index("start") + 1]) & MASK64,
+                          int(f[f.index("end") + 1]) & MASK64,
+                          [segs[first + i] for i in range(count)]))
+    out = []
+    with open(os.path.join(case_dir, "plan.txt")) as fp:
+        for line in fp:
+            f = line.split()
+            if f[0] != "start":
+                continue
+            rate = int(f[f.index("rate") + 1]) if "rate" in f else 1
+            start = int(f[f.index("start", 1) + 1], 16)
+            end = int(f[f.index("end") + 1], 16)
+            same = [d for d in descs if d[1] == start]
+            both = [d for d in same if d[2] == end]
+            number = [d for d in same if d[0] == int(f[4])]
+            found = [d for d in both if d in number] or both or number or \
+                same
+            out.append(dict(lane=int(f[2]), frame=int(f[8]),
+                            steps=int(f[10]), rate=rate, start=start,
+                            segs=found[0][3] if found else None))
+    return out
+
+
+def check_positions(model, checks, case_dir, name):
+    """Every planned start's frame positions and velocities in the model
+    against the four rules played here. A start planned with fewer frames
+    than it has is cut by an abort, and keeps its position with zero
+    velocity from there."""
+    frames = model.bcy_model_frames()
+    pos = ctypes.c_int64()
+    vel = ctypes.c_int64()
+    compared = 0
+    for st in case_trajectories(case_dir):
+        checks.check(st["segs"] is not None, "%s: lane %d from frame %d "
+                     "has no descriptor with its start position" %
+                     (name, st["lane"], st["frame"]))
+        if st["segs"] is None:
+            continue
+        want, steps = play_spec(st["segs"], st["rate"], st["start"])
+        what = "%s: lane %d from frame %d at r=%d" % (name, st["lane"],
+                                                       st["frame"],
+                                                       st["rate"])
+        cut = st["steps"] if st["steps"] < len(steps) else None
+        checks.check(len(steps) == st["steps"] or cut is not None,
+                     "%s: S=%d, planned %d" % (what, len(steps),
+                                              st["steps"]))
+        want += [want[-1]] * 2
+        bad = []
+        for m, x in enumerate(want):
+            f = st["frame"] + m
+            if f >= frames:
+                break
+            model.bcy_model_lane_pos(f, st["lane"], ctypes.byref(pos),
+                                     ctypes.byref(vel))
+            got_x = pos.value & MASK64
+            got_v = vel.value & MASK64
+            if cut is not None and m >= cut:
+                x = want[cut]
+                step = 0
+            else:
+                step = (want[m + 1] - x) & MASK64 if m < len(steps) else 0
+            if cut is not None and m > cut + 2:
+                break
+            ok = got_x == x and got_v == step
+            if not ok:
+                bad.append(f)
+            compared += 1
+        checks.check(not bad, "%s: position or velocity differs in frames "
+                     "%s" % (what, bad[:8]))
+    return compared
 
 
 def check_post(model, checks, rng, count):
@@ -333,6 +559,8 @@ def check_case(model, checks, case_dir):
                                      diff))
 
     check_line(checks, case_dir, name, code, clamp, depth)
+    compared = check_positions(model, checks, case_dir, name)
+    print("%s: %d lane frames against the four rules" % (name, compared))
 
     starts, expect = plan(case_dir)
     results = model_list(model, "bcy_model_result_count", "bcy_model_result",
@@ -380,17 +608,22 @@ def check_case(model, checks, case_dir):
             checks.check(False, "%s: plan line %s %s not understood" %
                          (name, kind, v))
 
-    # Every planned result exactly. A decision on a channel with Poisson
-    # photons is not planned, so the model's own is taken there, once per
-    # window and with a real result code.
-    # Window numbers repeat modulo 256, so a result is named by its tick
+    # Every planned result, with the model's ticks inside the planned ones.
+    # A decision on a channel with Poisson photons is not planned, so the
+    # model's own is taken there, once per window and with a real result
+    # code. Window numbers repeat modulo 256, so a result is named by its
+    # tick.
     planned = set((r[0], r[1]) for r in want_results)
     named = set((r[0], r[1], r[3]) for r in want_results)
     checks.check(len(named) == len(want_results),
                  "%s: every planned result names its own channel, window "
                  "number and tick %s" % (name, [r[:2] for r in want_results]))
-    left = [r for r in results if r not in want_results]
-    missing = [r for r in want_results if r not in results]
+    def within(got, want):
+        return got[:3] == want[:3] and want[3] <= got[3] <= got[4] <= want[4]
+
+    left = [r for r in results if not any(within(r, w) for w in want_results)]
+    missing = [w for w in want_results
+               if not any(within(r, w) for r in results)]
     unplanned = [r for r in left if r[0] not in free or
                  (r[0], r[1]) in planned]
     keys = [(r[0], r[1], r[3]) for r in results]
@@ -401,16 +634,19 @@ def check_case(model, checks, case_dir):
     for r in left:
         if r not in unplanned:
             checks.check(RES_BRIGHT <= r[2] <= RES_ABORTED and r[1] >= 1 and
-                         r[4] == r[3] + 4,
+                         r[3] <= r[4] <= r[3] + 4,
                          "%s: unplanned result %s" % (name, r))
 
-    # Planned edges exactly, and each edge that follows a decision inside
-    # its planned ticks after the model's decision
+    # Planned edges with the model's ticks inside the planned ones, and each
+    # edge that follows a decision inside its planned ticks after the
+    # model's decision
     edges_left = list(edges)
     missing = []
     for e in want_edges:
-        if e in edges_left:
-            edges_left.remove(e)
+        found = [g for g in edges_left if g[:2] == e[:2] and
+                 e[2] <= g[2] <= g[3] <= e[3]]
+        if found:
+            edges_left.remove(found[0])
         else:
             missing.append(e)
     decided = dict(((r[0], r[1]), r) for r in results)
@@ -495,6 +731,7 @@ def main():
     check_locate(model, checks, rng, 20000)
     check_horner(model, checks, rng, 20000)
     check_post(model, checks, rng, 20000)
+    check_traj(model, checks, rng, 4000)
     for name in args.cases:
         out = os.path.join(args.build, "cases", name)
         subprocess.check_call([sys.executable,

@@ -125,6 +125,12 @@ import "DPI-C" function int bcy_model_fault(
   output int frame_lo,
   output int frame_hi
 );
+import "DPI-C" function int bcy_model_lane_pos(
+  input  int     frame,
+  input  int     lane,
+  output longint pos,
+  output longint vel
+);
 import "DPI-C" function longint bcy_model_end_pos(input int lane);
 import "DPI-C" function int bcy_model_end_state(input int lane);
 import "DPI-C" function int bcy_model_lane_start_count(input int lane);
