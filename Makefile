@@ -22,7 +22,7 @@ MODEL_SRC      := dv/model/bcy_model.c dv/model/bcy_regs_dpi.c
 # ----------------------------------------------------------------------------
 
 # Unit testbenches in dv/unit/<name>/ with top tb_bcy_<name>
-UNIT_TESTS     := locate horner post
+UNIT_TESTS     := locate horner post traj
 
 # Top-level runs as case.seed; plusargs of a run in ARGS.<case>.<seed>
 TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke.7 \
@@ -44,9 +44,14 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   abort_load.123 arm_drop_swap.124 branch_strobe.111 tick_load_edge.112 \
                   arm_lost_many.113 window_drops.114 gate_blind.130 early_close.131 \
                   cut_short.132 abort_clear_early.133 run_load.134 late_owed.135 \
-                  refuse_reserved.136 accuracy_two_pole.150 throughput_two_pole.151 \
+                  refuse_reserved.136 refuse_restage.137 refuse_boundary.138 \
+                  load_wait.139 accuracy_two_pole.150 throughput_two_pole.151 \
                   settle_two_pole.152 full_scale_rest.153 clamp_two_pole.154 \
-                  swap_poles.155 arm_dark_approach.156
+                  swap_poles.155 arm_dark_approach.156 \
+                  rate_accuracy.160 rate_endpoints.161 rate_lanes8.162 \
+                  rate_reversal.163 rate_arm.164 rate_stage8.165 rate_branch.166 \
+                  rate_split_merge.167 rate_abort_pass.168 rate_abort_short.169 \
+                  rate_short.170 rate_gate.171 rate_change.172 rate_refuse.173
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs
@@ -57,7 +62,7 @@ ARGS.smoke.27  := $(call sim_random_init,27)
 # The formal checkers, bound into their units as concurrent assertions
 FORMAL_CHECKERS := formal/bcy_junction_props.sv formal/bcy_fb_props.sv \
                    formal/bcy_ttl_props.sv formal/bcy_dacout_props.sv \
-                   formal/bcy_readout_props.sv
+                   formal/bcy_readout_props.sv formal/bcy_traj_jump_props.sv
 ARGS.lanes8.43       := $(FORMAL_CHECKERS)
 ARGS.junction_tie.44 := $(FORMAL_CHECKERS)
 ARGS.split_merge.45  := $(FORMAL_CHECKERS)
@@ -65,6 +70,7 @@ ARGS.abort_pass.46   := $(FORMAL_CHECKERS)
 ARGS.acquire_timeout.47 := $(FORMAL_CHECKERS)
 ARGS.collision.48    := $(FORMAL_CHECKERS)
 ARGS.photon_gate.49  := $(FORMAL_CHECKERS)
+ARGS.rate_change.172 := $(FORMAL_CHECKERS)
 
 # Runs that fail today and are listed in the README's known issues; they
 # run and are reported, but do not fail the suite
@@ -119,7 +125,8 @@ $(BUILD)/test:
 
 cases: $(CASE_FILES)
 
-$(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py
+$(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py \
+                           dv/gen/bcy_cases_rate.py
 	$(PYTHON) dv/gen/bcy_gen.py --case $* --out $(BUILD)/cases/$* --seed $(SEED) > /dev/null
 
 unit: $(UNIT_RCS)
@@ -211,7 +218,9 @@ coverage: $(CASE_FILES)
 # ============================================================================
 
 FORMAL_JOBS    := bcy_fb:fault bcy_fb:result bcy_ttl:prove bcy_dacout:prove \
-                  bcy_readout:prove bcy_junction:prove bcy_junction:cover
+                  bcy_readout:prove bcy_junction:prove bcy_junction:cover \
+                  bcy_traj_jump:formula_a bcy_traj_jump:formula_b \
+                  bcy_traj_jump:formula_c bcy_traj_jump:formula_d bcy_traj_jump:jump
 
 FORMAL_RCS     := $(foreach j,$(FORMAL_JOBS),$(BUILD)/formal/$(subst :,.,$(j)).rc)
 
@@ -239,7 +248,7 @@ formal:
 MUTANT_UNITS   := regs,seq,junction,traj,locate,horner,post,dacout,readout,fb,ttl
 
 # Survivors waived in the mutant README; reported, not failed
-MUTANT_KNOWN   := M34
+MUTANT_KNOWN   :=
 
 mutants: cases
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) \

@@ -100,7 +100,7 @@ the pins do not show. They are listed below.
    * - ``pos``, ``vel``, ``loc``, ``lane_ctx``
      - Planned endpoints, end positions, locate and reversal coverage
    * - ``lane_state``, ``lane_cmd*``, ``win_cmd*``, ``zone_cfg``
-     - Junction and gate coverage
+     - Junction, gate and rate coverage
    * - ``bank``, ``abort``, ``tbl_wr``
      - Calibration snoop for the ramp check and line filter, swap and abort
        coverage
@@ -532,10 +532,11 @@ faults, TTL edges, lane starts, endpoints and register state compared.
    * - ``abort_load``
      - A load into the bank of a playing lane, waiting at the head of the
        queue when an abort takes effect
-     - ``DMA_STATUS`` queue count and completed loads just before and
-       after the abort and once the load must be done, still during the
-       ramp. A lane after the clear and a swap plays the loaded
-       calibration
+     - The load's first read request in the frame from tick
+       ``16(F + 1) + 1`` for an abort at ``16F``. ``DMA_STATUS`` queue count
+       and completed loads just before and after the abort and once the
+       load must be done, still during the ramp. A lane after the clear
+       and a swap plays the loaded calibration
      - 7.3, 7.4, 11
      - Passes
    * - ``arm_drop_swap``
@@ -591,9 +592,10 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        followed by a ``BRANCH`` and a ``LANE_START`` of the lane it
        selects (lane 0 on BRIGHT through the jump, lane 1 on DARK), which
        already holds its grant and restarts its hold
-     - Each start in the model's range of frames, every decision starting
-       a lane, all 16 phases seen. Decision to first strobe printed by
-       phase and by lane (67 to 84 cycles measured)
+     - Each decision on its tick, each start in the one frame the model
+       gives, every decision starting a lane, all 16 phases seen. Decision
+       to first strobe printed by phase and by lane (67 to 84 cycles
+       measured)
      - 6.1, 6.3, 8.1, 12
      - Passes
    * - ``tick_load_edge``
@@ -688,10 +690,14 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        late ``LANE_RELEASE`` of an idle lane and a late TTL event issued
        back to back, so each pair posts three faults against one accepted
        a tick
-     - ``SEQ_PC`` 2,400 and 4,800 ticks into the burst at least one pair
-       per 6 ticks on, and no further than one accepted fault a tick
-       allows with 248 ``LATE_CMD`` faults owed by each unit and 12
-       ``LATE_TTL`` faults owed by the TTL unit. ``LATE_COUNT``,
+     - ``SEQ_PC`` 2,400 and 4,800 ticks into the burst no further than one
+       accepted fault a tick allows with 248 ``LATE_CMD`` faults of TTL
+       commands and 8 of lane releases owed, the lane unit's being offered
+       first, and 12 ``LATE_TTL`` faults owed by the TTL unit, and at least
+       as far as the lanes allow once a unit owes 248. The ranges are
+       1,797 to 1,857 and 3,397 to 3,457 instructions, and those for a
+       limit of 496 (1,963 to 2,021 and 3,563 to 3,621) lie above them, so
+       a limit of 496 on TTL commands fails. ``LATE_COUNT``,
        ``FAULT_INFO`` with 32 queued and every other fault dropped, and a
        TTL event on its tick once every fault is accepted
      - 6.1, 8.6, 10
@@ -704,6 +710,37 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        sample point and no late start, so the refused command used no
        port time
      - 8.1, 8.3
+     - Passes
+   * - ``refuse_restage``
+     - A ``LANE_START`` naming a split descriptor and a ``LANE_ARM`` on a
+       channel without a window, each directly followed by a ``LANE_START``
+       for the same lane, leaving the sequencer 41 or 44 ticks (ready
+       exactly at the sample point) and 36 or 39 ticks (ready 5 ticks
+       after it) before a sample point
+     - ``ILLEGAL_LANE`` and ``RESULT_LOST``, and each start in the one frame
+       that an ask for the port in tick ``E + 14`` gives. A lane that asks
+       a tick later starts the first two a frame late, and one that asks
+       right after the drop starts the last two a frame early
+     - 8.1, 8.3
+     - Passes
+   * - ``refuse_boundary``
+     - Two splits ending their last settle frames at one sample point
+       ``B``, with a ``LANE_START`` for one partner leaving the sequencer at
+       ``B - 1`` and one for the other partner at ``B``
+     - ``ILLEGAL_LANE`` for the first partner, which stays at its part's end
+       position, and the second partner starting on its stamp at
+       ``B + 32``
+     - 8.1, 8.3, 13
+     - Passes
+   * - ``load_wait``
+     - A one-word calibration load and a swap pushed while a lane plays
+       the fill bank, and a ``LANE_START`` for another lane leaving the
+       sequencer at the sample point after the lane's last settle frame
+       ends
+     - The second lane's codes from the calibration of the bank that
+       played before the swap, and the load's first read request in the
+       frame that starts one tick after that sample point
+     - 7.3, 7.4
      - Passes
    * - ``accuracy_two_pole``
      - The primitives and swings of ``accuracy`` with two poles of up to 0.5
@@ -750,6 +787,95 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        before the tick after the sample point that follows the second
        settle frame
      - 7.4, 4.5
+     - Passes
+   * - ``rate_accuracy``
+     - Five lanes on tables of 16 fine steps per nominal frame at rates 1,
+       3, 16, 37 and 64, one rate at a time
+     - Every code within 1 LSB of the double value and at least 99.5% equal
+       to its round half up at each rate, the figures printed by rate, line
+       filter output within 0.55 LSB of the planned voltage
+     - 4.2, 4.6
+     - Passes
+   * - ``rate_endpoints``
+     - Every rate from 1 to 64 on segments that are not multiples of the
+       rate, of exactly the rate and of multiples of it
+     - Endpoint bit-exact in the frame ``F0 + S`` of the plan at every rate,
+       start frames against the plan and the model
+     - 4.2, 8.1
+     - Passes
+   * - ``rate_lanes8``
+     - Eight lanes at rates 2 to 64 for 10,000 frames, with a segment end
+       in every frame, each start stamped for the end of the previous last
+       settle frame
+     - No missing strobe, start frames against the plan, line filter
+       output within 0.55 LSB of the planned voltage
+     - 3.3, 4.2, 8.1
+     - Passes
+   * - ``rate_reversal``
+     - A turn inside one segment at rates 7 and 40
+     - Frames and endpoints, reversal cover point
+     - 4.2
+     - Passes
+   * - ``rate_arm``
+     - Arms at rate 64 whose candidates cross a segment end in their first
+       frame, and one whose bright candidate, not taken, plays a short
+       first frame
+     - Decision to the first strobe at most 64 cycles, no
+       ``SHORT_SEGMENT``
+     - 4.2, 8.3, 12
+     - Passes
+   * - ``rate_stage8``
+     - Eight ``LANE_START`` commands for one sample point at rate 1 and at
+       rate 64, once with the lead of rate 1
+     - Start frames against the plan's ready ticks, ``E + 17`` at rate 1
+       and ``E + 17 + 64`` at rate 64, and ``LATE_START``
+     - 8.1
+     - Passes
+   * - ``rate_branch``
+     - As ``branch_strobe`` with the starts at rate 64
+     - Decision to the strobe of a ``LANE_START`` after ``BRANCH`` at most
+       148 cycles in every phase
+     - 8.1, 12
+     - Passes
+   * - ``rate_split_merge``
+     - A split at rate 5 and a merge at rate 33, a start refused for the
+       reserved partner
+     - Partner position and gating, ``ILLEGAL_LANE``, frames and endpoints
+     - 8.3, 13
+     - Passes
+   * - ``rate_abort_pass``, ``rate_abort_short``
+     - ``CTRL.ABORT`` during a junction pass at rate 64, and at the sample
+       point of a short frame already computed ahead
+     - Frozen positions, ABORTED results, no ``SHORT_SEGMENT`` for the
+       frame the abort takes, one for the other lane's short frame
+     - 4.2, 11, 13
+     - Passes
+   * - ``rate_short``
+     - Segments shorter than the rate in the middle of a trajectory, in a
+       row and at its start
+     - One ``SHORT_SEGMENT`` per primitive in its first short frame,
+       endpoint bit-exact in the frame of the ``S`` that was played
+     - 4.2, 10
+     - Passes
+   * - ``rate_gate``
+     - One glide through a zone at rate 4 and back at rate 16, with the
+       speed limit between the two frame speeds
+     - BRIGHT on the slow pass, TIMEOUT and ``READOUT_TIMEOUT`` on the
+       fast one
+     - 4.2, 8.4
+     - Passes
+   * - ``rate_change``
+     - One lane at rates 1, 9, 64, 2, 33 and 64 on consecutive primitives
+     - Start frames against the plan, frames and endpoints
+     - 4.2, 8.1
+     - Passes
+   * - ``rate_refuse``
+     - A refused ``LANE_START`` at rate 64 and at rate 1, each with a start
+       queued behind it
+     - The queued start asks for the port in tick ``E + 16 + 64`` after the
+       refusal at rate 64 and ``E + 14`` at rate 1, so it starts on its
+       planned frame and no earlier or later, ``ILLEGAL_LANE``
+     - 8.1
      - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
@@ -863,8 +989,16 @@ The checks of a case run are listed below.
      - 12
    * - With ``branch_lanes``, every decision followed by a start of a lane
        in the mask and decisions in all 16 phases of a frame, with the
-       decision to first strobe printed by phase
+       decision to first strobe printed by phase, at most 84 cycles, or 148
+       with ``branch_rate`` above 1
      - 12
+   * - With a rate above 1 in the plan, the accuracy figures of each rate,
+       and at least 99.5% equal to the round half up at every rate with
+       2,000 codes or more
+     - 4.6
+   * - With ``start_check``, every lane start in its planned frame, which
+       the generator takes from the staging rules
+     - 8.1
 
 5 Cover points
 ==============
@@ -947,6 +1081,23 @@ its ``cover:`` line at the end of every test.
      - Hit counter
      - The playing bank toggles at the sample point that starts a lane's
        second settle frame, away from the bank the lane latched
+   * - Rates 1, 2 to 63 and 64
+     - ``cg_rate``, hit counters
+     - Rate of every ``LANE_START``, ``LANE_ARM``, ``SPLIT`` and ``MERGE``
+       taken from the sequencer, crossed with the command kind. The
+       crosses with ``LANE_ARM`` and with ``SPLIT`` and ``MERGE`` above
+       rate 1 are the armed and junction starts at a rate
+   * - Rate change
+     - Hit counter
+     - A lane's command at another rate than its previous one
+   * - Crossing, exact landing and short frame
+     - Hit counters
+     - Frames of the planned starts above rate 1 that cross a segment end,
+       end exactly on one, or take fewer steps than the rate. Their codes
+       and positions are compared with the model in every frame
+   * - ``SHORT_SEGMENT``
+     - ``cg_record``, hit counter
+     - Fault 19 popped
 
 Every corner case above is hit by at least one test: the locate corners
 by ``knots``, the junction points by ``junction_tie`` and
@@ -957,5 +1108,8 @@ starting in one frame by ``lanes8_lead``, backpressure by
 ``+dac_stress=1`` and ``+dac_stress=2``, reset in mid-traffic by
 ``+reset_mid=1``, the same-cycle access by ``regs``, depths 0 and 1
 with a nonzero ``f2`` by ``clamp_two_pole``, the second settle frame by
-``settle_two_pole``, and the swap between the two settle frames by
-``swap_poles``.
+``settle_two_pole``, the swap between the two settle frames by
+``swap_poles``, the rates, crossings and landings by ``rate_endpoints``,
+short frames and ``SHORT_SEGMENT`` by ``rate_short``, the armed start at a
+rate by ``rate_arm``, split and merge at a rate by ``rate_split_merge``, and
+the rate change by ``rate_change``.

@@ -2235,6 +2235,46 @@ def build_abort_load(case):
     return end + 20
 
 
+def build_load_wait(case):
+    g = case.f0 + 10
+    span = G.span_shape
+    x = G.elec_x
+    cal_a = case.cal
+    cal_p = G.shifted_cal(cal_a, 40)
+    case.bank_sets = [dict(bank=1, cal=cal_p, descs=None),
+                      dict(bank=0, cal=cal_a, descs=None)]
+    m0 = G.prim(case, span(case, "lane0", 24, 47, 24, 47), "linear",
+                G.glide(x(28), x(44), 40))
+    m1 = G.prim(case, span(case, "lane1", 96, 119, 96, 119), "linear",
+                G.glide(x(100), x(114), 40))
+
+    # Lane 0 plays bank 0 across a swap that makes bank 1 playing
+    move = g + 10
+    free = case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move,
+                         cal=cal_a)
+    case.at_tick(16 * (move + 5) + 2, push_swap())
+    case.at_tick(16 * (move + 10) + 2, read_bank(1))
+
+    # A one-word load into bank 0, with a swap behind it, waits for lane 0's
+    # reference, which ends at the sample point B that ends its last settle
+    # frame. The load starts in tick B + 17 at the earliest, so the swap
+    # cannot be applied before B + 32. Lane 1 leaves the sequencer at
+    # B + 16 and stages on bank 1. Had the load run at B, the swap would
+    # be applied there and lane 1 would play bank 0.
+    case.at_tick(16 * (free - 5) + 2,
+                 dict(table=G.TBL_CAL, bank=0, first=0,
+                      data=G.cal_words(cal_a)[:1], hold=16 * (free + 1) + 1),
+                 push_swap())
+    done = case.lane_cmd(1, "LANE_START", 16 * (free + 3),
+                         issue=16 * (free + 1) - 2, desc=m1, start=free + 3,
+                         cal=cal_p)
+    case.at_tick(16 * (done + 5) + 2, read_bank(0))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: G.LANE_HOLD, 1: G.LANE_HOLD})
+    return done + 20
+
+
 def build_arm_drop_swap(case):
     g = case.f0 + 10
     x = G.elec_x
@@ -2333,8 +2373,7 @@ def build_branch_strobe(case):
     # Every window is followed by a branch on it and a start of the lane
     # it selects, lane 0 on BRIGHT (taken) and lane 1 on DARK. Both lanes
     # already hold their windows and restart their own hold, which leaves
-    # every code as it was, so the start frame can be checked as the range
-    # that the specification allows.
+    # every code as it was, so the start frame can be checked exactly.
     plan = [(ch, result) for ch in range(16)
             for result in (G.RES_BRIGHT, G.RES_DARK)]
     order = case.rng.permutation(len(plan))
@@ -2360,12 +2399,13 @@ def build_branch_strobe(case):
         prog.emit("LANE_START", a=0, b=r0)
         prog.label(after)
 
-        # The earliest start follows a decision at the end of the
-        # interval, seen one tick later, the branch, a leave in the next
-        # cycle and the staging time. A taken branch costs three cycles.
+        # The decision is posted three ticks after the interval and seen by
+        # the sequencer two ticks after the post. The start follows the
+        # branch, a leave in the next cycle and the staging time. A taken
+        # branch costs three cycles.
         lane = 0 if want == G.RES_BRIGHT else 1
         branch = BRANCH_TAKEN_TICKS if lane == 0 else 1
-        start = -(-(end + 2 + branch + STAGE_K["LANE_START"]) // 16)
+        start = -(-(end + 6 + branch + STAGE_K["LANE_START"]) // 16)
         desc = r0 if lane == 0 else r1
         case.starts.append(dict(lane=lane, desc=desc, frame=start,
                                 steps=G.steps_of(case, desc),
@@ -3000,6 +3040,97 @@ def build_refuse_reserved(case):
 
 
 # ============================================================================
+# Commands behind a refusal and at a reservation's boundary
+# ============================================================================
+
+def build_refuse_restage(case):
+    g = case.f0 + 10
+    prog = case.prog
+    x = G.elec_x
+    shp = G.span_shape(case, "split7", 168, 191, 168, 191)
+    stray = G.prim(case, shp, "split", G.glide(x(179.5), x(173), 20),
+                   part=(180, 191, x(185)))
+
+    # A start naming a split descriptor is refused, and an arm on a channel
+    # without a window is lost, in tick E + 2 of the last word E. The start
+    # behind it on the same lane asks for the port in E + 14, reads its last
+    # word in E + 17 and is ready at E + 34. A WAIT_TIME resolving at W
+    # lets the pair leave the sequencer at W + 2 and W + 3. With a lead of
+    # 41 (refused) or 44 (lost) the start is ready exactly at the sample
+    # point S, and a lane that asked a tick later would start at S + 16.
+    # With a lead of 36 or 39 it is ready at S + 5 and starts at S + 16,
+    # where a lane asking right after the drop would start at S.
+    plan = ((0, "refused", 41), (1, "lost", 44), (2, "refused", 36),
+            (3, "lost", 39))
+    frame = g + 10
+    done = frame
+    for lane, kind, lead in plan:
+        lo = 24 * lane + 24
+        _, rest = rest_lane(case, lane, lo, lo + 11, lo + 6)
+        wait = 16 * frame - lead
+        prog.wait_time(wait)
+        if kind == "refused":
+            prog.emit("LANE_START", a=lane, b=stray)
+            case.expect_fault(G.FLT_ILLEGAL_LANE, lane, frame - 3, frame + 1)
+        else:
+            channel = 8 + lane
+            prog.emit("LANE_ARM", a=lane, b=rest, c=rest, d=channel, e=0)
+            case.expect_fault(G.FLT_RESULT_LOST, channel, frame - 3,
+                              frame + 1)
+        prog.emit("LANE_START", a=lane, b=rest)
+        start = frame if lead in (41, 44) else frame + 1
+        done = case.lane_cmd(lane, "LANE_START", wait + G.ISSUE_LATENCY,
+                             issue=wait, desc=rest, start=start)
+        case.actions.pop()
+        frame += 8
+    prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(4)})
+    return done + 20
+
+
+def build_refuse_boundary(case):
+    g = case.f0 + 10
+    prog = case.prog
+    x = G.elec_x
+    span = G.span_shape
+    sp0 = G.prim(case, span(case, "split0", 24, 47, 24, 47), "split",
+                 G.glide(x(35.5), x(29), 60), part=(36, 47, x(41)))
+    sp2 = G.prim(case, span(case, "split2", 96, 119, 96, 119), "split",
+                 G.glide(x(107.5), x(101), 60), part=(108, 119, x(113)))
+    _, r1 = rest_lane(case, 1, 36, 47, 41)
+    _, r3 = rest_lane(case, 3, 108, 119, 113)
+    settle = case.lane_cmd(0, "SPLIT", 16 * g, desc=sp0, partner=1, start=g)
+    other = case.lane_cmd(2, "SPLIT", 16 * g, desc=sp2, partner=3, start=g)
+    if settle != other:
+        raise ValueError("the two splits end at different boundaries")
+    case.emit_issued()
+
+    # Both splits hand over at the sample point B. Lane 1's start leaves
+    # the sequencer at B - 1 and is taken in the boundary tick, so it is
+    # refused. Lane 3's leaves at B, is taken at B + 1 and starts on its
+    # stamp at B + 32, where it already holds its part.
+    wait = 16 * settle - 4
+    prog.wait_time(wait)
+    prog.emit("DELAY", imm=24)
+    prog.emit("LANE_START", a=1, b=r1)
+    prog.emit("LANE_START", a=3, b=r3)
+    stamp = wait + G.ISSUE_LATENCY + 24
+    case.lane_cmd(1, "LANE_START", stamp, issue=wait, desc=r1)
+    case.actions.pop()
+    done = case.lane_cmd(3, "LANE_START", stamp, issue=wait, desc=r3,
+                         start=settle + 2)
+    case.actions.pop()
+    case.expect_fault(G.FLT_ILLEGAL_LANE, 1, settle - 1, settle + 2)
+    prog.emit("HALT")
+
+    case.sets.append((1, settle, x(41)))
+    case.sets.append((3, settle, x(113)))
+    case.end_pos[1] = x(41)
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(4)})
+    return done + 20
+
+
+# ============================================================================
 # CTRL.RUN during an instruction load
 # ============================================================================
 
@@ -3116,17 +3247,45 @@ def build_run_load(case):
 OWED_MAX = 248
 TTL_OWED_MAX = 12
 
+# The sequencer offers the lane unit's faults first and wins at least every
+# second tick against the TTL unit, while a release issues at most every
+# second cycle. The lane unit therefore owes no more than its two buffered
+# releases and the one behind them, taken as 8 to cover the offer latency.
+LANE_OWED_MAX = 8
+
 
 def issued_bound(start, at, burst_first):
     """Highest SEQ_PC that a read at tick at can show while pairs of one
     late release and one late TTL event issue from tick start. Each pair
-    posts three faults, the arbiter accepts one a tick, the sequencer and
-    TTL units owe at most 2 * 248 and 12 of them, and up to two commands of
-    each kind wait in the buffers with the faults of their last ticks not
-    yet raised."""
+    posts three faults, the arbiter accepts one a tick, the sequencer owes
+    at most 248 LATE_CMD faults of TTL commands and LANE_OWED_MAX of lane
+    commands, the TTL unit owes 12, and up to two commands of each kind
+    wait in the buffers with the faults of their last ticks not yet
+    raised."""
     ticks = at + 16 - start
-    pairs = (ticks + 2 * OWED_MAX + TTL_OWED_MAX + 4 + 6 + 6) // 3
+    owed = OWED_MAX + LANE_OWED_MAX + TTL_OWED_MAX
+    pairs = (ticks + owed + 4 + 6 + 6) // 3
     return burst_first + 2 * pairs + 4
+
+
+# Ticks from the burst's first issue to its first accepted fault, and the
+# ticks by which the eight lanes can trail their rate of one release a frame
+OWED_FIRST_ACCEPT = 6
+LANE_LAG = 16
+
+
+def issued_floor(start, at, burst_first):
+    """Lowest SEQ_PC that a read at tick at can show for the same burst.
+    Let s be the last tick in which a unit owing OWED_MAX faults held the
+    sequencer. By s the burst has issued at least OWED_MAX more late
+    commands than the arbiter accepted, and the arbiter accepted one fault
+    a tick, at most one a pair of them LATE_TTL. After s the lanes take one
+    pair every two ticks. With no such tick the lanes set the rate from
+    start, which gives more from tick start + 2 * OWED_MAX on."""
+    ticks = at - start
+    assert ticks >= 2 * OWED_MAX + 2 * LANE_LAG
+    held = 2 * (OWED_MAX + ticks - OWED_FIRST_ACCEPT - 1) // 3
+    return burst_first + held - LANE_LAG
 
 
 def build_late_owed(case):
@@ -3164,13 +3323,14 @@ def build_late_owed(case):
     after = len(prog.code)
     start = burst + 2
 
-    # Each read must find the sequencer held back by the owed faults, and
-    # still moving
+    # Each read must find the sequencer held back by the owed faults, but
+    # not before it owes 248 faults of TTL commands. The range worked out
+    # for a limit of 496 lies wholly above this one.
     for delta in (2400, 4800):
         at = start + delta
         hi = issued_bound(start, at, first)
-        lo = first + 2 * (delta // 6)
-        assert hi < first + delta and hi < after
+        lo = issued_floor(start, at, first)
+        assert lo < hi < first + delta and hi < after
         case.at_tick(at, "B %04x %08x %08x %08x" % (REG_SEQ_PC, 0x3FFF, lo,
                                                     hi))
         case.notes.append("SEQ_PC at tick %d in %d..%d" % (at, lo, hi))
@@ -3736,6 +3896,9 @@ CASES = {
     "run_load": build_run_load,
     "late_owed": build_late_owed,
     "refuse_reserved": build_refuse_reserved,
+    "refuse_restage": build_refuse_restage,
+    "refuse_boundary": build_refuse_boundary,
+    "load_wait": build_load_wait,
     "settle_two_pole": build_settle_two_pole,
     "full_scale_rest": build_full_scale_rest,
     "clamp_two_pole": build_clamp_two_pole,

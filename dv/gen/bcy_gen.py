@@ -143,6 +143,10 @@ AFTER_STEPS = SETTLE_FRAMES + 1
 # clamped code, which enters the filter as an unshaped step
 LINE_SETTLE_FRAMES = 28
 
+# Playback rates in fine steps per frame
+RATE_MIN = H["RATE_MIN"]
+RATE_MAX = H["RATE_MAX"]
+
 
 def mask(v, width):
     return v & ((1 << width) - 1)
@@ -362,12 +366,78 @@ def hermite_path(start, points):
     return segs
 
 
+class Play:
+    """Frames of a trajectory played at r fine steps per frame."""
+
+    def __init__(self, traj, r):
+        if not RATE_MIN <= r <= RATE_MAX:
+            raise ValueError("rate %d outside %d..%d" %
+                             (r, RATE_MIN, RATE_MAX))
+        self.rate = r
+        self.jumps = []
+        self.crossings = []
+        self.landings = []
+        self.short = []
+        counts = [s[3] for s in traj.segs]
+        last = len(counts) - 1
+        seg = 0
+        left = counts[0]
+        done = 0
+        index = [0]
+        while done < traj.steps:
+
+            # rule 1: a spent segment is left without a crossing
+            while left == 0 and seg < last:
+                seg += 1
+                left = counts[seg]
+            taken = min(r, left)
+            left -= taken
+            crossed = False
+
+            # rule 3: one crossing, rule 4: never past a second segment
+            if taken < r and left == 0 and seg < last:
+                seg += 1
+                left = counts[seg]
+                more = min(r - taken, left)
+                left -= more
+                taken += more
+                crossed = True
+            done += taken
+            frame = len(self.jumps)
+            self.jumps.append(taken)
+            if crossed:
+                self.crossings.append(frame)
+            if left == 0 and taken == r and done < traj.steps:
+                self.landings.append(frame)
+            if taken < r and done < traj.steps:
+                self.short.append(frame)
+            index.append(done)
+        self.steps = len(self.jumps)
+        if r == 1:
+            self.pos = traj.pos
+            self.vel = traj.vel
+        else:
+            self.pos = [traj.pos[i] for i in index]
+            self.vel = [wrap(b - a) for a, b in zip(self.pos, self.pos[1:])]
+            self.vel.append(0)
+
+
+def wrap(v):
+    return mask(v + (1 << 63), 64) - (1 << 63)
+
+
 class Trajectory:
     def __init__(self, start, segs, endpoint):
         self.start = start
         self.endpoint = endpoint
         self.segs, self.pos, self.vel = land(start, segs, endpoint)
         self.steps = sum(s[3] for s in self.segs)
+        self.plays = {}
+
+    def play(self, r=1):
+        if r not in self.plays:
+            self.plays[r] = Play(self, r)
+        return self.plays[r]
 
 
 def random_trajectory(rng, shape, start, frames, reversals=True,
@@ -677,7 +747,7 @@ class Case:
     # Lane commands
     # ------------------------------------------------------------------
 
-    def start(self, lane, desc, frame, op="LANE_START", partner=0):
+    def start(self, lane, desc, frame, op="LANE_START", partner=0, rate=1):
         """Starts desc on lane at a frame, issued after the lane is free."""
         d = self.descs[desc]
         ts = 16 * frame
@@ -686,12 +756,14 @@ class Case:
             raise ValueError("lane %d start at frame %d too early" %
                              (lane, frame))
         if op == "LANE_START":
-            self.action(ts, issue, op, a=lane, b=desc)
+            self.action(ts, issue, op, a=lane, b=desc, imm=rate - 1)
         else:
-            self.action(ts, issue, op, a=lane, b=desc, c=partner)
-        steps = d["traj"].steps
+            self.action(ts, issue, op, a=lane, b=desc, c=partner,
+                        imm=rate - 1)
+        steps = d["traj"].play(rate).steps
         self.starts.append(dict(lane=lane, desc=desc, frame=frame,
-                                steps=steps, op=op, partner=partner, ts=ts))
+                                steps=steps, op=op, partner=partner, ts=ts,
+                                rate=rate))
         self.lane_free[lane] = frame + steps + AFTER_STEPS
         if op in ("SPLIT", "MERGE"):
             self.lane_free[partner] = max(self.lane_free[partner],
@@ -726,7 +798,7 @@ class Case:
         self.actions = []
 
     def lane_cmd(self, lane, op, ts, issue=None, desc=None, start=None,
-                 partner=0, arm=None, cal=None):
+                 partner=0, arm=None, cal=None, rate=1):
         """Lane command with the frame the plan expects it to start in.
 
         ts is the timestamp tick and issue the tick the sequencer issues it
@@ -745,20 +817,25 @@ class Case:
             fields.update(b=desc, c=partner)
         elif op == "LANE_START":
             fields.update(b=desc)
+        if op != "LANE_RELEASE":
+            fields.update(imm=rate - 1)
         self.action(ts, issue, op, **fields)
         if start is None:
             return None
         if start < (ts + 15) // 16:
             raise ValueError("lane %d planned to start before its "
                              "timestamp" % lane)
-        steps = self.start_desc(dict(desc=chosen))["traj"].steps
+        steps = self.start_desc(dict(desc=chosen))["traj"].play(rate).steps
         self.starts.append(dict(lane=lane, desc=chosen, frame=start,
                                 steps=steps, op=op, partner=partner,
-                                cal=cal, ts=ts))
+                                cal=cal, ts=ts, rate=rate))
         return start + steps + AFTER_STEPS
 
     def start_desc(self, st):
         return st.get("desc_dict") or self.descs[st["desc"]]
+
+    def played(self, st):
+        return self.start_desc(st)["traj"].play(st.get("rate", 1))
 
     def at_tick(self, tick, *lines):
         """Register operations that the script runs at a tick."""
@@ -883,7 +960,7 @@ class Case:
         """Per lane, frame to (position, velocity, start index)."""
         track = [dict() for _ in range(N_LANES)]
         for i, st in enumerate(self.starts):
-            t = self.start_desc(st)["traj"]
+            t = self.played(st)
             for j, x in enumerate(t.pos):
                 track[st["lane"]][st["frame"] + j] = (x, t.vel[j], i)
             for j in range(SETTLE_FRAMES):
@@ -909,7 +986,7 @@ class Case:
             return 0, 0
         if not isinstance(best[1], dict):
             return best[1], 0
-        t = self.start_desc(best[1])["traj"]
+        t = self.played(best[1])
         j = f - best[0]
         if j >= len(t.pos):
             return t.pos[-1], 0
@@ -986,7 +1063,7 @@ class Case:
             taps = [np.array([c.get(k, 0) for c in cal], float) / FIR_ONE
                     for k in ("f0", "f1", "f2")]
             plays.append((st["frame"], st["frame"] + st["steps"] +
-                          SETTLE_FRAMES, d["shape"], d["traj"], taps,
+                          SETTLE_FRAMES, d["shape"], self.played(st), taps,
                           np.array([c["gain"] for c in cal], float) / 32768,
                           np.array([c["offset"] for c in cal], float)))
         for f in range(frames):
@@ -1082,7 +1159,7 @@ class Case:
         seg_words = []
         for d1, d2, d3, n in self.segs:
             seg_words.append(put("SEG_D1", d1) | put("SEG_D2", d2) |
-                             put("SEG_D3", d3) | put("SEG_FRAMES", n))
+                             put("SEG_D3", d3) | put("SEG_STEPS", n))
         if seg_words:
             load(TBL_SEG, 0, seg_words, bank)
 
@@ -1232,9 +1309,9 @@ class Case:
         with open(os.path.join(out, "plan.txt"), "w") as fp:
             for st in self.starts:
                 d = self.start_desc(st)
-                t = d["traj"]
+                t = self.played(st)
                 steps = t.steps
-                end = t.endpoint
+                end = d["traj"].endpoint
 
                 # a primitive cut by the abort ends where it froze
                 if self.abort_frame is not None and \
@@ -1242,11 +1319,11 @@ class Case:
                     steps = self.abort_frame - st["frame"]
                     end = t.pos[steps]
                 fp.write("start lane %d desc %d op %s frame %d steps %d "
-                         "settle %d start 0x%016x end 0x%016x shape %s\n" %
+                         "settle %d start 0x%016x end 0x%016x shape %s%s\n" %
                          (st["lane"], st["desc"], st["op"], st["frame"],
                           steps, st["frame"] + steps + SETTLE_FRAMES,
-                          mask(t.start, 64), mask(end, 64),
-                          d["shape"].name))
+                          mask(d["traj"].start, 64), mask(end, 64),
+                          d["shape"].name, self.rate_fields(st, steps)))
             for note in self.notes:
                 fp.write("note %s\n" % note)
             for line in self.expect:
@@ -1271,6 +1348,18 @@ class Case:
             for word, p1, p2 in self.pole_lines(words, loads):
                 fp.write("%d %.17g %.17g\n" % (word, p1, p2))
         self.write_tables(os.path.join(out, "tables"), loads)
+
+    def rate_fields(self, st, steps):
+        """Rate and frame kinds of a start played above one step a frame,
+        counting the first steps frames, for the testbench's per-rate
+        figures and cover points."""
+        t = self.played(st)
+        if t.rate == 1:
+            return ""
+        kinds = [sum(1 for f in frames if f < steps)
+                 for frames in (t.crossings, t.landings, t.short)]
+        return " rate %d crossings %d landings %d short %d" % (
+            t.rate, *kinds)
 
     def late_starts(self):
         """Starts later than the first sample point at or after their
@@ -2809,7 +2898,9 @@ BUILDERS = {
 }
 
 import bcy_cases_more  # noqa: E402
+import bcy_cases_rate  # noqa: E402
 bcy_cases_more.register(sys.modules[__name__], BUILDERS, DIRECTED)
+bcy_cases_rate.register(sys.modules[__name__], BUILDERS, DIRECTED)
 
 
 def main():

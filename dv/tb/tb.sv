@@ -679,6 +679,11 @@ module tb;
     if (value > 0) begin
       u_sb.branch_lanes = int'(value);
     end
+    value = bcy_model_param("branch_rate");
+    if (value > 1) begin
+      u_sb.branch_limit = u_sb.BRANCH_START_LIMIT_RATE;
+    end
+    u_sb.start_check = bcy_model_param("start_check") > 0;
     value = bcy_model_param("dma_err_addr");
     if (value >= 0) begin
       u_host.err_addr = value;
@@ -694,15 +699,14 @@ module tb;
     dma_hold_tick = bcy_model_param("dma_hold_tick");
   endfunction
 
-  // First read request at the held load's address, which must not come
-  // before its tick
+  // First read request at the held load's address, two ticks after its start
   always @(posedge clk) begin
     if (rst_n && case_running && dma_hold_addr >= 0 && dma_hold_seen < 0 && m_arvalid &&
         m_araddr == 64'(dma_hold_addr)) begin
       dma_hold_seen = longint'(tick);
-      check(dma_hold_seen >= dma_hold_tick, $sformatf(
-            "load at 0x%016h requested at tick %0d, before tick %0d", dma_hold_addr,
-            dma_hold_seen, dma_hold_tick));
+      check(dma_hold_seen == dma_hold_tick + 2, $sformatf(
+            "load at 0x%016h requested at tick %0d, not two ticks after its start at %0d",
+            dma_hold_addr, dma_hold_seen, dma_hold_tick));
     end
   end
 
@@ -710,6 +714,7 @@ module tb;
   function automatic void read_plan();
     int fd;
     u_sb.endpoints.delete();
+    u_sb.clear_plan();
     fd = $fopen({case_dir, "/plan.txt"}, "r");
     if (fd == 0) begin
       return;
@@ -726,6 +731,11 @@ module tb;
       longint settle;
       pos_t   first;
       pos_t   last;
+      string  shape;
+      int     rate;
+      int     crossings;
+      int     landings;
+      int     short_frames;
       if ($fgets(line, fd) == 0) begin
         break;
       end
@@ -742,6 +752,30 @@ module tb;
               last
           ) == 8) begin
         u_sb.add_endpoint(lane, frame + steps, last);
+        u_sb.add_planned_start(lane, frame);
+
+        // Starts above one step a frame name their rate and frame kinds
+        rate = 1;
+        if ($sscanf(
+                line,
+                "start lane %d desc %d op %s frame %d steps %d settle %d start %h end %h shape %s rate %d crossings %d landings %d short %d",
+                lane,
+                desc,
+                op,
+                frame,
+                steps,
+                settle,
+                first,
+                last,
+                shape,
+                rate,
+                crossings,
+                landings,
+                short_frames
+            ) == 13) begin
+          u_cover.plan_frames(crossings, landings, short_frames);
+        end
+        u_sb.add_rate_span(frame, settle, rate);
         note($sformatf(
              "plan: lane %0d %s desc %0d frame %0d from 0x%016h to 0x%016h, settle %0d",
              lane,

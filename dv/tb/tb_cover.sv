@@ -60,6 +60,15 @@ module tb_cover
     HIT_DEPTH2_TWO_POLE,
     HIT_SECOND_SETTLE,
     HIT_SWAP_BETWEEN_SETTLES,
+    HIT_RATE_MID,
+    HIT_RATE_TOP,
+    HIT_CROSSING,
+    HIT_LANDING,
+    HIT_SHORT_FRAME,
+    HIT_SHORT_SEGMENT,
+    HIT_ARM_RATE,
+    HIT_SPLIT_MERGE_RATE,
+    HIT_RATE_CHANGE,
     HIT_COUNT
   } hit_e;
 
@@ -494,7 +503,7 @@ module tb_cover
       bins timeout = {RES_TIMEOUT};
       bins aborted = {RES_ABORTED};
     }
-    cp_fault: coverpoint record_code iff (record_kind == 1) {bins codes[] = {[1 : 18]};}
+    cp_fault: coverpoint record_code iff (record_kind == 1) {bins codes[] = {[1 : 19]};}
   endgroup
 
   cg_record cov_record = new();
@@ -511,9 +520,72 @@ module tb_cover
     if (code == 32'(FLT_DMA_ERROR)) begin
       hit(HIT_DMA_ERROR);
     end
+    if (code == 32'(FLT_SHORT_SEGMENT)) begin
+      hit(HIT_SHORT_SEGMENT);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Frame kinds of the planned starts above one step a frame
+  // ==========================================================================
+
+  // The frames themselves are compared with the model, so a plan that
+  // holds a kind of frame covers it once the run passes
+  function automatic void plan_frames(input int crossings, input int landings,
+                                      input int short_frames);
+    hits[HIT_CROSSING]    += 64'(crossings);
+    hits[HIT_LANDING]     += 64'(landings);
+    hits[HIT_SHORT_FRAME] += 64'(short_frames);
   endfunction
 
 `ifndef TB_PORTS_ONLY
+
+  // ==========================================================================
+  // Playback rates of lane commands
+  // ==========================================================================
+
+  covergroup cg_rate with function sample (int unsigned rate, int unsigned kind);
+    option.per_instance = 1;
+    cp_rate: coverpoint rate {bins one = {1}; bins mid = {[2 : 63]}; bins top = {64};}
+    cp_kind: coverpoint kind {bins start = {0}; bins arm = {1}; bins split_merge = {2};}
+    x_rate_kind: cross cp_rate, cp_kind;
+  endgroup
+
+  cg_rate cov_rate = new();
+
+  int unsigned last_rate[N_LANES];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (last_rate[l]) begin
+        last_rate[l] = 0;
+      end
+    end else if (i_lane_cmd_valid && i_lane_cmd_ready && i_lane_cmd.op != LCMD_RELEASE) begin
+      int unsigned rate;
+      int unsigned kind;
+      int unsigned lane;
+      rate = int'(i_lane_cmd.rate) + 1;
+      lane = int'(i_lane_cmd.lane);
+      kind = (i_lane_cmd.op == LCMD_ARM) ? 1 : (i_lane_cmd.op == LCMD_START) ? 0 : 2;
+      cov_rate.sample(rate, kind);
+      if (rate > 1 && rate < RATE_MAX) begin
+        hit(HIT_RATE_MID);
+      end
+      if (rate == RATE_MAX) begin
+        hit(HIT_RATE_TOP);
+      end
+      if (rate > 1 && kind == 1) begin
+        hit(HIT_ARM_RATE);
+      end
+      if (rate > 1 && kind == 2) begin
+        hit(HIT_SPLIT_MERGE_RATE);
+      end
+      if (last_rate[lane] != 0 && last_rate[lane] != rate) begin
+        hit(HIT_RATE_CHANGE);
+      end
+      last_rate[lane] = rate;
+    end
+  end
 
   // ==========================================================================
   // Lanes in motion

@@ -59,6 +59,13 @@ module tb_scoreboard
     longint tick_hi;
   } ttl_window_t;
 
+  // Frames of a planned start, through its last settle frame, with its rate
+  typedef struct {
+    longint first;
+    longint last;
+    int     rate;
+  } rate_span_t;
+
   // Position of a lane in its endpoint frame, from the generator's plan
   typedef struct {
     int     lane;
@@ -87,8 +94,15 @@ module tb_scoreboard
   int                                             latency_lane = -1;
 
   // Lanes started by a LANE_START straight after a BRANCH, whose
-  // decision-to-strobe latency is measured at every phase of the decision
+  // decision-to-strobe latency is measured at every phase of the decision,
+  // and its limit at r = 1 and at r > 1
+  localparam int BRANCH_START_LIMIT = 84;
+  localparam int BRANCH_START_LIMIT_RATE = 148;
+  int                                             branch_limit = BRANCH_START_LIMIT;
   int                                             branch_lanes = 0;
+
+  // Lane starts compared with the generator's plan as well as the model
+  bit                                             start_check = 1'b0;
 
   // ==========================================================================
   // State
@@ -130,6 +144,21 @@ module tb_scoreboard
   endpoint_t                                      endpoints            [      $];
   int                                             endpoints_checked;
 
+  // Rate of every planned frame, RATE_MIXED where lanes of two rates play
+  localparam int RATE_MIXED = 0;
+  localparam real RATE_NEAREST_PCT = 99.5;
+  localparam longint RATE_MIN_CODES = 2000;
+  rate_span_t                                     rate_spans           [      $];
+  int                                             frame_rate           [longint];
+  bit                                             rates_planned;
+  longint                                         planned_starts       [N_LANES] [$];
+
+  // Accuracy by rate
+  longint                                         rate_codes           [int];
+  longint                                         rate_nearest         [int];
+  longint                                         rate_over            [int];
+  real                                            rate_worst           [int];
+
   decision_t                                      decisions            [      $];
   edge_t                                          edges                [      $];
   longint                                         go_frames            [N_LANES] [$];
@@ -166,6 +195,10 @@ module tb_scoreboard
     accuracy_nearest   = 0;
     accuracy_over      = 0;
     accuracy_max_error = 0.0;
+    rate_codes.delete();
+    rate_nearest.delete();
+    rate_over.delete();
+    rate_worst.delete();
     ramp_frames        = 0;
     endpoints_checked  = 0;
     decisions.delete();
@@ -311,6 +344,9 @@ module tb_scoreboard
           if (longint'(got) == longint'($floor(value + 0.5))) begin
             accuracy_nearest++;
           end
+          if (rates_planned) begin
+            add_rate_accuracy(frame, error, longint'(got) == longint'($floor(value + 0.5)));
+          end
         end
       end
     end
@@ -412,6 +448,77 @@ module tb_scoreboard
       end
     end
   end
+
+  function automatic void clear_plan();
+    rate_spans.delete();
+    frame_rate.delete();
+    rates_planned = 1'b0;
+    foreach (planned_starts[l]) begin
+      planned_starts[l].delete();
+    end
+  endfunction
+
+  function automatic void add_rate_span(input longint first, input longint last, input int rate);
+    rate_span_t span;
+    span.first = first;
+    span.last  = last;
+    span.rate  = rate;
+    rate_spans.push_back(span);
+    if (rate > 1) begin
+      rates_planned = 1'b1;
+    end
+    for (longint f = first; f <= last; f++) begin
+      if (!frame_rate.exists(f)) begin
+        frame_rate[f] = rate;
+      end else if (frame_rate[f] != rate) begin
+        frame_rate[f] = RATE_MIXED;
+      end
+    end
+  endfunction
+
+  function automatic void add_planned_start(input int lane, input longint frame);
+    planned_starts[lane].push_back(frame);
+  endfunction
+
+  function automatic void add_rate_accuracy(input longint frame, input real error,
+                                            input bit nearest);
+    int rate;
+    rate = frame_rate.exists(frame) ? frame_rate[frame] : RATE_MIXED;
+    if (!rate_codes.exists(rate)) begin
+      rate_codes[rate]   = 0;
+      rate_nearest[rate] = 0;
+      rate_over[rate]    = 0;
+      rate_worst[rate]   = 0.0;
+    end
+    rate_codes[rate]++;
+    if (nearest) begin
+      rate_nearest[rate]++;
+    end
+    if (error > 1.0) begin
+      rate_over[rate]++;
+    end
+    if (error > rate_worst[rate]) begin
+      rate_worst[rate] = error;
+    end
+  endfunction
+
+  // Per-rate figures. A rate with too few codes for the share to mean
+  // anything is printed but not checked.
+  function automatic void report_rates();
+    foreach (rate_codes[rate]) begin
+      real   nearest;
+      string name;
+      nearest = 100.0 * real'(rate_nearest[rate]) / real'(rate_codes[rate]);
+      name = (rate == RATE_MIXED) ? "mixed" : $sformatf("%0d", rate);
+      $display("accuracy: rate %s, %0d codes, %0d round to nearest (%0.3f%%), %0d beyond 1 LSB, worst %0.4f",
+               name, rate_codes[rate], rate_nearest[rate], nearest, rate_over[rate],
+               rate_worst[rate]);
+      if (rate != RATE_MIXED && rate_codes[rate] >= RATE_MIN_CODES) begin
+        check(nearest >= RATE_NEAREST_PCT, $sformatf(
+              "rate %0d: %0.3f%% of codes round to nearest, below 99.5%%", rate, nearest));
+      end
+    end
+  endfunction
 
   function automatic void add_endpoint(input int lane, input longint frame, input pos_t position);
     endpoint_t point;
@@ -606,18 +713,21 @@ module tb_scoreboard
     return code == int'(FLT_WINDOW_CLAMP) || code == int'(FLT_STEP_CLAMP);
   endfunction
 
-  // Clamp faults of one frame, and the late starts of one sample point, are
-  // posted in an order that the specification leaves open, so each group of
-  // them is matched as a set
+  // Clamp faults of one frame, the late starts of one sample point and the
+  // OUTSIDE_GRID faults of one frame are matched as a set, because the model
+  // does not order them
   function automatic bit same_group(input int first, input int other);
     model_fault_t a;
     model_fault_t b;
     int           late_start;
+    int           outside;
     a = model_fault(first);
     b = model_fault(other);
     late_start = int'(header("BCY_FAULT_LATE_START"));
+    outside = int'(header("BCY_FAULT_OUTSIDE_GRID"));
     return ((is_clamp(a.code) && is_clamp(b.code)) ||
-        (a.code == late_start && b.code == late_start)) && a.frame_lo == b.frame_lo;
+        (a.code == late_start && b.code == late_start) ||
+        (a.code == outside && b.code == outside)) && a.frame_lo == b.frame_lo;
   endfunction
 
   // Without an underrun the popped faults are the model's first ones, up
@@ -815,6 +925,19 @@ module tb_scoreboard
                 frame, late));
         end
       end
+      if (start_check && !withheld_seen) begin
+        planned_starts[l].sort();
+        check(go_frames[l].size() == planned_starts[l].size(), $sformatf(
+              "lane %0d started %0d times, planned %0d", l, go_frames[l].size(),
+              planned_starts[l].size()));
+        for (int i = 0; i < planned_starts[l].size(); i++) begin
+          if (i < go_frames[l].size()) begin
+            check(go_frames[l][i] == planned_starts[l][i], $sformatf(
+                  "lane %0d start %0d in frame %0d, planned %0d from the staging rules", l, i,
+                  go_frames[l][i], planned_starts[l][i]));
+          end
+        end
+      end
       if (!withheld_seen) begin
         check(go_frames[l].size() == count, $sformatf(
               "lane %0d started %0d times, model %0d", l, go_frames[l].size(), count));
@@ -902,7 +1025,6 @@ module tb_scoreboard
   // Each decision to the first strobe of the next start of a lane in
   // branch_lanes, by the phase of the decision in its frame. The start
   // frames themselves are checked against the model with the other starts.
-  localparam int BRANCH_START_LIMIT = 84;
 
   function automatic void measure_branch_starts();
     longint lowest [16];
@@ -915,6 +1037,7 @@ module tb_scoreboard
     longint high;
     int     phases;
     int     total;
+    int     ranged;
     foreach (count[p]) begin
       count[p]   = 0;
       lowest[p]  = 0;
@@ -958,7 +1081,7 @@ module tb_scoreboard
         latency = first + STROBE_TICK - decisions[i].tick;
         note($sformatf("decision at tick %0d, phase %0d, result %0d: lane %0d strobes %0d cycles later",
                        decisions[i].tick, phase, decisions[i].result, lane, latency));
-        check(latency <= BRANCH_START_LIMIT, $sformatf(
+        check(latency <= branch_limit, $sformatf(
               "decision at tick %0d to the first strobe of lane %0d after BRANCH: %0d cycles",
               decisions[i].tick, lane, latency));
         if (count[phase] == 0 || latency < lowest[phase]) begin
@@ -1001,8 +1124,22 @@ module tb_scoreboard
       end
     end
     check(phases == 16, $sformatf("decisions seen in %0d of the 16 phases of a frame", phases));
+
+    // The model must name one frame for every start of a branch lane
+    ranged = 0;
+    for (int l = 0; l < N_LANES; l++) begin
+      if (branch_lanes[l]) begin
+        for (int i = 0; i < bcy_model_lane_start_count(l); i++) begin
+          if (bcy_model_lane_start_late(l, i) != bcy_model_lane_start_frame(l, i)) begin
+            ranged++;
+          end
+        end
+      end
+    end
+    check(ranged == 0, $sformatf("%0d starts of the branch lanes predicted as a range of frames",
+                                 ranged));
     $display("latency: decision to the strobe of a LANE_START after BRANCH, %0d measured, %0d to %0d cycles (limit %0d)",
-             total, low, high, BRANCH_START_LIMIT);
+             total, low, high, branch_limit);
   endfunction
 
   function automatic void report_frames();
@@ -1026,6 +1163,9 @@ module tb_scoreboard
       check(accuracy_over == 0, $sformatf(
             "%0d codes more than 1 LSB from the double value", accuracy_over));
       check(nearest >= 99.5, $sformatf("%0.3f%% of codes round to nearest, below 99.5%%", nearest));
+    end
+    if (rates_planned) begin
+      report_rates();
     end
     if (underrun_test) begin
       check(withheld_seen, "the stalled frame's strobe was not withheld");
