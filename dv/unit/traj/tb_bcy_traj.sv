@@ -115,6 +115,17 @@ module tb_bcy_traj;
     end
   end
 
+  // Cycle watchdog, so that a unit that never finishes fails the run
+  localparam longint CYCLE_BUDGET = 400_000;
+  longint cycles_run = 0;
+
+  always @(posedge clk) begin
+    cycles_run <= cycles_run + 1;
+    if (cycles_run == CYCLE_BUDGET) begin
+      $fatal(1, "tb_bcy_traj: watchdog, cycle budget of %0d spent", CYCLE_BUDGET);
+    end
+  end
+
   assign frame_time.tick   = tick;
   assign frame_time.phase  = tick[PHASE_W-1:0];
   assign frame_time.sample = rst_n && (tick[PHASE_W-1:0] == PHASE_W'(PH_SAMPLE));
@@ -1609,6 +1620,7 @@ module tb_bcy_traj;
       $display("tb_bcy_traj: %s: %0d failed, first at %s", name, step_failed[name],
                step_first[name]);
     end
+    $display("tb_bcy_traj: %0d cycles of a budget of %0d", cycles_run, CYCLE_BUDGET);
     $display("tb_bcy_traj: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_bcy_traj: %0d checks failed", failed);
