@@ -39,6 +39,7 @@ def prepare(row, root, work):
     shutil.copytree(root / "rtl", copy / "rtl")
     (copy / "dv").symlink_to(root / "dv")
     (copy / "include").symlink_to(root / "include")
+    (copy / "formal").symlink_to(root / "formal")
     (copy / "build").mkdir()
     (copy / "build" / "cases").symlink_to(root / "build" / "cases")
 
