@@ -60,7 +60,7 @@ pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 # Units whose reference keeps an x that no register can take, proved with
 # the x free all the same
-EQUIV_X_FREE   ?= bcy_dacout
+EQUIV_X_FREE   ?= bcy_dacout bcy_traj
 
 # Prove netlist $(3) of module $(1) against the reference in synthesis
 # folder $(2), working in folder $(4)
