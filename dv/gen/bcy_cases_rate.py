@@ -304,6 +304,7 @@ def build_rate_reversal(case):
 # ============================================================================
 
 ARM_RATE = 64
+ARM_RATE_MID = 24
 
 
 def crossing(x0, x1, first):
@@ -316,7 +317,8 @@ def build_rate_arm(case):
     """Lane 0 is armed twice at rate 64. Both candidates of the first arm
     cross a segment end in their first frame. The bright candidate of the
     second arm has a first frame shorter than the rate, and the window
-    decides DARK, so no SHORT_SEGMENT is posted."""
+    decides DARK, so no SHORT_SEGMENT is posted. A third arm at rate 24
+    decides BRIGHT and crosses a segment end in its first frame."""
     g = case.f0 + 10
     x = G.elec_x
     rest = G.span_shape(case, "rest0", 24, 35, 24, 35)
@@ -330,6 +332,8 @@ def build_rate_arm(case):
                       (20 * ARM_RATE, x(42), 0)])
     b2 = G.prim(case, right, "linear", short)
     c2 = G.prim(case, right, "linear", crossing(x1, x0, 64))
+    b3 = G.prim(case, right, "linear", smooth(x0, x1, 20 * ARM_RATE_MID, [10]))
+    c3 = G.prim(case, right, "linear", G.hold(x0))
     assert case.descs[b2]["traj"].play(ARM_RATE).short == [0]
     case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
 
@@ -357,6 +361,21 @@ def build_rate_arm(case):
     done = case.lane_cmd(0, "LANE_ARM", 16 * f9, issue=16 * f9 - ISSUE_LEAD,
                          desc=(b2, c2), arm=(ch, 0, G.RES_DARK),
                          start=tick // 16 + 1, rate=ARM_RATE)
+
+    # third arm at a rate between the ends decides BRIGHT
+    ch = 10
+    case.zones[ch] = G.parked_zone(case, 0, 30)
+    f10 = done + 15
+    case.action(16 * f10, 16 * f10 - ISSUE_LEAD - 4, "WINDOW", a=ch, imm=20)
+    for f in (f10 + 1, f10 + 2, f10 + 3):
+        case.photon(ch, 16 * f + 48)
+    result, tick = case.window(ch, 1, f10, 20)
+    assert result == G.RES_BRIGHT
+    done = case.lane_cmd(0, "LANE_ARM", 16 * f10, issue=16 * f10 - ISSUE_LEAD,
+                         desc=(b3, c3), arm=(ch, 0, G.RES_BRIGHT),
+                         start=tick // 16 + 1, rate=ARM_RATE_MID)
+    if case.descs[b3]["traj"].play(ARM_RATE_MID).crossings[:1] != [0]:
+        raise ValueError("candidate %d does not cross in its first frame" % b3)
     for desc in (b1, c1):
         if case.descs[desc]["traj"].play(ARM_RATE).crossings[:1] != [0]:
             raise ValueError("candidate %d does not cross in its first "
@@ -501,7 +520,7 @@ def build_rate_branch(case):
 
 def build_rate_split_merge(case):
     """A split at rate 5 whose partner refuses a start while reserved, the
-    partner gating a zone at its end position, and a merge at rate 33."""
+    partner gating a zone at its end position, and a merge at rate 64."""
     g = case.f0 + 10
     x = G.elec_x
     shp = G.span_shape(case, "split", 96, 119, 96, 119)
@@ -509,7 +528,7 @@ def build_rate_split_merge(case):
     part_end = x(113)
     sp = G.prim(case, shp, "split", G.glide(x(107.5), x(101), 60 * 5),
                 part=(108, 119, part_end))
-    mg = G.prim(case, shp, "merge", G.glide(x(101), x(107.5), 60 * 33))
+    mg = G.prim(case, shp, "merge", G.glide(x(101), x(107.5), 60 * 64))
     stray = G.prim(case, other, "linear", G.hold(x(135)))
 
     settle = case.lane_cmd(2, "SPLIT", 16 * g, issue=16 * g - ISSUE_LEAD,
@@ -531,7 +550,7 @@ def build_rate_split_merge(case):
     merge = settle + 30
     done = case.lane_cmd(2, "MERGE", 16 * merge,
                          issue=16 * merge - ISSUE_LEAD, desc=mg, partner=3,
-                         start=merge, rate=33)
+                         start=merge, rate=64)
     check_legal(case)
     check_swing(case)
     note_rates(case)
