@@ -1740,7 +1740,7 @@ shadowed register.
    * - 0x0000
      - ID
      - RO
-     - 31:16 BLOCK (0x4243), 15:8 MAJOR (1), 7:0 MINOR (1), so the register reads 0x4243_0101
+     - 31:16 BLOCK (0x4243), 15:8 MAJOR (1), 7:0 MINOR (2), so the register reads 0x4243_0102
    * - 0x0004
      - CTRL
      - WO
