@@ -818,8 +818,8 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - Passes
    * - ``rate_arm``
      - Arms at rate 64 whose candidates cross a segment end in their first
-       frame, and one whose bright candidate, not taken, plays a short
-       first frame
+       frame, one whose bright candidate, not taken, plays a short first
+       frame, and an arm at rate 24 that decides BRIGHT
      - Decision to the first strobe at most 64 cycles, no
        ``SHORT_SEGMENT``
      - 4.2, 8.3, 12
@@ -838,7 +838,7 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - 8.1, 12
      - Passes
    * - ``rate_split_merge``
-     - A split at rate 5 and a merge at rate 33, a start refused for the
+     - A split at rate 5 and a merge at rate 64, a start refused for the
        reserved partner
      - Partner position and gating, ``ILLEGAL_LANE``, frames and endpoints
      - 8.3, 13
