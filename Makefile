@@ -248,7 +248,7 @@ formal:
 MUTANT_UNITS   := regs,seq,junction,traj,locate,horner,post,dacout,readout,fb,ttl
 
 # Survivors waived in the mutant README; reported, not failed
-MUTANT_KNOWN   := M47
+MUTANT_KNOWN   :=
 
 mutants: cases
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) \
