@@ -240,3 +240,45 @@ listed below.
      - low
      - The history term ``f1 * hp1 + f2 * hp2`` depends only on earlier frames and on the taps of the owning lane, so it is computed during the 12 Horner cycles. After the Horner result the path keeps one product and one add at full width, and every latency of the specification is unchanged.
      - strobe timing and lane start frames of every top-level run, unchanged in ``smoke.1`` and ``lanes8.2``; decision-to-strobe runs ``arm.21`` (64-cycle limit) and ``branch_strobe.111`` (84-cycle limit); synthesis timing run of ``bcy_post`` (``make synth``, worst endpoint +90.4 ps, no failing endpoint)
+
+4 Review of run-time time scaling
+=================================
+
+The time scaling of release 1.2, with its rate field, exact jumps and the
+longer staging at rates above one, was reviewed in the same way before
+design work. The findings are listed below.
+
+.. list-table:: Findings on run-time time scaling
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 37
+     - ``r = 64`` on segments of ``n = 48``. The third jump lands exactly on the end of segment D. With one boundary per frame the next frame spends its boundary on leaving D at zero steps, stops at the end of E, and every later frame stops short, so the primitive takes 59 frames instead of 45.
+     - high
+     - Every segment but a trajectory's last must have ``n >= r``. A segment that ends exactly at the end of a frame is left at the start of the next frame by a load that is not a crossing, so that frame plays its whole rate. A frame never leaves more than one segment, and a shorter segment makes frames stop at its end and posts ``SHORT_SEGMENT`` once per primitive (interface specification, section 4.2).
+     - top-level ``rate_endpoints`` run (segments of exactly ``r`` and of multiples of ``r`` at several rates, frame counts and start ticks against the model) and ``rate_short`` run; bcy_traj unit test (exact landings and every crossing offset)
+   * - 38
+     - A ``LANE_START`` that leaves the sequencer 22 ticks before its timestamp starts on time in release 1.1. If staging always computed the first jump, the start would slip one frame and be counted late, so programs of release 1.1 would not play unchanged at ``r = 1``.
+     - high
+     - At ``r = 1`` the first step stays one add in the start frame, so staging and start ticks are unchanged. At ``r > 1`` staging takes ``D`` more ticks (64, or 96 for ``LANE_ARM``), and the bound of a ``LANE_START`` after a ``BRANCH`` becomes 148 cycles (interface specification, sections 8.1 and 12).
+     - every run of release 1.1 unchanged at ``r = 1``; ``rate_stage8`` runs at ``r = 1`` and ``r = 64`` against the ready ticks; ``rate_branch`` run against the bound of 148 cycles
+   * - 39
+     - ``r = 16`` with 5 steps left in segment A. Three products end A and the jump of 11 in B needs six more, nine in all. A 16 x 16 multiply takes most of a cycle and joining its pieces is a 64-bit add, so the multiplier cannot be two stages.
+     - medium
+     - Nine products per frame, 18 for the staging of an arm, on a three-stage 64 x 16 multiplier per lane, which runs one frame ahead of the locator.
+     - top-level ``rate_lanes8`` run (a boundary in every frame of all eight lanes for 10,000 frames); synthesis run with the worst path of bcy_traj reported
+   * - 40
+     - Staging and the run-ahead find a short frame before it plays. An arm whose DARK candidate stops short in its first frame, decided BRIGHT, would post a fault, or abort, for a primitive that never plays, and an abort between the detection and the short frame would show discarded work.
+     - medium
+     - ``SHORT_SEGMENT`` is posted in the fan-out cycle of the short frame, only for a started primitive whose frame becomes current (interface specification, section 4.2).
+     - top-level ``rate_arm`` run (an unselected candidate with a short first segment) and ``rate_abort_short`` run, both checking the fault queue against the model
+
+The review found no fault in the jump identity in 64-bit wrap-around, the
+widths of ``C(k,2)`` and ``C(k,3)``, the free bits of the four lane commands,
+the decision-to-strobe path of an armed start, one segment read per lane and
+frame for tables with ``n >= r``, or freeze, bank references and swaps.

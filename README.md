@@ -8,11 +8,11 @@ gates 32 photon-counting channels by each ion's planned position, and feeds
 readout decisions back into a timestamped timeline. The RTL is
 SystemVerilog for one clock of 575 MHz on ASAP7.
 
-This is release 1.1, which adds compensation of a two-pole line filter to
-release 1.0. The `ID` register reads `0x4243_0101`: the block code
-`0x4243` in bits 31:16, the major version 1 in bits 15:8 and the minor
-version 1 in bits 7:0 (interface specification, section 9.2, and
-`include/bcy_iss_regs.h`).
+This is release 1.2, which adds run-time time scaling of primitives to
+release 1.1 (two-pole line-filter compensation) and release 1.0. The `ID`
+register reads `0x4243_0102`: the block code `0x4243` in bits 31:16, the
+major version 1 in bits 15:8 and the minor version 2 in bits 7:0
+(interface specification, section 9.2, and `include/bcy_iss_regs.h`).
 
 ## Block diagram
 
@@ -93,22 +93,24 @@ implementation targets run outside CI. The simulator, synthesis, layout and
 equivalence commands are kept in `tools/tools.mk`, and tools/README.rst says
 which tool runs each step.
 
-The targets are listed below. The run times are those of a first run from a
-fresh clone with `JOBS=3`, and for the implementation targets those of the
-release runs, on an 8-core machine shared with other jobs.
+The targets are listed below. The run times of the CI targets are those of
+the release's `.ci/run` from a fresh clone, with `JOBS` at its default of
+one per core, and those of the implementation targets come from the release
+runs, all on an 8-core machine shared with other jobs. The whole `.ci/run`
+took 33 minutes.
 
 | Target | Runs | Run time |
 |---|---|---|
 | `make setup` | NumPy and SciPy installed into `build/venv` | 15 s |
 | `make lint` | Verilator `-Wall` and slang on the shipped RTL | 11 s |
 | `make elab` | Elaboration with chip rules (no latch, loop, undriven or multiply driven net) | 7 s |
-| `make test` | Unit and top-level tests in the simulator, and the testbench built in Verilator | 14 min |
-| `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) | 10 min |
-| `make formal` | SymbiYosys proofs of ownership, ordering, single counting and progress (formal/README.rst) | 3 min |
+| `make test` | Unit and top-level tests in the simulator, and the testbench built in Verilator | 15 min |
+| `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) | 9 min |
+| `make formal` | SymbiYosys proofs of ownership, ordering, single counting, progress and exact jumps (formal/README.rst) | 5 min |
 | `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test | 4 min |
 | `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 25 min |
-| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 19 min a unit |
-| `make equiv` | Each routed unit netlist proved equal to its RTL | under 6 min a unit |
+| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 32 min a unit |
+| `make equiv` | Each routed unit netlist proved equal to its RTL | under 14 min a unit |
 | `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | 3 min after `make synth` |
 
 ## Features
@@ -119,6 +121,14 @@ release runs, on an 8-core machine shared with other jobs.
 - 8 transport lanes stepped by exact 64-bit forward differences, one locator
   pipeline per lane (reciprocal multiply and one knot compare), endpoint
   check without snapping.
+- Run-time time scaling. Trajectories are stored at a fine time step, and
+  `LANE_START`, `LANE_ARM`, `SPLIT` and `MERGE` give a rate of 1 to 64 fine
+  steps per frame. Above one step a frame is an exact jump on a three-stage
+  64 x 16 multiplier per lane, run one frame ahead, with at most one segment
+  crossing per frame, nine products and no stall. A segment shorter than the
+  rate is played safely in short frames and posts `SHORT_SEGMENT`. At one
+  step per frame every code, frame and tick of release 1.1 is unchanged, and
+  above it staging takes a stated number of ticks longer.
 - Lane state machines for linear, approach, junction-pass, exit, split and
   merge primitives, armed starts on a readout decision, atomic grants with
   oldest-first arbitration, the convoy rule, deadlock detection and an
@@ -159,41 +169,45 @@ release runs, on an 8-core machine shared with other jobs.
 ## Not in this release
 
 The following features of the requirements are later work and are not
-contained in release 1.1:
+contained in release 1.2:
 
-- run-time time scaling of primitives,
 - a crosstalk-compensation matrix between neighboring electrodes,
 - closed-loop endpoint correction from a camera centroid input,
 - multi-chip timestamp synchronization.
 
 ## Measured results
 
-The figures below were measured on the release 1.1 RTL by the make target
+The figures below were measured on the release 1.2 RTL by the make target
 named in each row. Targets are the customer's figures. Runs named
-`*_two_pole` use calibration for two poles per electrode, the others keep
-the single-pole calibration of release 1.0.
+`*_two_pole` use calibration for two poles per electrode, and runs named
+`rate_*` play at rates above one fine step per frame. The other runs keep
+the single-pole calibration of release 1.0 and one step per frame, and
+their figures are those of release 1.1, because their cases, codes and
+ticks are unchanged.
 
 | Figure | Target | Measured | Target met | Make target |
 |---|---|---|---|---|
 | Codes within 1 LSB of the double-precision evaluation | every code | every code (worst 0.5011 LSB) | yes | `make test` (`accuracy`, `throughput`, their two-pole runs and every case) |
 | Codes equal to round-to-nearest, two poles per electrode | at least 99.5% | 99.970% in `accuracy_two_pole` (92,952 codes), 99.967% in `throughput_two_pole` (1,920,576 codes) | yes | `make test` |
 | Codes equal to round-to-nearest, one pole per electrode | at least 99.5% | 99.962% in `accuracy` (92,952 codes), 99.969% in `throughput` (1,920,576 codes) | yes | `make test` |
+| Codes equal to round-to-nearest at rates 1, 3, 16, 37 and 64 (16 fine steps per nominal frame) | at least 99.5% at each rate, every code within 1 LSB | 99.966%, 99.976%, 99.966%, 99.966% and 99.969% of 29,160 codes each; worst 0.5007 LSB, line filter worst 0.5008 LSB | yes | `make test` (`rate_accuracy`) |
+| Trajectories ending bit-exactly at every rate | every rate from 1 to 64 | 128 endpoints on segments not a multiple of `r`, of exactly `r` and of multiples of `r`, with frame counts and start ticks equal to the model | yes | `make test` (`rate_endpoints`) |
 | Line-filtered electrode waveform against the planned waveform | within 0.55 LSB (interface specification, section 4.6) | two poles: worst 0.5011 LSB in `accuracy_two_pole` (486,312 samples), 0.5045 LSB in `throughput_two_pole` (2,203,776 samples), 0.4978 LSB in `settle_two_pole` (held codes after two settle frames), 0.4971 LSB in `full_scale_rest` (codes near 30,000). One pole: 0.5004 LSB in `accuracy`, 0.5024 LSB in `throughput` | yes | `make test` |
-| Frames with all 192 electrodes updated, 8 lanes moving, no underrun | 10,000 | 10,003 consecutive frames, no strobe missing, in `throughput` and in `throughput_two_pole` | yes | `make test` |
-| Decision to first strobe of the primitive selected by `LANE_ARM` | at most 64 cycles | 45 cycles | yes | `make test` (`arm`) |
-| Decision to first strobe of a `LANE_START` directly after a `BRANCH` on the decision | the specification's bound of 84 cycles (section 12); the 64-cycle limit is met only by `LANE_ARM` | 67 to 84 cycles over all 16 phases of the decision in its frame | yes | `make test` (`branch_strobe`) |
+| Frames with all 192 electrodes updated, 8 lanes moving, no underrun | 10,000 | 10,003 consecutive frames, no strobe missing, in `throughput` and in `throughput_two_pole`; at rates 2 to 64 with segments of `n = r`, so that every frame in which a lane steps crosses a segment end, 11,261 consecutive frames with no strobe missing, 9,975 of them with all 192 electrodes evaluated (the others fall where lanes settle between their back-to-back primitives), and 2,162,112 codes, none different from the model, in `rate_lanes8` | yes | `make test` |
+| Decision to first strobe of the primitive selected by `LANE_ARM` | at most 64 cycles | 45 cycles, also at rates 24 and 64 with candidates that cross a segment end in their first frame | yes | `make test` (`arm`, `rate_arm`) |
+| Decision to first strobe of a `LANE_START` directly after a `BRANCH` on the decision | the specification's bounds of 84 cycles at `r = 1` and 148 cycles at `r > 1` (section 12); the 64-cycle limit is met only by `LANE_ARM` | 67 to 84 cycles at `r = 1` and 131 to 148 cycles at `r = 64`, over all 16 phases of the decision in its frame | yes | `make test` (`branch_strobe`, `rate_branch`) |
 | Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
 | Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run | yes | `make test` |
-| RTL line coverage (after exclusions) | at least 90% | 99.5% (3,309 of 3,324 lines); every line of bcy_post, bcy_post_calc, bcy_post_hist, bcy_post_pipe, bcy_horner, bcy_horner_pipe, bcy_junction_lane and bcy_junction_owner | yes | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | 98.2% (1,171 of 1,193 branches); every branch of the changed units named above | yes | `make coverage` |
-| Test plan cover points hit | every one | 73 of 73 | yes | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most two waived | 34 of 38 killed (M35 to M40 drawn from the lines changed by release 1.1), 3 proved equivalent (M15, M16, M32), 1 waived (M34, dv/mutants/README.rst) | yes | `make mutants` |
-| Formal proofs | every job | 7 of 7 jobs pass: ownership, oldest first and progress (4 lanes), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order | yes | `make formal` |
-| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +90.4 ps timing report, +259 ps layout estimate, 0 failing endpoints; 1,281,738 cells. The worst endpoint is in bcy_post (gain product of `bcy_post_calc`) | yes | `make synth` |
-| Worst path between units (synthesis of the top) | at least 100 ps where an output is driven through logic | +250.2 ps; every one of 27 outputs driven through logic at least +264.3 ps | yes | `make synth` |
-| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | all 11 units, unit by unit, every net routed, 0 DRC; worst WC setup +171.6 ps (bcy_junction), worst hold +5.1 ps (bcy_locate, BC). bcy_post, bcy_junction, bcy_horner and bcy_regs were laid out from the release 1.1 RTL (bcy_post WC setup +227.4 ps, BC hold +8.4 ps), the other seven from release 1.0 RTL whose files are unchanged but for comments | yes | `make pnr` |
-| Routed unit netlists proved equal to the RTL | every unit | all 11 units (3 with x of the RTL as don't care) | yes | `make equiv` |
+| RTL line coverage (after exclusions) | at least 90% | 99.5% (3,827 of 3,846 lines); every line of the changed units bcy_seq, bcy_junction_lane, bcy_traj, bcy_traj_lane, bcy_traj_jump, bcy_traj_plan, bcy_traj_ahead and bcy_traj_fault, and 96.9% (158 of 163) of bcy_traj_stage | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 98.0% (1,370 of 1,398 branches); of the changed units, every branch of bcy_seq, bcy_junction_lane, bcy_traj, bcy_traj_jump, bcy_traj_plan and bcy_traj_fault, 97.6% of bcy_traj_lane, 96.4% of bcy_traj_ahead and 92.0% of bcy_traj_stage | yes | `make coverage` |
+| Test plan cover points hit | every one | 98 of 98, with every rate class (1, 2 to 63, 64) crossed with starts, arms and splits or merges | yes | `make coverage` |
+| Mutants killed or proved equivalent | every one, at most two waived | 39 of 44 killed (M41 to M47 drawn from the lines changed by release 1.2), 5 proved equivalent (M15, M16, M32, M34, M42), none waived (dv/mutants/README.rst) | yes | `make mutants` |
+| Formal proofs | every job | 12 of 12 jobs pass: ownership, oldest first and progress (4 lanes), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, and a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17) | yes | `make formal` |
+| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +57.2 ps timing report, +206 ps layout estimate, 0 failing endpoints; 1,497,658 cells. The worst endpoint is in bcy_horner (multiply stage of `bcy_horner_pipe`). The worst endpoint of bcy_traj is +66.7 ps, from the staged jump state to the step count of `bcy_traj_plan` | yes | `make synth` |
+| Worst path between units (synthesis of the top) | at least 100 ps where an output is driven through logic | +261.9 ps (`o_traj_set_pos` of bcy_junction into bcy_traj); every one of 28 outputs driven through logic at least +261.9 ps | yes | `make synth` |
+| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | all 11 units, unit by unit, every net routed, 0 DRC; worst WC setup +119.6 ps (bcy_traj), worst hold +3.0 ps (bcy_traj, BC). bcy_traj (271,304 cells), bcy_junction (WC setup +230.1 ps), bcy_seq (+214.7 ps) and bcy_regs were laid out from the release 1.2 RTL, bcy_post and bcy_horner from release 1.1, the other five from release 1.0 RTL whose files are unchanged but for comments | yes | `make pnr` |
+| Routed unit netlists proved equal to the RTL | every unit | all 11 units, every one with the x of the RTL free (syn/README.rst section 5) | yes | `make equiv` |
 | Synthesized top leaves reset with every control output known | yes | yes | yes | `make gl` |
 | Synthesized top passes the smoke case checked at the ports | yes | 19,941 cycles, 16,670 checks passed, 0 failed | yes | `make gl` |
 
@@ -204,13 +218,15 @@ violation at the fast corner. Its repair margin was widened from 20 ps to
 
 ## Known issues
 
-The release has no known data corruption, hang or missed target. The
-limitations below are known, each with its reason.
+The release has no missed target and no known data corruption or hang for
+tables that keep the rules of the interface specification. The one corner
+of a table that breaks them where positions are not proved safe is listed
+below with the other known limitations, each with its reason.
 
 - The full top is synthesized and timed as one netlist but laid out unit by
   unit, because it has over a million cells. The paths between units are
   therefore timed only by the synthesis of the top (`make synth`, worst
-  +245.1 ps).
+  +261.9 ps).
 - The netlist run of `make gl` checks at the ports only. It cannot see
   decision ticks, lane starts, positions or latencies, has no line-filter
   check (the pole is read from a table write probe) and runs without
@@ -220,23 +236,19 @@ limitations below are known, each with its reason.
   lanes are not proved. The descriptor fetch, staging, the lane state
   machines and the junction's fault port are outside the proof, and
   `a_eval_owned` runs in simulation only.
-- bcy_regs, bcy_dacout and bcy_junction still have undefined values in
-  their equivalence reference, so their jobs treat an x of the RTL as don't
-  care (`make equiv`). The other eight units are proved without it.
+- bcy_dacout and bcy_traj keep an undefined value in their equivalence
+  reference, from registers written by branches that never meet. It reaches
+  no register, so both are proved with the x free (`make equiv`), but the
+  RTL of bcy_dacout keeps it because every form without it laid out 3% to
+  5% larger (syn/README.rst section 5.1).
 - Slack in the synthesis of the top moves by up to about 70 ps between runs
   with unrelated RTL changes. In the release run the worst endpoints are in
-  bcy_post (+96.8 ps) and bcy_locate (+104.1 ps).
-- The reference model keeps a few timings as ranges where the
-  specification now gives one tick: a decision is taken as seen 1 to 4
-  ticks after its interval ends, so 14 starts of `branch_strobe` are
-  checked against a range of frames, and after a refused command or a lost
-  arm the lane's next staging is taken from the earliest tick. No case
-  depends on the difference today.
-- `late_owed` checks the sequencer's issue rate against bounds worked out
-  from the specification, so a block that owed up to about 496 late faults
-  per unit instead of 248 would still pass it. `abort_load` checks only the
-  earliest start of a load held by a frozen lane, so it would not catch a
-  reference that ends one frame late.
+  bcy_horner (+57.2 ps) and bcy_post (+64.1 ps).
+- `late_owed` fills the sequencer's allowance of 248 owed late faults for
+  TTL commands only. Its lane releases have their faults accepted first and
+  never owe more than a few, and it issues no window, so a block that let
+  lane or window commands alone owe up to 496 late faults would still pass
+  it.
 - A calibration load of any length sets the calibration-valid flag at the
   next swap. Software must load all 192 words of a bank before it swaps it
   into play (interface specification, section 7.4).
@@ -245,13 +257,30 @@ limitations below are known, each with its reason.
 - `swap_poles` swaps in calibration with other poles while lanes move, and
   has no line-filter check, because a board's poles do not change with a
   bank swap. Its codes are checked against the model.
+- A table that breaks the rule `n >= r` of the interface specification
+  (section 4.2) with short segments in consecutive frames can need two
+  segment refills of a lane between phase 3 of one frame and phase 1 of the
+  next. When several lanes refill from one bank at once they can come late,
+  the assertion `a_ahead_in_time` of bcy_traj fires, and the positions of
+  that lane would then be wrong. It never fired in the unit test, the rate
+  runs or a directed run of illegal tables, but no bound on it is proved,
+  so `SHORT_SEGMENT` tables are safe only as far as these runs show.
+- `rate_lanes8` plays back-to-back primitives on all 8 lanes with a
+  segment end in every frame a lane steps, for 11,261 frames, but each lane
+  pauses for its endpoint and settle frames between primitives, so 9,975
+  frames have every electrode evaluated rather than 10,000 with every lane
+  crossing a boundary.
+- The proof that a jump equals its fine steps is split in two: the jump
+  formula against fine steps for every count at 16 bits, and the engine
+  against the formula at 4 bits, bounded at 17 cycles, which covers a
+  request in the first two cycles after reset with the other job at any
+  point (formal/README.rst). A staging job that waits behind two play jobs
+  is beyond that depth. The 64-bit engine is checked against fine steps in
+  simulation by the same property.
+- The scoreboard matches the `OUTSIDE_GRID` faults of one frame, like the
+  clamp faults of a frame and the late starts of a sample point, as a set,
+  because the model does not order them.
 - The Horner value on the bus from bcy_horner to bcy_post holds 30
   significant bits in its 36. A fault in the top bits of the history or
   current-tap pieces of bcy_post is therefore caught by the post unit test
   (`unit:post`, as for mutant M39), not by a top-level run.
-- The reference model takes a command that reaches a reserved split partner
-  in the boundary tick itself as not refused, and completes a load that
-  waits on a bank reference at the sample point that ends the reference,
-  where the specification starts it one frame and a tick later (interface
-  specification, sections 8.3 and 7.4). No case depends on either
-  difference.
