@@ -131,9 +131,9 @@
 #define BCY_ID_MINOR_MASK           0x000000FFu
 #define BCY_ID_BLOCK                0x4243u
 #define BCY_ID_MAJOR                1
-#define BCY_ID_MINOR                2
-#define BCY_ID_VALUE                0x42430102u
-#define BCY_ID_RESET                0x42430102u
+#define BCY_ID_MINOR                3
+#define BCY_ID_VALUE                0x42430103u
+#define BCY_ID_RESET                0x42430103u
 
 /* CTRL (write only, reads zero) */
 #define BCY_CTRL_RUN_SHIFT          0
@@ -470,10 +470,10 @@
 #define BCY_DESC_COUNT              256
 #define BCY_DESC_BITS               1024
 
-/* Calibration: word e per bank, in bits 155:0 */
+/* Calibration: word e per bank, in bits 255:0 */
 #define BCY_CAL_WORDS               192
 #define BCY_CAL_PER_WORD            1
-#define BCY_CAL_BITS                156
+#define BCY_CAL_BITS                256
 
 /* ============================================================================
  * Coefficient row (96 bits)
@@ -559,7 +559,7 @@
 #define BCY_KIND_MERGE              5
 
 /* ============================================================================
- * Calibration of one electrode (156 bits of a 256-bit word)
+ * Calibration of one electrode (one 256-bit word)
  * ============================================================================
  */
 
@@ -583,6 +583,21 @@
 #define BCY_CAL_SAFE_WIDTH          16
 #define BCY_CAL_STEP_SHIFT          144
 #define BCY_CAL_STEP_WIDTH          12
+
+/* Crosstalk term t (0 to 3) at TERM_SHIFT + t * TERM_STRIDE. Offset code k
+   names neighbor e + k + 1 for k of 0 to 15 and e + k - 32 for k of 16 to
+   31. The coefficient is Q-2.17 signed (17 fraction bits). */
+#define BCY_CAL_TERMS               4
+#define BCY_CAL_TERM_SHIFT          156
+#define BCY_CAL_TERM_STRIDE         21
+#define BCY_CAL_TERM_OFFSET_SHIFT   0
+#define BCY_CAL_TERM_OFFSET_WIDTH   5
+#define BCY_CAL_TERM_COEF_SHIFT     5
+#define BCY_CAL_TERM_COEF_WIDTH     16
+#define BCY_CAL_COUPLE_FRAC         17
+/* Rest value in whole codes, the neighbor value of an empty history */
+#define BCY_CAL_REST_SHIFT          240
+#define BCY_CAL_REST_WIDTH          16
 
 /* ============================================================================
  * Instruction (128 bits)

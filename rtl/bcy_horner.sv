@@ -185,6 +185,7 @@ module bcy_horner
     always_comb begin
       record_tag.valid = o_hslot[p].valid;
       record_tag.eval  = o_hslot[p].eval;
+      record_tag.rest  = o_hslot[p].rest;
       record_tag.bank  = o_hslot[p].bank;
       record_tag.slot  = o_hslot[p].slot;
     end

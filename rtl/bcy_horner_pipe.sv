@@ -115,6 +115,7 @@ module bcy_horner_pipe
     ctx_tag_nxt.slot  = sel_slot_r;
     if (sel_owner_r.valid) begin
       ctx_tag_nxt.eval = sel_valid_r && lane_ctx.eval;
+      ctx_tag_nxt.rest = sel_valid_r && !lane_ctx.eval;
       ctx_tag_nxt.bank = lane_ctx.bank;
     end
   end
@@ -427,6 +428,7 @@ module bcy_horner_pipe
     end else begin
       hslot_r.valid <= m3s_tag_r.valid;
       hslot_r.eval  <= m3s_tag_r.eval;
+      hslot_r.rest  <= m3s_tag_r.rest;
       hslot_r.bank  <= m3s_tag_r.bank;
       hslot_r.slot  <= m3s_tag_r.slot;
       hslot_r.value <= HVAL_W'(m3s_r);

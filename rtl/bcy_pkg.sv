@@ -58,14 +58,17 @@ package bcy_pkg;
   localparam int unsigned HORNER_LAT = 12;
   // The slot tag of an evaluation leaves bcy_horner this many cycles after issue
   localparam int unsigned HTAG_LAT = 2;
-  localparam int unsigned POST_LAT = 9;
+  // Crosstalk mixing between the Horner result and the pre-emphasis; every
+  // later event of the frame moves by this many cycles
+  localparam int unsigned MIX_LAT = 5;
+  localparam int unsigned POST_LAT = 9 + MIX_LAT;
   // bcy_post reads the taps and history of a slot this many cycles before
   // its Horner value arrives
   localparam int unsigned HIST_LEAD = 4;
 
   // Cycles from the abort's rise until the first ramp frame has left bcy_post
   localparam int unsigned RAMP_AGE = N_SLOTS + HORNER_LAT + POST_LAT;
-  localparam int unsigned STROBE_OFFSET = 40;
+  localparam int unsigned STROBE_OFFSET = 40 + MIX_LAT;
   localparam int unsigned ISSUE_LATENCY = 12;
   localparam int unsigned DET_LATENCY = 3;
   // The timebase hands out the tick this many cycles ahead, and a tick load
@@ -112,6 +115,14 @@ package bcy_pkg;
   localparam int unsigned HIST_TERM_W = FIR_W + HVAL_W + 1;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned GAIN_FRAC = 15;
+  // Crosstalk terms: four per electrode, each a neighbor offset code and a
+  // coefficient; the mixed value w carries one integer bit more than h
+  localparam int unsigned N_TERMS = 4;
+  localparam int unsigned OFFSET_CODE_W = 5;
+  localparam int unsigned COUPLE_W = 16;
+  localparam int unsigned COUPLE_FRAC = 17;
+  localparam int unsigned OFFSET_MAX = 16;
+  localparam int unsigned WVAL_W = HVAL_W + 1;
   localparam int unsigned STEP_W = 12;
   localparam int unsigned LLR_W = 24;
   localparam int unsigned WEIGHT_W = 16;
@@ -135,6 +146,7 @@ package bcy_pkg;
   typedef logic [U_W-1:0] frac_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [HVAL_W-1:0] hval_t;
+  typedef logic signed [WVAL_W-1:0] wval_t;
   typedef logic signed [CODE_W-1:0] code_t;
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [ELEC_W-1:0] elec_t;
@@ -202,9 +214,17 @@ package bcy_pkg;
     pos_t        d1;
   } seg_row_t;
 
+  // Coupling term: code k names offset k + 1 for k of 0 to 15 and k - 32
+  // for k of 16 to 31
+  typedef struct packed {
+    logic signed [COUPLE_W-1:0] coef;
+    logic [OFFSET_CODE_W-1:0]   offset;
+  } couple_t;
+
   // Calibration of one electrode, one per word (electrode e in word e)
   typedef struct packed {
-    logic [99:0]             reserved;
+    code_t                   rest;
+    couple_t [N_TERMS-1:0]   couple;
     logic [STEP_W-1:0]       step;
     code_t                   safe;
     code_t                   code_max;
@@ -445,6 +465,7 @@ package bcy_pkg;
   typedef struct packed {
     logic              valid;
     logic              eval;
+    logic              rest;
     logic              bank;
     logic [SLOT_W-1:0] slot;
   } htag_t;
@@ -453,6 +474,7 @@ package bcy_pkg;
   typedef struct packed {
     logic              valid;
     logic              eval;
+    logic              rest;
     logic              bank;
     logic [SLOT_W-1:0] slot;
     hval_t             value;
@@ -584,7 +606,7 @@ package bcy_pkg;
 
   localparam logic [15:0] ID_BLOCK = 16'h4243;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd2;
+  localparam logic [7:0] ID_MINOR = 8'd3;
   localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
 
   // ==========================================================================

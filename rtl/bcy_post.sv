@@ -39,8 +39,9 @@ module bcy_post
   localparam int unsigned FIRST_OUT = PH_FANOUT + HORNER_LAT + POST_LAT;
 
   // Register stages from the tag input to the history read
-  localparam int unsigned TAG_STAGES = HORNER_LAT - HTAG_LAT - HIST_LEAD;
-  localparam int unsigned FLAG_LEAD = HORNER_LAT - HIST_LEAD;
+  localparam int unsigned TAG_STAGES = HORNER_LAT + MIX_LAT - HTAG_LAT - HIST_LEAD;
+  localparam int unsigned FLAG_LEAD = HORNER_LAT + MIX_LAT - HIST_LEAD;
+  localparam int unsigned FLAG_STAGES = HORNER_LAT + MIX_LAT;
 
   typedef struct packed {
     logic ramp;
@@ -56,7 +57,7 @@ module bcy_post
   // fan-out cycle and delayed to meet the frame's Horner records
   frame_flags_t                  frame_cur;
   frame_flags_t                  frame_r;
-  frame_flags_t [HORNER_LAT-1:0] frame_line_r;
+  frame_flags_t [FLAG_STAGES-1:0] frame_line_r;
   frame_flags_t                  frame_in;
   frame_flags_t                  frame_ahead;
 
@@ -73,11 +74,11 @@ module bcy_post
       frame_line_r <= '0;
     end else begin
       frame_r      <= frame_cur;
-      frame_line_r <= {frame_line_r[HORNER_LAT-2:0], frame_cur};
+      frame_line_r <= {frame_line_r[FLAG_STAGES-2:0], frame_cur};
     end
   end
 
-  assign frame_in    = frame_line_r[HORNER_LAT-1];
+  assign frame_in    = frame_line_r[FLAG_STAGES-1];
   assign frame_ahead = frame_line_r[FLAG_LEAD-1];
 
   logic unused_time;
@@ -102,6 +103,20 @@ module bcy_post
   end
 
   assign htag_ahead = htag_line_r[TAG_STAGES-1];
+
+  // Interim: Horner values wait MIX_LAT cycles in place of the mixing
+  hslot_t [MIX_LAT-1:0][N_PIPES-1:0] hslot_line_r;
+  hslot_t [N_PIPES-1:0]              hslot_mixed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hslot_line_r <= '0;
+    end else begin
+      hslot_line_r <= {hslot_line_r[MIX_LAT-2:0], i_hslot};
+    end
+  end
+
+  assign hslot_mixed = hslot_line_r[MIX_LAT-1];
 
   // ==========================================================================
   // Restart age
@@ -175,7 +190,7 @@ module bcy_post
         .i_rst_n       (i_rst_n),
         .i_htag        (htag_ahead[p]),
         .i_htag_ramp   (frame_ahead.ramp),
-        .i_hslot       (i_hslot[p]),
+        .i_hslot       (hslot_mixed[p]),
         .i_ramp        (frame_in.ramp),
         .i_ramp_bank   (frame_in.bank),
         .i_cal_ok      (frame_in.cal_ok),

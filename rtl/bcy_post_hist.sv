@@ -131,6 +131,9 @@ module bcy_post_hist
   logic   rd_newer_b_r;
 
   assign read_en = i_rst_n && i_tag.valid && i_tag.eval && !i_tag_ramp;
+
+  logic unused_rest;
+  assign unused_rest = i_tag.rest;
   assign cal_we = i_rst_n && i_cal_wr_valid;
 
   assign cal_wr_taps.fir2 = i_cal_wr_fir2;

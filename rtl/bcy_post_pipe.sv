@@ -125,7 +125,7 @@ module bcy_post_pipe
   end
 
   logic unused_cal;
-  assign unused_cal = ^{i_cal_wr_data.reserved, i_cal_wr_data.pad};
+  assign unused_cal = ^{i_cal_wr_data.rest, i_cal_wr_data.couple, i_cal_wr_data.pad};
 
   // Enables are held off in reset, because the tags are not reset before the
   // first edge and a stray slot above 11 would address past the arrays
@@ -495,7 +495,7 @@ module bcy_post_pipe
   property p_htag_matches;
     @(posedge i_clk) disable iff (!i_rst_n)
       (i_hslot.valid || htag_line_r[HIST_LEAD-1].valid)
-      |-> ({i_hslot.valid, i_hslot.eval, i_hslot.bank, i_hslot.slot}
+      |-> ({i_hslot.valid, i_hslot.eval, i_hslot.rest, i_hslot.bank, i_hslot.slot}
            == htag_line_r[HIST_LEAD-1]);
   endproperty
   a_htag_matches :

@@ -32,6 +32,8 @@
 #define FIR_ONE        (1 << 15)
 #define U_ONE          (1 << 20)
 #define ISSUE_LATENCY  12
+#define MIX_TICKS      5    /* crosstalk mixing after the Horner result  */
+#define STROBE_TICK    (41 + MIX_TICKS) /* strobe of frame F: 16F + this */
 #define SETTLE_FRAMES  2    /* frames at the endpoint after the last step */
 #define LLR_MAX        ((1 << 23) - 1)
 #define LLR_MIN        (-(1 << 23))
@@ -64,7 +66,7 @@
 #define CMD_BUF_DEPTH  2    /* sequencer command buffer of each unit     */
 #define CHAN_PLACES    2    /* windows held by a readout channel         */
 #define CHAN_SLOTS     4
-#define END_AHEAD      57   /* sample point to the earliest interval end */
+#define END_AHEAD      (STROBE_TICK + 16) /* sample point to the earliest interval end */
 
 enum {
   KIND_LINEAR, KIND_APPROACH, KIND_PASS, KIND_EXIT, KIND_SPLIT, KIND_MERGE
@@ -2476,8 +2478,8 @@ static void readout_frame(int64_t f)
     /* interval in progress at an early decision */
     if (w->decided) {
       if (f == w->f_decided + 1 && f < w->f_open + w->length) {
-        start = 16 * f + 41 + w->gate_delay;
-        end = 16 * f + 57 + w->gate_delay;
+        start = 16 * f + STROBE_TICK + w->gate_delay;
+        end = 16 * f + STROBE_TICK + 16 + w->gate_delay;
         if (zone_gate(ch)) {
           count_pulses(ch, start, imin64(end, w->post_hi), w);
         }
@@ -2489,8 +2491,8 @@ static void readout_frame(int64_t f)
        one is blind. It counts nothing, leaves the SPRT and the previous
        end alone, and is no open frame. */
     gate = zone_gate(ch);
-    start = 16 * f + 41 + w->gate_delay;
-    end = 16 * f + 57 + w->gate_delay;
+    start = 16 * f + STROBE_TICK + w->gate_delay;
+    end = 16 * f + STROBE_TICK + 16 + w->gate_delay;
     interval_meet(ch, w, end);
     if (start < c->prev_end) {
       if (f == w->f_open + w->length - 1) {

@@ -72,7 +72,7 @@ int         bcy_model_pulse(int index, int *channel, int64_t *rise_ps,
  * ============================================================================
  */
 
-/* Code of electrode e applied by the strobe of frame F (tick 16F + 41) */
+/* Code of electrode e applied by the strobe of frame F (tick 16F + 46) */
 int         bcy_model_code(int frame, int elec);
 int         bcy_model_evaluated(int frame, int elec);
 double      bcy_model_value(int frame, int elec);

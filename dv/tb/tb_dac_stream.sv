@@ -208,7 +208,7 @@ module tb_dac_stream
         // Stall the tail of one frame's window, so its last beats miss
         if (i_overrun_enable && i_overrun_frame >= 0 &&
             next >= 16 * longint'(i_overrun_frame) + 30 &&
-            next <= 16 * longint'(i_overrun_frame) + 40) begin
+            next <= 16 * longint'(i_overrun_frame) + STROBE_TICK - 1) begin
           return 1'b0;
         end
         return 1'b1;

@@ -28,7 +28,8 @@ package tb_pkg;
   // Frame timing seen at the pins
   // ==========================================================================
 
-  localparam longint STROBE_TICK = 41;
+  // Strobe of frame F at tick 16F + 41 + L, with L = 5 cycles of mixing
+  localparam longint STROBE_TICK = 46;
   localparam longint STROBE_PHASE = STROBE_TICK % 16;
   localparam int unsigned SLACK_CYCLES = 5;
   localparam longint POLL_LIMIT = 100000;

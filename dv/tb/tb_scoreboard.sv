@@ -96,8 +96,8 @@ module tb_scoreboard
   // Lanes started by a LANE_START straight after a BRANCH, whose
   // decision-to-strobe latency is measured at every phase of the decision,
   // and its limit at r = 1 and at r > 1
-  localparam int BRANCH_START_LIMIT = 84;
-  localparam int BRANCH_START_LIMIT_RATE = 148;
+  localparam int BRANCH_START_LIMIT = 89;
+  localparam int BRANCH_START_LIMIT_RATE = 153;
   int                                             branch_limit = BRANCH_START_LIMIT;
   int                                             branch_lanes = 0;
 
@@ -417,7 +417,7 @@ module tb_scoreboard
       now = longint'(i_tick);
       if (i_update) begin
         if (now < STROBE_TICK || now % 16 != STROBE_PHASE) begin
-          fail($sformatf("update strobe at tick %0d, off the 16F + 41 grid", now));
+          fail($sformatf("update strobe at tick %0d, off the 16F + 46 grid", now));
         end else begin
           if (strobes_started && !withheld_seen && now - last_strobe_tick != 16) begin
             fail($sformatf(
