@@ -16,8 +16,8 @@ lanes each carry an ion along a trajectory made of cubic segments in time. A
 lane's position is stepped once per frame by exact 64-bit forward
 differences, located on the knot grid of the lane's current primitive, and
 every electrode that the lane owns is evaluated from that primitive's cubic
-spline at that point. The codes pass through pre-emphasis, calibration and
-clamps before they leave the block. A timeline sequencer starts lanes, opens
+spline at that point. The codes pass through crosstalk compensation,
+pre-emphasis, calibration and clamps before they leave the block. A timeline sequencer starts lanes, opens
 photon-counting windows on 32 detector channels, schedules 64 TTL outputs and
 branches on readout decisions.
 
@@ -187,7 +187,7 @@ A rule that counts ticks from an event counts cycles, and a load does not
 change it. This applies to the staging time ``K`` (section 8.1), the issue
 latency, the counting intervals of a window and the rule that it opens only
 at a sample point after the cycle in which it left the sequencer (section
-8.4), the 41 ticks from a lane start to its strobe and the frame schedule of
+8.4), the 46 ticks from a lane start to its strobe and the frame schedule of
 section 3.3.
 
 For example, when the load cycle shows ``0x1000_000E`` (loaded bits
@@ -223,16 +223,16 @@ regardless of lane activity.
    * - Fan-out cycle ``c0``
      - ``16F + 1``
    * - Earliest beat of frame F
-     - ``16F + 26`` (one cycle after the strobe of frame F - 1)
+     - ``16F + 31`` (one cycle after the strobe of frame F - 1)
    * - Last cycle in which a beat of frame F is accepted
-     - ``16F + 40``
+     - ``16F + 45``
    * - Update strobe of frame F
-     - ``16F + 41``
+     - ``16F + 46``
 
 Every stream delivers exactly the 8 beats of a frame between the strobe of
 the previous frame and the strobe of its own frame, in pair order 0 to 7, so
 all 192 codes applied by one strobe belong to one frame. Beats are offered
-as soon as their codes are ready, normally from ``16F + 26`` to ``16F + 35``,
+as soon as their codes are ready, normally from ``16F + 31`` to ``16F + 40``,
 which leaves five cycles of backpressure that a stream can absorb. A beat
 that has been offered stays valid with unchanged data and pair index until
 it is accepted. A DAC array loads each accepted beat into the input registers
@@ -432,39 +432,99 @@ Each pipeline evaluates the row's coefficients with 12 guard bits::
 4.5 Post-processing
 -------------------
 
-Calibration is taken from the bank given in section 7.4. Each electrode keeps
-its two previous evaluated Horner values ``hp1`` (the latest) and ``hp2``, and a
-history depth ``n`` of 0, 1 or 2 that counts how many of them are present. A
-missing value is replaced by the oldest one present, and by ``h`` itself at
-depth 0. Every product and sum below is exact, so the single shift is the
-only truncation before the gain::
+Calibration is taken from the bank given in section 7.4. An electrode is
+post-processed in a frame when it is evaluated from a Horner result or when
+it rests (below). Its planned value ``h`` is first compensated for the
+crosstalk of its neighbors, and the pre-emphasis, gain, offset and clamps
+then run on the compensated value ``w``.
 
-    if n == 0:  hp1 = h,   hp2 = h
-    if n == 1:  hp2 = hp1
-    y  = (f0 * h + f1 * hp1 + f2 * hp2) >>> 15
+The compensation applies a sparse matrix ``I + C``, which software computes
+and loads with the calibration. Electrode ``i`` has four coupling terms
+``t``, each an offset ``d_t`` and a coefficient ``c_t`` with 17 fraction bits
+(section 5.5). Every product and sum is exact, and the one shift is a floor::
+
+    S = sum of c_t * n(i + d_t) over the terms with 0 <= i + d_t <= 191
+    w = h + (S >>> 17)
+
+``h``, ``w`` and the neighbor values ``n`` are in the Horner format, with 12
+guard bits below the code LSB, and ``w`` has one integer bit more than
+``h``. Two terms that name the same neighbor both apply, and a term that names
+an electrode outside 0 to 191 adds nothing. With every coefficient zero,
+``w = h``. The terms are taken from the bank of the electrode's record, which
+is its lane's latched bank when it is evaluated and bank ``P`` when it rests.
+
+A neighbor value is always in planned units, so it does not jump when the
+neighbor changes between moving, resting and holding. Each electrode keeps its
+last Horner value ``hl``, written whenever it is evaluated from a Horner
+result. The neighbor value of electrode ``j`` in frame ``F`` is given in the
+table below.
+
+.. list-table:: Neighbor values
+   :header-rows: 1
+
+   * - Electrode ``j`` in frame ``F``
+     - ``n(j)``
+   * - Evaluated from a Horner result
+     - ``h`` of ``j`` in frame ``F``
+   * - Not evaluated (resting, holding or unowned), history depth 1 or 2
+     - ``hl`` of ``j``
+   * - History depth 0 (after reset, and after an abort until it is next evaluated)
+     - Its rest value from bank ``P``, shifted left by 12
+   * - Outside 0 to 191
+     - No term
+
+Each electrode keeps its two previous compensated values ``wp1`` (the
+latest) and ``wp2``, and a history depth ``n`` of 0, 1 or 2 that counts how
+many of them are present. A missing value is replaced by the oldest one
+present, and by ``w`` itself at depth 0. Every product and sum below is
+exact, so the single shift is the only truncation before the gain::
+
+    if n == 0:  wp1 = w,   wp2 = w
+    if n == 1:  wp2 = wp1
+    y  = (f0 * w + f1 * wp1 + f2 * wp2) >>> 15
     z  = ((gain * y) >>> 15) + (offset << 12)
     r  = (z + 2048) >>> 12                        (round half up)
     c1 = min(max(r, min_code), max_code)          (window clamp if c1 != r)
     c2 = min(max(c1, last - step), last + step)   (step clamp if c2 != c1)
-    code = c2, last = c2, hp2 = hp1, hp1 = h, n = min(n + 1, 2)
+    code = c2, last = c2, wp2 = wp1, wp1 = w, n = min(n + 1, 2)
 
 The stored taps must sum to exactly one in their format,
-``f0 + f1 + f2 = 2^15``, so that a constant ``h`` gives a constant ``y = h`` at
+``f0 + f1 + f2 = 2^15``, so that a constant ``w`` gives a constant ``y = w`` at
 every depth. The block does not check the sum. Codes from taps with another
 sum are still computed exactly as given above, but the waveform bound of
 section 4.6 holds only for taps that sum to one. With ``f2 = 0`` every code is
-the code of a two-tap filter ``f0 * h + f1 * hp1``.
+the code of a two-tap filter ``f0 * w + f1 * wp1``.
 
-An electrode that is not evaluated in a frame is sent with ``last`` and keeps
-its history and depth. The history and depth belong to the electrode, not to
-a lane, so when the owning lane or its bank changes between frames, the taps
-of the new bank are applied to the values already held. After an abort every
-depth is 0. ``last`` is reset to
-zero and every depth is 0 after reset. Should ``last`` lie outside the
-window after a calibration change, the step limit wins and the code moves
-toward the window by at most ``step`` per frame.
+An electrode rests in frame ``F`` when the lane that owns it does not
+evaluate it in ``F`` (for example a lane in HOLD after its settle frames),
+no abort ramp is in progress, its history depth is 1 or 2, and at least one
+of its four coefficients in bank ``P`` is not zero. A resting electrode is
+post-processed as given above with ``h = hl`` and every field of its
+calibration from bank ``P``. Its history and depth advance with ``w`` and its
+clamps are recorded, but ``hl`` is not written. It takes no Horner slot, no
+table read and no bank reference, so a bank swap proceeds as for a lane that
+holds (section 7.4), and a resting electrode uses the new bank ``P`` from the
+first frame whose fan-out cycle follows the swap. While its coupled neighbors
+are still, its code stays the same.
 
-Every clamp of an evaluated code is recorded as given in section 10.1.
+Any other electrode that is not evaluated in a frame is sent with ``last``
+and keeps its history, depth and ``hl``. This covers an owned electrode whose
+coefficients in bank ``P`` are all zero, which holds exactly as in release
+1.2, and every unowned electrode. Unowned electrodes are never compensated,
+so the trap value at an unowned electrode moves with its evaluated
+neighbors. The history belongs to the electrode, not to a lane, so when the
+owning lane or its bank changes between frames, as at a split or a merge, the
+taps and terms of the new bank are applied to the values already held and
+nothing jumps. After an abort every depth is 0. ``last`` is reset to zero and
+every depth is 0 after reset, so an electrode holds code zero until it is
+evaluated or ramped by an abort, and its neighbors see its rest value. The
+compensation next to such an electrode is exact only once it has been
+evaluated or ramped. Should ``last`` lie outside the window after a
+calibration change, the step limit wins and the code moves toward the window
+by at most ``step`` per frame.
+
+Every clamp of a post-processed code is recorded as given in section 10.1.
+A compensation term can cause a clamp that the planned value alone would not.
 
 4.6 Accuracy budget
 -------------------
@@ -472,7 +532,9 @@ Every clamp of an evaluated code is recorded as given in section 10.1.
 The double-precision reference evaluates the stored spline, that is the
 Q16.8 coefficients of the row, at the exact position
 ``t = (x - x0) / P - k``, where ``k`` is the segment that contains ``x``. It
-applies the history rule of section 4.5 and the stored taps, gain and offset
+applies the compensation of section 4.5 to these exact values, with neighbor
+values from its own exact ``hl``, the stored rest values and the stored
+coefficients, then the history rule and the stored taps, gain and offset, all
 in double precision. The reference is not rounded, and each code is
 compared with it. Every evaluated code that is not clamped must lie within
 1 LSB of the reference, and at least 99.5% of these codes must equal the
@@ -565,6 +627,27 @@ of such a code and in the 27 frames after it, 28 frames in all. In the
 first frame compared, less than ``2^-25`` of the step is still missing from
 the output of a double pole at 0.5, and less for any other pair of poles up
 to 0.5. That is 0.002 LSB of a full-scale step.
+
+The compensation multiplies the error of the values it mixes by at most
+``1 + sum |c_t|`` and adds less than ``2^-12`` codes for its floor shift,
+and a resting electrode carries the errors of its moving neighbors. With the
+coupling that the tests use (every ``|c|`` up to 0.05 and every
+``sum |c_t|`` up to 0.2) both terms of the first table grow by at most a
+factor of 1.2, and the accuracy targets hold for the same swings.
+
+The line filters couple through the board and the trap. The testbench
+models this as the matrix ``M = (I + C)^-1`` of the terms in play, applied to
+the filtered codes in planned units. For electrode ``j`` with gain ``g_j``
+and offset ``o_j`` and filtered code ``l_j``, the trap value in planned units
+is ``v_i = sum_j M_ij (l_j - o_j) / g_j``. In every frame in which all 192
+electrodes are owned, evaluated or resting, ``g_i * v_i + o_i`` must equal
+the planned ``g_i * h_i + o_i`` within ``0.55 * g_i * sum_j |M_ij| / g_j``
+LSB, where ``h`` is the unrounded spline at the exact position. For equal
+gains this is at most ``0.55 / (1 - max sum |c_t|)``, 0.69 LSB at row sums of
+0.2. An electrode is not compared in a frame in which the line-filter rule
+above skips any electrode ``j`` with ``|M_ij| > 10^-9``. In frames with an
+unowned electrode the bound does not apply, because unowned electrodes are
+not compensated.
 
 5 Tables
 ========
@@ -711,8 +794,12 @@ All other bits are reserved and must be zero.
      - Safe code
    * - 155:144
      - Step limit
-   * - 255:156
-     - Zero
+   * - 160:156, 181:177, 202:198, 223:219
+     - Offset codes of terms 0 to 3
+   * - 176:161, 197:182, 218:203, 239:224
+     - Coefficients of terms 0 to 3
+   * - 255:240
+     - Rest value
 
 The taps cancel a board line filter with two real poles ``p1`` and ``p2`` per
 electrode when ``f0 = 1 / ((1 - p1)(1 - p2))``, ``f1 = -(p1 + p2) * f0`` and
@@ -720,6 +807,18 @@ electrode when ``f0 = 1 / ((1 - p1)(1 - p2))``, ``f1 = -(p1 + p2) * f0`` and
 ``f1 = -24``, ``f2 = 9``). Taps rounded one by one need not sum to one, so
 software rounds ``f0`` and ``f2`` and sets ``f1 = 2^15 - f0 - f2``. A single-pole
 filter has ``p2 = 0`` and ``f2 = 0``.
+
+Term ``t`` takes bits ``156 + 21t`` to ``176 + 21t``, its 5-bit offset code
+in the low bits and its coefficient above. Offset code ``k`` names offset
+``d = k + 1`` for ``k`` of 0 to 15 and ``d = k - 32`` for ``k`` of 16 to 31,
+so every code is legal and codes 0 to 15 name the neighbors above. The
+coefficient is 16-bit two's complement with 17 fraction bits, from -0.25 to
+just under 0.25. Offsets up to 16 reach the adjacent channels of the same DAC
+array, 12 electrodes away. The rest value is a 16-bit two's complement
+planned value in whole codes, which software sets to the value that the
+electrode's safe code stands for, ``(safe - offset) / gain`` rounded. A
+calibration word of release 1.2 has zero in bits 255:156, so it loads with no
+coupling and a rest value of zero, and gives the codes of release 1.2.
 
 5.6 Instructions
 ----------------
@@ -1553,14 +1652,14 @@ synchronizer flop may be taken by either of the two clock edges around it,
 so such a pulse can be seen one tick later than its phase suggests.
 
 A window has one interval for each of its frames. The interval of frame
-``f`` is ticks ``[16f + 41 + g, 16f + 57 + g)``, where ``g`` is the
+``f`` is ticks ``[16f + 46 + g, 16f + 62 + g)``, where ``g`` is the
 channel's gate delay, latched when the window opens, so the intervals of a
 window follow each other without a gap. Each interval is either a counting
 interval or a blind interval, as given below. A pulse seen at tick ``t`` is
 counted once, in the interval that contains ``t``, and only when that
 interval is a counting interval and its gate is open. A pulse seen at
-``16f + 41 + g`` is the first of frame ``f``, one seen at ``16f + 56 + g``
-is the last, and one seen at ``16f + 57 + g`` belongs to frame ``f + 1``,
+``16f + 46 + g`` is the first of frame ``f``, one seen at ``16f + 61 + g``
+is the last, and one seen at ``16f + 62 + g`` belongs to frame ``f + 1``,
 where it is not counted if the window has no such frame or its gate is
 closed. Pulses seen outside the counting intervals of a window, after the
 window was aborted, or from the post of its result onwards in an interval
@@ -1579,7 +1678,7 @@ the windows issued to the channel before this one, under the rules below.
   ticks after its interval ends (section 8.5). An interval of the decided
   window whose first tick is at or before the tick in which the result is
   posted counts as the channel's previous interval, with its nominal end
-  ``16f + 57 + g``, although none of its pulses seen from the post onwards
+  ``16f + 62 + g``, although none of its pulses seen from the post onwards
   are counted. The window's later intervals, which would begin after the
   post, never begin.
 - The intervals of an aborted window are never the channel's previous
@@ -1592,7 +1691,7 @@ delay ``g``, on a channel whose previous interval ends at tick ``E`` (the
 first tick after the interval), has ``b`` blind intervals, in frames ``F``
 to ``F + b - 1``, and ``N - b`` counting intervals, where::
 
-    b = min(N, max(0, ceil((E - (16F + 41 + g)) / 16)))
+    b = min(N, max(0, ceil((E - (16F + 46 + g)) / 16)))
 
 A channel without a previous interval gives ``b = 0``. The window keeps all
 ``N`` frames whatever ``b`` is, so it still opens in frame ``F`` and is open
@@ -2173,18 +2272,18 @@ codes and step limits from bank ``P``.
 
 ``STATUS.ABORT_DONE`` is set only after the abort's own ramp has run for at
 least one frame. Let the abort start at sample point ``16F``, so that frame
-``F`` is its first ramp frame. ``ABORT_DONE`` is set in tick ``16G + 34`` of
+``F`` is its first ramp frame. ``ABORT_DONE`` is set in tick ``16G + 39`` of
 the first ramp frame ``G`` whose 192 codes all equal their safe codes, and
 stays set until the abort ends. When every electrode is already at its safe
-code, ``G`` is ``F`` and ``ABORT_DONE`` is set in tick ``16F + 34``, never
+code, ``G`` is ``F`` and ``ABORT_DONE`` is set in tick ``16F + 39``, never
 earlier. After an underrun only the ramp frames computed after it count. A
-``STATUS`` read whose address is accepted in tick ``16G + 33`` or later
+``STATUS`` read whose address is accepted in tick ``16G + 38`` or later
 shows ``ABORT_DONE``, and ``IRQ_STATUS.ABORT_DONE`` is set one tick after
 it.
 
 A ``CTRL.ABORT_CLEAR`` performed in tick ``C`` (section 3.1) is accepted
 when ``ABORT_DONE`` is set in tick ``C + 1``, so the earliest accepted clear
-is performed in tick ``16F + 33``. A clear performed earlier is ignored and
+is performed in tick ``16F + 38``. A clear performed earlier is ignored and
 is not kept. An accepted clear ends the abort in tick ``C + 2``, from which
 ``STATUS.ABORT`` and ``STATUS.ABORT_DONE`` are clear. From tick ``C + 3``
 every junction and electrode is released, every lane queue is empty and
@@ -2217,6 +2316,12 @@ Both limits also need the lane's previous primitive to have ended its last
 settle frame by the sample point at which the new one would start, because a
 lane is granted and started only from the end of that frame (section 8.1).
 
+Every path that ends at a strobe includes the five cycles of the crosstalk
+mixing (section 4.5), whatever the calibration. The worst armed start is a
+decision in the last tick of a frame, seen at the next sample point: one
+cycle to the broadcast, 16 to the sample point and 46 to the strobe, 63
+cycles in all.
+
 .. list-table:: Latencies
    :header-rows: 1
 
@@ -2227,13 +2332,13 @@ lane is granted and started only from the end of that frame (section 8.1).
    * - Decision to the strobe of the first frame of the primitive selected by ``LANE_ARM``
      - 64 cycles
    * - Decision to the strobe of the first frame of a primitive started by a ``LANE_START`` directly after a ``BRANCH`` on the decision, at ``r = 1``
-     - 84 cycles
+     - 89 cycles
    * - The same at ``r > 1``, which adds the ``D`` of a ``LANE_START`` (section 8.1)
-     - 148 cycles
+     - 153 cycles
    * - Decision to a TTL edge issued after a wait on it
      - 16 cycles
    * - Lane start sample point to first strobe
-     - 41 cycles
+     - 46 cycles
 
 13 Requests that meet
 =====================
@@ -2344,7 +2449,7 @@ the table below.
      - Each posts ``LATE_START``, in lane order from the lane after the one
        whose ``LATE_START`` was posted last (section 8.1)
    * - ``CTRL.ABORT_CLEAR`` before ``ABORT_DONE``, including every clear
-       performed before tick ``16F + 33`` of an abort that starts at ``16F``
+       performed before tick ``16F + 38`` of an abort that starts at ``16F``
      - Ignored, even when every electrode is already at its safe code
    * - A tick load whose load cycle comes before a sample point, with a
        lane staged and granted and TTL events queued
@@ -2380,3 +2485,19 @@ the table below.
    * - Two short frames and an ``ENDPOINT`` of different lanes at one tick
      - The trajectory source offers the ``ENDPOINT`` first once it is
        raised, and the ``SHORT_SEGMENT`` faults in the order of section 10
+   * - A bank swap while a lane rests with coupled electrodes
+     - The swap is not delayed by the resting electrodes, which use the
+       calibration and terms of the new bank ``P`` from the first frame whose
+       fan-out cycle follows the swap (section 4.5)
+   * - An abort while coupled electrodes are evaluated or resting
+     - Ramp frames mix nothing. After the ramp every depth is 0, so each
+       electrode offers its rest value until it is next evaluated
+       (section 4.5)
+   * - A split or a merge that hands coupled electrodes to another lane
+     - Their ``hl``, history and depth stay with the electrodes, and the new
+       owner's bank supplies the terms from the first frame it evaluates
+       them, so no neighbor value jumps (section 4.5)
+   * - A lane that ends beside a moving lane, and its restart
+     - Its electrodes offer ``hl`` while they hold or rest and ``h`` once
+       evaluated again, so the moving lane's compensation does not jump
+       (section 4.5)
