@@ -239,7 +239,7 @@ listed below.
      - A third product after the Horner result would lengthen the post-processing path by its own stages and move every strobe, the decision-to-strobe figure and the gate phase, with single-pole calibration too.
      - low
      - The history term ``f1 * hp1 + f2 * hp2`` depends only on earlier frames and on the taps of the owning lane, so it is computed during the 12 Horner cycles. After the Horner result the path keeps one product and one add at full width, and every latency of the specification is unchanged.
-     - strobe timing and lane start frames of every top-level run, unchanged in ``smoke.1`` and ``lanes8.2``; decision-to-strobe runs ``arm.21`` (64-cycle limit) and ``branch_strobe.111`` (84-cycle limit); synthesis timing run of ``bcy_post`` (``make synth``, worst endpoint +90.4 ps, no failing endpoint)
+     - strobe timing and lane start frames of every top-level run, unchanged in ``smoke.1`` and ``lanes8.2``; decision-to-strobe runs ``arm.21`` (64-cycle limit) and ``branch_strobe.111`` (84-cycle limit, 89 cycles since the mixing stage of release 1.3); synthesis timing run of ``bcy_post`` (``make synth``, worst endpoint +90.4 ps, no failing endpoint)
 
 4 Review of run-time time scaling
 =================================
@@ -282,3 +282,55 @@ The review found no fault in the jump identity in 64-bit wrap-around, the
 widths of ``C(k,2)`` and ``C(k,3)``, the free bits of the four lane commands,
 the decision-to-strobe path of an armed start, one segment read per lane and
 frame for tables with ``n >= r``, or freeze, bank references and swaps.
+
+5 Review of crosstalk compensation
+==================================
+
+The crosstalk compensation of release 1.3, with its mixing stage, neighbor
+values, resting electrodes and the longer post-processing latency, was
+reviewed in the same way before design work. The findings are listed below.
+
+.. list-table:: Findings on crosstalk compensation
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 41
+     - Coupling of -0.05 at offsets of 1 and 2 with every ``h`` near 10,000. Lane A ends beside moving lane B. Its electrodes 46 and 47 offer ``h`` while evaluated and their ``w`` once held, so ``w`` of electrode 48 of lane B jumps by 200 codes, and by 800 after taps of (4, -4, 1), with no drive changed. A held ``w`` near the format limit would also push a later ``w`` past its range.
+     - high
+     - Every neighbor value is in planned units: ``h`` when the neighbor is evaluated and its last Horner value ``hl`` when it is not. ``hl`` never exceeds the largest ``h``, so one more integer bit holds ``w`` (interface specification, section 4.5).
+     - top-level ``restart_couple`` run (a lane ending and restarting beside a moving lane, codes against the model, board check on the moving lane's electrodes); bcy_post unit test (each kind of neighbor value)
+   * - 42
+     - After an abort and a clear, electrodes 48 and 49 rest at safe code 5,000 with empty history. A lane restarted over 40 to 47 sees them as zero, 500 codes off at electrode 47 for as long as they stay idle, and a step of 2,000 codes after the taps when they are next evaluated.
+     - medium
+     - Each electrode has a 16-bit rest value in its calibration word, which software sets to the planned value of its safe code. It is the neighbor value of an electrode with empty history. The reset case is stated (interface specification, sections 4.5 and 5.5).
+     - top-level ``abort_couple`` run (an abort during a junction pass, a clear and a restart of one lane with its neighbors left idle, against the model and the board check); bcy_post unit test (rest values after reset and after an abort)
+   * - 43
+     - Lane A rests in HOLD over 40 to 47 while lane B shuttles away from 48. The compensation needed at 47 changes by 500 codes and none is applied, so the resting ion's potential drifts. The lane still owns its window, so the rule that unowned electrodes hold does not forbid an update.
+     - medium
+     - After its settle frames, every electrode that a lane owns but does not play, whose history is not empty and whose coupling in bank ``P`` is not all zero, is post-processed in every frame from ``hl`` with the calibration of bank ``P``, with no Horner slot, no table read and no bank reference. Unowned electrodes still hold (interface specification, section 4.5).
+     - top-level ``rest_couple`` run (a lane resting beside a moving lane, board check on the resting electrodes, and a bank swap with other coupling while it rests); bcy_post unit test (resting records)
+   * - 44
+     - Electrode 100 is channel 8 of stream 4, and its neighbors on the same DAC array are electrodes 88 and 112. Offsets of at most 8 could not name them.
+     - medium
+     - Offsets from -16 to 16, which the three-slot window already holds, with a 5-bit offset code and a 32-input multiplexer per term (interface specification, section 5.5).
+     - bcy_post unit test (every electrode with every offset code); top-level ``offsets_couple`` run (offsets of 12 and 16, terms across slot edges and outside the electrode range)
+   * - 45
+     - The coupling multiplies the error of ``u`` by ``1 + sum |c|``, which is 1.2, and resting electrodes beside moving ones now carry it too.
+     - low
+     - The two-pole runs showed about 0.03% of codes off round-to-nearest, so a factor of 1.2 fits. The coupled accuracy run is built first at the two-pole swings, and a shortfall is fixed with a finer ``u``, never with a smaller swing or weaker coupling.
+     - top-level ``accuracy_couple`` run (share of codes equal to round-to-nearest printed, at least 99.5% required) and ``throughput_couple`` run
+
+The review found no fault in the worst decision-to-strobe path of an armed
+start (63 cycles with five cycles of mixing, so the mixing may not take
+longer), the TTL path, a uniform shift of beats and strobe that keeps five
+cycles of skid slack, the underrun handling, the slot and pipeline indexing of
+the neighbor window, the order of a history write and the next frame's read,
+the widths of coefficients and products, or split, merge and the choice of
+bank per owner. The four products of an electrode stay in carry-save form and
+are resolved once, because a carry-propagate add of about 50 bits in one
+stage is marginal at the slow corner.
