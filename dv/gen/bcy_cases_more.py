@@ -109,7 +109,7 @@ def build_seq_faults(case):
     late_emit(prog, 16 * win - 20, 64, "WINDOW", a=ch, imm=20)
     case.expect_fault(G.FLT_LATE_CMD, 1, win - 3, win + 1)
     for f in (win + 4, win + 5, win + 6):
-        case.photon(ch, 16 * f + 48)
+        case.photon(ch, 16 * f + G.STROBE_TICK + 7)
     result, _ = case.window(ch, 1, win, 20)
     assert result == G.RES_BRIGHT
     case.at_tick(16 * (win + 25) + 2, read(REG_LATE_COUNT, 0xFFFFFFFF, 2))
@@ -265,12 +265,12 @@ def build_readout_timeout(case):
                                   dark=LLR_MIN)
     case.zones[2]["w1"] = 1
     for f in range(first, first + 70):
-        case.photon(1, 16 * f + 44)
-        case.photon(1, 16 * f + 52)
+        case.photon(1, 16 * f + G.STROBE_TICK + 3)
+        case.photon(1, 16 * f + G.STROBE_TICK + 11)
     result, tick = open_window(1, first, 80)
-    assert (result, tick) == (G.RES_BRIGHT, 16 * (first + 64) + 57)
+    assert (result, tick) == (G.RES_BRIGHT, 16 * (first + 64) + G.END_TICK)
     result, tick = open_window(2, first, 140)
-    assert (result, tick) == (G.RES_DARK, 16 * (first + 128) + 57)
+    assert (result, tick) == (G.RES_DARK, 16 * (first + 128) + G.END_TICK)
 
     # channels 4 and 5 decide BRIGHT and channel 6 DARK in one cycle
     same = first + 20
@@ -279,7 +279,7 @@ def build_readout_timeout(case):
     case.zones[6] = G.parked_zone(case, 0, 45, w0=100, bright=300, dark=-300)
     for ch in (4, 5):
         for f in (same, same + 1, same + 2):
-            case.photon(ch, 16 * f + 48)
+            case.photon(ch, 16 * f + G.STROBE_TICK + 7)
     ticks = set()
     for ch, want in ((4, G.RES_BRIGHT), (5, G.RES_BRIGHT), (6, G.RES_DARK)):
         result, tick = open_window(ch, same, 10)
@@ -333,7 +333,7 @@ def build_arm_undecided(case):
     # disarmed, keeps its grant and later takes a plain start
     f8 = g + 15
     case.zones[8] = G.parked_zone(case, 0, 30, w0=0, bright=1000, dark=-1000)
-    case.photon(8, 16 * (f8 + 2) + 48)
+    case.photon(8, 16 * (f8 + 2) + G.STROBE_TICK + 7)
     result, tick = armed_window(8, f8, 10)
     assert result == G.RES_UNDECIDED
     case.lane_cmd(0, "LANE_ARM", 16 * f8, issue=16 * f8 - 100,
@@ -361,7 +361,7 @@ def build_arm_undecided(case):
     case.zones[10] = G.parked_zone(case, 2, 150)
     result, tick = armed_window(10, f10, 20)
     assert result == G.RES_DARK
-    go = tick // 16 + 1
+    go = G.armed_start(tick)
     case.lane_cmd(2, "LANE_ARM", 16 * f10, issue=16 * f10 - 100,
                   desc=(a2, c2), arm=(10, 0, G.RES_DARK), start=go)
     done = case.lane_cmd(3, "LANE_START", 16 * (go + 10),
@@ -424,10 +424,10 @@ def build_arm_dark_approach(case):
     case.zones[8] = G.parked_zone(case, 0, 30)
     case.action(16 * f8, 16 * f8 - 100, "WINDOW", a=8, imm=20)
     for f in (f8 + 1, f8 + 2, f8 + 3):
-        case.photon(8, 16 * f + 48)
+        case.photon(8, 16 * f + G.STROBE_TICK + 7)
     result, tick = case.window(8, 1, f8, 20)
     assert result == G.RES_BRIGHT
-    go0 = tick // 16 + 1
+    go0 = G.armed_start(tick)
     case.lane_cmd(0, "LANE_ARM", 16 * f8, issue=16 * f8 - 100,
                   desc=(b0, c0), arm=(8, 0, G.RES_BRIGHT), start=go0)
     done = case.lane_cmd(1, "LANE_START", 16 * (go0 + 3),
@@ -445,7 +445,7 @@ def build_arm_dark_approach(case):
     case.action(16 * f10, 16 * f10 - 100, "WINDOW", a=10, imm=20)
     result, tick = case.window(10, 1, f10, 20)
     assert result == G.RES_DARK
-    go2 = tick // 16 + 1
+    go2 = G.armed_start(tick)
     free = case.lane_cmd(2, "LANE_ARM", 16 * f10, issue=16 * f10 - 100,
                          desc=(b2, c2), arm=(10, 0, G.RES_DARK), start=go2)
     stamp3 = go2 + 3
@@ -821,7 +821,7 @@ def build_arm_lost(case):
     case.zones[ch] = G.parked_zone(case, 0, 30)
     case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=20)
     for f in (first + 1, first + 2, first + 3):
-        case.photon(ch, 16 * f + 48)
+        case.photon(ch, 16 * f + G.STROBE_TICK + 7)
     result, tick = case.window(ch, 1, first, 20)
     assert result == G.RES_BRIGHT
 
@@ -900,7 +900,7 @@ def build_arm_lost_back(case):
     case.zones[ch] = G.parked_zone(case, 0, 30)
     case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=20)
     for f in (first + 1, first + 2, first + 3):
-        case.photon(ch, 16 * f + 48)
+        case.photon(ch, 16 * f + G.STROBE_TICK + 7)
     result, tick = case.window(ch, 1, first, 20)
     assert result == G.RES_BRIGHT
     arm = tick // 16 + 10
@@ -948,7 +948,7 @@ def build_arm_lost_back(case):
         case.action(16 * frame, at, "WINDOW", a=ch, imm=length)
         if length == 4:
             for f in (frame + 1, frame + 2, frame + 3):
-                case.photon(ch, 16 * f + 48)
+                case.photon(ch, 16 * f + G.STROBE_TICK + 7)
     opens = {1: base, 2: base + 8, 3: base + 20, 4: base + 60, 5: base + 80,
              6: base + 82}
     for number, frame, length, at in plan:
@@ -1011,7 +1011,7 @@ def build_arm_lost_wait(case):
         case.action(16 * frame, 16 * frame - 100, "WINDOW", a=ch, imm=length)
         if number == 1:
             for f in (frame + 1, frame + 2, frame + 3):
-                case.photon(ch, 16 * f + 48)
+                case.photon(ch, 16 * f + G.STROBE_TICK + 7)
         result, _ = case.window(ch, number, frame, length)
         assert result == (G.RES_BRIGHT if number == 1 else G.RES_UNDECIDED)
     case.expect_fault(G.FLT_RESULT_LOST, ch,
@@ -1206,7 +1206,7 @@ def build_stage_edge(case):
         first = g + 5
         case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=20)
         for f in (first + 1, first + 2, first + 3):
-            case.photon(ch, 16 * f + 48)
+            case.photon(ch, 16 * f + G.STROBE_TICK + 7)
         result, _ = case.window(ch, 1, first, 20)
         assert result == G.RES_BRIGHT
     case.emit_issued()
@@ -1465,7 +1465,7 @@ def build_clamp_again(case):
 
 def build_clamp_wait(case):
     first = case.f0 + 10
-    clear = 16 * (first + 5) + 10
+    clear = 16 * (first + 5) + 10 + G.MIX_TICKS
     again = first + 9
 
     # Every electrode has zero gain and clamps to its window in each frame
@@ -1489,7 +1489,8 @@ def build_clamp_wait(case):
     # the second play and counts the cleared bits, whose electrodes clamp
     # again and post one fault each.
     faults_end = first + 2 + (G.N_ELEC + 15) // 16
-    assert 16 * (first + plays - 1) + 41 < clear and again < faults_end
+    assert 16 * (first + plays - 1) + G.STROBE_TICK < clear and \
+        again < faults_end
     case.at_tick(clear, write(G.REG_CTRL, G.CTRL_CLAMP_CLEAR))
     case.keys["clamp_watch"] = clear + 16
     case.keys["clamp_watch_end"] = 16 * again
@@ -1510,6 +1511,11 @@ def build_clamp_wait(case):
 # ============================================================================
 # Command buffers of the window and TTL units
 # ============================================================================
+
+# A result is posted three ticks after its interval ends, or four when
+# both windows of a channel end an interval in one tick
+RESULT_POST_TICKS = 3
+
 
 def held_windows(issue, windows):
     """Open frame and leave ticks of windows issued back to back from tick
@@ -1534,8 +1540,9 @@ def held_windows(issue, windows):
         assert first == max(-(-stamp // 16), lo // 16 + 1,
                             last.get(ch, -1) + 1)
         last[ch] = first + length - 1
-        end = 16 * last[ch] + 57
-        posts[ch] = held + [(end, end + 4)]
+        end = 16 * last[ch] + G.END_TICK
+        posts[ch] = held + [(end + RESULT_POST_TICKS,
+                             end + RESULT_POST_TICKS + 1)]
         plan.append((first, lo, hi))
     return plan
 
@@ -1580,7 +1587,7 @@ def build_cmd_buffers(case):
     windows += [prog.emit("WINDOW", a=ch, imm=1) for _ in range(4)]
     plan = [(ch, 16 * first, 1)] + [(ch, 16 * second - 8, 1)] * 4
     opens = expect_held_windows(case, issue, plan)
-    assert opens == [first, second, second + 1, second + 4, second + 5]
+    assert opens == [first, second, second + 1, second + 5, second + 6]
     case.at_tick(16 * (g + 15) + 2, read(REG_SEQ_PC, 0x3FFF, windows[4]))
     case.at_tick(16 * (second + 10) + 2, read(REG_LATE_COUNT, 0xFFFF, 2))
 
@@ -1614,9 +1621,9 @@ def build_cmd_buffers(case):
     prog.emit("WINDOW", a=early, imm=5)
     prog.emit("HALT")
     for f in (h, h + 1, h + 2):
-        case.photon(early, 16 * f + 48)
+        case.photon(early, 16 * f + G.STROBE_TICK + 7)
     result, end = case.window(early, 1, h, 20)
-    assert (result, end) == (G.RES_BRIGHT, 16 * (h + 2) + 57)
+    assert (result, end) == (G.RES_BRIGHT, 16 * (h + 2) + G.END_TICK)
     reopen = -(-(end + 4 - 3) // 16)
     assert reopen == -(-(end - 3) // 16) == h + 6
     result, _ = case.window(early, 2, reopen, 5)
@@ -1667,7 +1674,7 @@ def build_halt_buffers(case):
     windows = [prog.emit("WINDOW", a=ch, imm=3) for ch in (6, 6, 6, 7, 6)]
     plan = [(ch, 16 * a, 3) for ch in (6, 6, 6, 7)]
     opens = expect_held_windows(case, issue, plan)
-    assert opens == [a, a + 3, a + 6, a + 6]
+    assert opens == [a, a + 3, a + 7, a + 7]
     for _ in range(2):
         case.expect_fault(G.FLT_LATE_CMD, 2, due // 16, due // 16 + 1)
     prog.emit("HALT")
@@ -1682,7 +1689,7 @@ def build_halt_buffers(case):
                  read(REG_SEQ_PC, 0x3FFF, windows[4]),
                  read(REG_LATE_COUNT, 0xFFFFFFFF, 0))
     done = due // 16 + 10
-    assert a + 6 + 3 < done
+    assert a + 7 + 3 < done
     case.at_tick(16 * done + 2, read(REG_LATE_COUNT, 0xFFFFFFFF, 4))
     case.end_state.update({0: G.LANE_HOLD})
     return done + 10
@@ -1734,7 +1741,7 @@ def build_wait_lost(case):
     prog.cursor = 16 * first
     prog.emit("WINDOW", a=ch, imm=20)
     for f in (first + 1, first + 2, first + 3):
-        case.photon(ch, 16 * f + 48)
+        case.photon(ch, 16 * f + G.STROBE_TICK + 7)
     result, tick = case.window(ch, 1, first, 20)
     assert result == G.RES_BRIGHT
     prog.emit_jump("BRANCH", "bright", a=ch, c=0, d=1 << G.RES_BRIGHT)
@@ -1776,7 +1783,7 @@ def build_wait_lost(case):
     skipped(prog, 45)
     prog.emit("HALT")
     for f in (opens + 1, opens + 2, opens + 3):
-        case.photon(9, 16 * f + 48)
+        case.photon(9, 16 * f + G.STROBE_TICK + 7)
     result, tick = case.window(9, 1, opens, 20)
     assert result == G.RES_BRIGHT
     expect_lost_halt(case, 9, lost, at, third + 8)
@@ -1826,14 +1833,14 @@ def build_run_renumber(case):
     a = g + 10
     case.action(16 * a, 16 * a - 100, "WINDOW", a=held, imm=60)
     result, old_end = case.window(held, 1, a, 60)
-    assert result == G.RES_DARK and old_end == 16 * (a + 39) + 57
+    assert result == G.RES_DARK and old_end == 16 * (a + 39) + G.END_TICK
     for number, frame, length in ((1, a + 2, 20), (2, a + 10, 1),
                                   (3, a + 12, 1), (4, a + 14, 1)):
         case.action(16 * frame, 16 * frame - 100, "WINDOW", a=late,
                     imm=length)
         if number == 1:
             for f in (frame + 1, frame + 2, frame + 3):
-                case.photon(late, 16 * f + 48)
+                case.photon(late, 16 * f + G.STROBE_TICK + 7)
         result, _ = case.window(late, number, frame, length)
         assert result == (G.RES_BRIGHT if number == 1 else G.RES_UNDECIDED)
     case.emit_issued()
@@ -1849,7 +1856,7 @@ def build_run_renumber(case):
     reopen = -(-(old_end + 4 - 3) // 16)
     assert reopen == -(-(old_end - 3) // 16) == a + 43
     for f in (reopen + 1, reopen + 2, reopen + 3):
-        case.photon(held, 16 * f + 48)
+        case.photon(held, 16 * f + G.STROBE_TICK + 7)
     result, new_end = case.window(held, 2, reopen, 20)
     assert result == G.RES_BRIGHT
 
@@ -1872,13 +1879,13 @@ def build_run_renumber(case):
     case.action(16 * (t0 + 5), issue, "WINDOW", a=held, imm=20)
     done = case.lane_cmd(1, "LANE_ARM", 16 * (t0 + 6), issue=issue,
                          desc=(b1, c1), arm=(held, 0, G.RES_BRIGHT),
-                         start=new_end // 16 + 1)
+                         start=G.armed_start(new_end))
     case.action(16 * (t0 + 40), issue, "WINDOW", a=blocked, imm=1)
     case.action(16 * (t0 + 42), issue, "WINDOW", a=late, imm=20)
     done = max(done, case.lane_cmd(2, "LANE_ARM", 16 * (t0 + 42),
                                    issue=issue, desc=(b2, c2),
                                    arm=(late, 0, G.RES_DARK),
-                                   start=late_end // 16 + 1))
+                                   start=G.armed_start(late_end)))
     case.emit_issued()
     wait = prog.emit("WAIT_RESULT", a=held, c=0)
     prog.emit_jump("BRANCH", "renumber_bright", a=held, c=0,
@@ -2295,14 +2302,16 @@ def build_arm_drop_swap(case):
                 G.glide(x(100), x(114), 30))
     case.lane_cmd(0, "LANE_START", 16 * g, desc=r0, start=g)
 
-    # Lane 0 arms on bank 0 on a window that ends UNDECIDED. With a gate
-    # delay of 2 the last interval ends 11 ticks after a sample point, so
-    # the decision is broadcast by the next sample point S at the latest.
+    # Lane 0 arms on bank 0 on a window that ends UNDECIDED. Its gate
+    # delay puts the end of the last interval 11 ticks after a sample
+    # point, so the decision is broadcast by the next sample point S at the
+    # latest.
     ch = 8
     first = g + 15
+    gate = (11 - G.STROBE_TICK - G.INTERVAL_TICKS) % 16
     case.zones[ch] = G.parked_zone(case, 0, 30, w0=0, bright=1000,
-                                   dark=-1000, gate_delay=2)
-    case.photon(ch, 16 * (first + 2) + 50)
+                                   dark=-1000, gate_delay=gate)
+    case.photon(ch, 16 * (first + 2) + G.STROBE_TICK + gate + 7)
     case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=10)
     result, tick = case.window(ch, 1, first, 10)
     assert result == G.RES_UNDECIDED and tick % 16 == 11
@@ -2364,8 +2373,8 @@ def build_branch_strobe(case):
     case.emit_issued()
 
     # Channel c gates on lane 2 with gate delay c, so its first interval
-    # ends at phase 9 + c of a frame. One photon in that interval decides
-    # BRIGHT and none decides DARK.
+    # ends at phase 14 + c (mod 16) of a frame. One photon in that
+    # interval decides BRIGHT and none decides DARK.
     for ch in range(16):
         case.zones[ch] = G.zone(2, x(124), x(126), 1 << 40, w1=400, w0=350,
                                 bright=40, dark=-300, gate_delay=ch)
@@ -2387,9 +2396,9 @@ def build_branch_strobe(case):
         prog.cursor = 16 * frame
         prog.emit("WINDOW", a=ch, imm=3)
         if want == G.RES_BRIGHT:
-            case.photon(ch, 16 * frame + 45 + ch)
+            case.photon(ch, 16 * frame + G.STROBE_TICK + 4 + ch)
         result, end = case.window(ch, numbers[ch], frame, 3)
-        assert result == want and end == 16 * frame + 57 + ch
+        assert result == want and end == 16 * frame + G.END_TICK + ch
         taken = "branch_bright_%d" % i
         after = "branch_after_%d" % i
         prog.emit_jump("BRANCH", taken, a=ch, c=0, d=1 << G.RES_BRIGHT)
@@ -2545,7 +2554,7 @@ def build_arm_lost_many(case):
     # staged behind the hold and an arm on window 1 of channel 10 queued
     # behind that
     later = 512
-    spacing = 2
+    spacing = 3
     move = g + 10
     hold = G.prim(case, rest0, "linear",
                   G.Trajectory(x(30), [[0, 0, 0, spacing * later + 25]],
@@ -2556,7 +2565,7 @@ def build_arm_lost_many(case):
     case.emit_issued()
 
     # Window 1 decides DARK in its fourth frame, and the arm names it 0
-    # back. Windows 2 to 513 follow two frames apart, each deciding
+    # back. Windows 2 to 513 follow three frames apart, each deciding
     # UNDECIDED in its one frame, except window 513, which shares window
     # 1's number and entry and decides BRIGHT.
     ch = 10
@@ -2589,8 +2598,8 @@ def build_arm_lost_many(case):
         frame = start + spacing * i
         number = i + 2
         if number == later + 1:
-            for tick in (42, 49, 56):
-                case.photon(ch, 16 * frame + tick)
+            for tick in (1, 8, 15):
+                case.photon(ch, 16 * frame + G.STROBE_TICK + tick)
         result, end = case.window(ch, number & 0xFF, frame, 1)
         assert result == (G.RES_BRIGHT if number == later + 1
                           else G.RES_UNDECIDED)
@@ -2687,8 +2696,8 @@ def build_window_drops(case):
         assert result == G.RES_UNDECIDED
     prog.emit("WINDOW", a=drop, imm=1)
     fresh = 5 + drops
-    for tick in (42, 49, 56):
-        case.photon(drop, 16 * (open1 + 4) + tick)
+    for tick in (1, 8, 15):
+        case.photon(drop, 16 * (open1 + 4) + G.STROBE_TICK + tick)
     result, tick = case.window(drop, fresh & 0xFF, open1 + 4, 1)
     assert result == G.RES_BRIGHT
     prog.emit_jump("BRANCH", "fresh_bright", a=drop, c=0,
@@ -2710,9 +2719,11 @@ def build_window_drops(case):
 # Blind intervals after a lowered gate delay
 # ============================================================================
 
-def interval_photons(case, ch, first, count, pattern, start=41):
+def interval_photons(case, ch, first, count, pattern, start=None):
     """One photon per offset of the pattern in each of count intervals
     from frame first, cycling through the pattern frame by frame."""
+    if start is None:
+        start = G.STROBE_TICK
     for i in range(count):
         for offset in pattern[i % len(pattern)]:
             case.photon(ch, 16 * (first + i) + start + offset)
@@ -2729,9 +2740,9 @@ def build_gate_blind(case):
     # from edge + 1. The tick edge itself lies in no counting interval.
     a = g + 20
     last = a + 19
-    edge = 16 * last + 312
-    after = last + 17
     wide = 255
+    edge = 16 * last + G.STROBE_TICK + wide + G.INTERVAL_TICKS
+    after = last + 17
     chans = (6, 7, 8, 9, 10)
     for ch in chans:
         case.zones[ch] = G.parked_zone(case, 0, 45, w0=50, bright=1100,
@@ -2751,7 +2762,8 @@ def build_gate_blind(case):
     # of A's intervals
     spread = ((0,), (15,), (8,))
     for ch in (6, 7, 8, 9):
-        interval_photons(case, ch, a, 19, spread, start=41 + wide)
+        interval_photons(case, ch, a, 19, spread,
+                         start=G.STROBE_TICK + wide)
 
     # Channel 6 reaches A's threshold on the last tick of A's last
     # interval. Channel 7 sits one photon below it, with a photon on the
@@ -2772,7 +2784,7 @@ def build_gate_blind(case):
         result, tick = case.window(ch, 1, a, 20, gate_delay=wide)
         assert (result, tick) == (want_a, edge), (ch, result, tick)
         result, tick = case.window(ch, 2, last + 1, 24, gate_delay=0)
-        assert (result, tick) == (want_b, 16 * (last + 24) + 57), \
+        assert (result, tick) == (want_b, 16 * (last + 24) + G.END_TICK), \
             (ch, result, tick)
 
     # On channel 9 a 4-frame window B is blind throughout and ends
@@ -2781,11 +2793,11 @@ def build_gate_blind(case):
     case.action(16 * (last + 1), 16 * a - 80, "WINDOW", a=9, imm=4)
     case.action(16 * (last + 8), 16 * a - 70, "WINDOW", a=9, imm=12)
     interval_photons(case, 9, after, 3, ((7, 15), (6, 14)))
-    case.photon(9, 16 * (last + 10) + 45)
+    case.photon(9, 16 * (last + 10) + G.STROBE_TICK + 4)
     result, tick = case.window(9, 1, a, 20, gate_delay=wide)
     assert (result, tick) == (G.RES_UNDECIDED, edge), (result, tick)
     result, tick = case.window(9, 2, last + 1, 4, gate_delay=0)
-    assert result == G.RES_TIMEOUT and tick == 16 * (last + 4) + 57
+    assert result == G.RES_TIMEOUT and tick == 16 * (last + 4) + G.END_TICK
     case.expect_fault(G.FLT_READOUT_TIMEOUT, 9, tick // 16,
                       (tick + 6) // 16)
     result, tick = case.window(9, 3, last + 8, 12, gate_delay=0)
@@ -2824,14 +2836,15 @@ def build_early_close(case):
         case.action(16 * w, 16 * w - 100, "WINDOW", a=ch, imm=10)
         case.action(16 * (last + 1), 16 * w - 90, "WINDOW", a=ch, imm=6)
         for f in range(last - early - 2, last - early + 1):
-            case.photon(ch, 16 * f + 48)
+            case.photon(ch, 16 * f + G.STROBE_TICK + 7)
         for offset in (0, 7, 14):
-            case.photon(ch, 16 * (last + 1) + 41 + offset)
+            case.photon(ch, 16 * (last + 1) + G.STROBE_TICK + offset)
         result, tick = case.window(ch, 1, w, 10)
-        assert (result, tick) == (G.RES_BRIGHT, 16 * (last - early) + 57)
+        assert (result, tick) == (G.RES_BRIGHT,
+                                  16 * (last - early) + G.END_TICK)
         assert tick > 16 * (last + 1)
         result, tick = case.window(ch, 2, last + 1, 6)
-        assert (result, tick) == (G.RES_BRIGHT, 16 * (last + 1) + 57)
+        assert (result, tick) == (G.RES_BRIGHT, 16 * (last + 1) + G.END_TICK)
     case.emit_issued()
     case.prog.emit("HALT")
     case.end_state.update({0: G.LANE_HOLD})
@@ -2871,14 +2884,15 @@ def build_cut_short(case):
 
         # One photon in frame w, then W0 alone until the interval of frame
         # last - 1 brings the threshold
-        case.photon(ch, 16 * w + 48 + before)
+        case.photon(ch, 16 * w + G.STROBE_TICK + 7 + before)
         level = weight - 10 - 70
         need = -(-(280 - level + 10) // weight)
         for i in range(need):
-            case.photon(ch, 16 * (last - 1) + 43 + before + 6 * i)
-        decided = 16 * (last - 1) + 57 + before
+            case.photon(ch, 16 * (last - 1) + G.STROBE_TICK + 2 + before +
+                        6 * i)
+        decided = 16 * (last - 1) + G.END_TICK + before
         cut = decided + 16
-        start = 16 * (last + 1) + 41 + after
+        start = 16 * (last + 1) + G.STROBE_TICK + after
         assert decided <= start < cut if after == 0 else start == cut
 
         # Photons in window 2's first interval, after the latest post.
@@ -2890,7 +2904,7 @@ def build_cut_short(case):
         result, tick = case.window(ch, 1, w, 10, gate_delay=before)
         assert (result, tick) == (G.RES_BRIGHT, decided), (ch, result, tick)
         result, tick = case.window(ch, 2, last + 1, 6, gate_delay=after)
-        want = (G.RES_DARK, 16 * (last + 3) + 57) if after == 0 else \
+        want = (G.RES_DARK, 16 * (last + 3) + G.END_TICK) if after == 0 else \
             (G.RES_BRIGHT, start + 16)
         assert (result, tick) == want, (ch, result, tick)
     case.emit_issued()

@@ -344,12 +344,12 @@ def build_rate_arm(case):
     f8 = g + 15
     case.action(16 * f8, 16 * f8 - ISSUE_LEAD - 4, "WINDOW", a=ch, imm=20)
     for f in (f8 + 1, f8 + 2, f8 + 3):
-        case.photon(ch, 16 * f + 48)
+        case.photon(ch, 16 * f + G.STROBE_TICK + 7)
     result, tick = case.window(ch, 1, f8, 20)
     assert result == G.RES_BRIGHT
     free = case.lane_cmd(0, "LANE_ARM", 16 * f8, issue=16 * f8 - ISSUE_LEAD,
                          desc=(b1, c1), arm=(ch, 0, G.RES_BRIGHT),
-                         start=tick // 16 + 1, rate=ARM_RATE)
+                         start=G.armed_start(tick), rate=ARM_RATE)
 
     # second arm decides DARK on a window without photons
     ch = 9
@@ -360,7 +360,7 @@ def build_rate_arm(case):
     assert result == G.RES_DARK
     done = case.lane_cmd(0, "LANE_ARM", 16 * f9, issue=16 * f9 - ISSUE_LEAD,
                          desc=(b2, c2), arm=(ch, 0, G.RES_DARK),
-                         start=tick // 16 + 1, rate=ARM_RATE)
+                         start=G.armed_start(tick), rate=ARM_RATE)
 
     # third arm at a rate between the ends decides BRIGHT
     ch = 10
@@ -368,12 +368,12 @@ def build_rate_arm(case):
     f10 = done + 15
     case.action(16 * f10, 16 * f10 - ISSUE_LEAD - 4, "WINDOW", a=ch, imm=20)
     for f in (f10 + 1, f10 + 2, f10 + 3):
-        case.photon(ch, 16 * f + 48)
+        case.photon(ch, 16 * f + G.STROBE_TICK + 7)
     result, tick = case.window(ch, 1, f10, 20)
     assert result == G.RES_BRIGHT
     done = case.lane_cmd(0, "LANE_ARM", 16 * f10, issue=16 * f10 - ISSUE_LEAD,
                          desc=(b3, c3), arm=(ch, 0, G.RES_BRIGHT),
-                         start=tick // 16 + 1, rate=ARM_RATE_MID)
+                         start=G.armed_start(tick), rate=ARM_RATE_MID)
     if case.descs[b3]["traj"].play(ARM_RATE_MID).crossings[:1] != [0]:
         raise ValueError("candidate %d does not cross in its first frame" % b3)
     for desc in (b1, c1):
@@ -484,9 +484,9 @@ def build_rate_branch(case):
         prog.cursor = 16 * frame
         prog.emit("WINDOW", a=ch, imm=3)
         if want == G.RES_BRIGHT:
-            case.photon(ch, 16 * frame + 45 + ch)
+            case.photon(ch, 16 * frame + G.STROBE_TICK + 4 + ch)
         result, end = case.window(ch, numbers[ch], frame, 3)
-        assert result == want and end == 16 * frame + 57 + ch
+        assert result == want and end == 16 * frame + G.END_TICK + ch
         taken = "rate_bright_%d" % i
         after = "rate_after_%d" % i
         prog.emit_jump("BRANCH", taken, a=ch, c=0, d=1 << G.RES_BRIGHT)
@@ -543,7 +543,7 @@ def build_rate_split_merge(case):
     first = settle + 3
     case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=20)
     for f in (first + 1, first + 2, first + 3):
-        case.photon(ch, 16 * f + 48)
+        case.photon(ch, 16 * f + G.STROBE_TICK + 7)
     result, _ = case.window(ch, 1, first, 20)
     assert result == G.RES_BRIGHT
 
@@ -743,7 +743,7 @@ def build_rate_gate(case):
         number += 1
         case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=6)
         for f in range(first, first + 6):
-            case.photon(ch, 16 * f + 48)
+            case.photon(ch, 16 * f + G.STROBE_TICK + 7)
         result, tick = case.window(ch, number, first, 6)
         assert result == (G.RES_BRIGHT if rate == 4 else G.RES_TIMEOUT)
         if result == G.RES_TIMEOUT:

@@ -30,6 +30,18 @@ Q_COEF = 256
 MAX_SWING = 1024
 ISSUE_LATENCY = 12
 TTL_LEAD = 5
+
+# Frame timing after the post-processing. The strobe of frame F is at tick
+# 16F + STROBE_TICK, and its counting interval starts there plus the gate
+# delay and ends INTERVAL_TICKS later, at 16F + END_TICK plus the delay.
+MIX_TICKS = 5
+STROBE_TICK = 41 + MIX_TICKS
+INTERVAL_TICKS = 16
+END_TICK = STROBE_TICK + INTERVAL_TICKS
+
+# An armed lane selects its candidate this many ticks after the interval
+# that decides ends (three to post the result, two to select)
+ARM_SELECT_TICKS = 5
 HOST_BASE = 0x0000_0001_2340_0000
 
 BCY_TRIGGER = 32
@@ -167,6 +179,12 @@ def put(name, value, shift=0):
     if not -(1 << (width - 1)) <= value < (1 << width):
         raise ValueError("%s of %d does not fit %d bits" % (name, value, width))
     return mask(value, width) << (H[name + "_SHIFT"] + shift)
+
+
+def armed_start(end_tick):
+    """Frame in which an armed lane starts the candidate selected by a
+    decision on the interval ending at end_tick."""
+    return -(-(end_tick + ARM_SELECT_TICKS) // 16)
 
 
 def to_um(x):
@@ -923,7 +941,7 @@ class Case:
     def frame_ps(self, frame, gate_delay=0):
         """Earliest rising edge seen in the counting interval of a frame,
         in ps."""
-        return self.seen_ps(16 * frame + 41 + gate_delay)
+        return self.seen_ps(16 * frame + STROBE_TICK + gate_delay)
 
     def seen_ps(self, tick):
         """Earliest rising edge seen at tick or later, in ps."""
@@ -1012,8 +1030,8 @@ class Case:
         result = None
         end = None
         for f in range(first, first + length):
-            start = 16 * f + 41 + g
-            end = start + 16
+            start = 16 * f + STROBE_TICK + g
+            end = start + INTERVAL_TICKS
             if start < self.chan_end.get(ch, 0):
                 continue
             self.chan_end[ch] = end
@@ -1946,15 +1964,16 @@ def build_gate_close(case):
         case.action(16 * first, 16 * first - 100, "WINDOW", a=ch,
                     imm=length)
     for f in (f_in - 3, f_in + 4, f_out, f_out + 2, f_out + 5, f_out + 8):
-        case.photon(4, 16 * f + 49)
+        case.photon(4, 16 * f + STROBE_TICK + 8)
     for f in (f_in - 2, f_in + 2, f_in + 9, f_out, f_out + 3):
-        case.photon(5, 16 * f + 47)
+        case.photon(5, 16 * f + STROBE_TICK + 6)
     case.emit_issued()
     case.prog.emit("HALT")
     r4 = case.window(4, 1, first, length)
     r5 = case.window(5, 1, first, length)
-    assert r4 == (RES_UNDECIDED, 16 * (first + length - 1) + 57), r4
-    assert r5 == (RES_BRIGHT, 16 * f_out + 57), r5
+    assert r4 == (RES_UNDECIDED,
+                  16 * (first + length - 1) + END_TICK), r4
+    assert r5 == (RES_BRIGHT, 16 * f_out + END_TICK), r5
     case.notes.append("gate open frames %d..%d" % (f_in, f_out))
     case.end_state.update({0: LANE_HOLD})
     return first + length + 20
@@ -1973,24 +1992,24 @@ def build_gate_delay(case):
     # Window 1 counts with a gate delay of 12, window 2 opens right after
     # it with 0, committed in between. Window 2's first interval begins
     # before window 1's last one ends, so it is blind, and the two photons
-    # at +43 and +49 of frame f1 + 6 count once, in window 1.
+    # 2 and 8 ticks after the strobe of frame f1 + 6 count once, in window 1.
     f1 = g + 20
     case.action(16 * f1, 16 * f1 - 100, "WINDOW", a=ch, imm=6)
     case.action(16 * (f1 + 6), 16 * (f1 + 1), "WINDOW", a=ch, imm=6)
     case.at_tick(16 * (f1 + 2) + 2,
                  "W %04x %08x" % (REG_ZONE_BASE + 64 * ch + 0x2c, 0),
                  "W %04x %08x" % (REG_CTRL, CTRL_COMMIT))
-    case.photon(ch, 16 * (f1 + 1) + 60)
-    case.photon(ch, 16 * (f1 + 6) + 43)
-    case.photon(ch, 16 * (f1 + 6) + 49)
-    case.photon(ch, 16 * (f1 + 8) + 48)
-    case.photon(ch, 16 * (f1 + 9) + 48)
+    case.photon(ch, 16 * (f1 + 1) + STROBE_TICK + 19)
+    case.photon(ch, 16 * (f1 + 6) + STROBE_TICK + 2)
+    case.photon(ch, 16 * (f1 + 6) + STROBE_TICK + 8)
+    case.photon(ch, 16 * (f1 + 8) + STROBE_TICK + 7)
+    case.photon(ch, 16 * (f1 + 9) + STROBE_TICK + 7)
     case.emit_issued()
     case.prog.emit("HALT")
     r1 = case.window(ch, 1, f1, 6, gate_delay=12)
     r2 = case.window(ch, 2, f1 + 6, 6, gate_delay=0)
-    assert r1 == (RES_BRIGHT, 16 * (f1 + 6) + 53), r1
-    assert r2 == (RES_UNDECIDED, 16 * (f1 + 11) + 57), r2
+    assert r1 == (RES_BRIGHT, 16 * (f1 + 6) + STROBE_TICK + 12), r1
+    assert r2 == (RES_UNDECIDED, 16 * (f1 + 11) + END_TICK), r2
     case.end_state.update({0: LANE_HOLD})
     return f1 + 30
 
@@ -2232,10 +2251,10 @@ def build_arm(case):
     f8 = g + 15
     case.action(16 * f8, 16 * f8 - 100, "WINDOW", a=ch0, imm=20)
     for f in (f8 + 1, f8 + 2, f8 + 3):
-        case.photon(ch0, 16 * f + 48)
+        case.photon(ch0, 16 * f + STROBE_TICK + 7)
     result, tick = case.window(ch0, 1, f8, 20)
     assert result == RES_BRIGHT
-    go0 = tick // 16 + 1
+    go0 = armed_start(tick)
     case.lane_cmd(0, "LANE_ARM", 16 * f8, issue=16 * f8 - 100,
                   desc=(b0, c0), arm=(ch0, 0, RES_BRIGHT), start=go0)
 
@@ -2276,7 +2295,7 @@ def build_window_overlap(case):
     f1 = g + 20
     window_at(f1, 20)
     for f in (f1 + 1, f1 + 2, f1 + 3):
-        case.photon(ch, 16 * f + 48)
+        case.photon(ch, 16 * f + STROBE_TICK + 7)
     rise = 16 * (f1 + 8) + 5
     case.pulses.append((BCY_TRIGGER, rise, rise + 5))
     prog.emit("WAIT_TRIG")
@@ -2332,7 +2351,7 @@ def build_split_merge(case):
     first = settle + 3
     case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=20)
     for f in (first + 1, first + 2, first + 3):
-        case.photon(ch, 16 * f + 48)
+        case.photon(ch, 16 * f + STROBE_TICK + 7)
     result, _ = case.window(ch, 1, first, 20)
     assert result == RES_BRIGHT
 
@@ -2393,7 +2412,7 @@ def build_early_backpressure(case):
     first = done - 1
     case.action(16 * first, 16 * first - 100, "WINDOW", a=ch, imm=10)
     for f in (first + 2, first + 3, first + 4):
-        case.photon(ch, 16 * f + 48)
+        case.photon(ch, 16 * f + STROBE_TICK + 7)
     case.window(ch, 1, first, 10)
     case.emit_issued()
     case.prog.emit("HALT")
@@ -2425,7 +2444,7 @@ def build_ttl_latency(case):
         prog.emit("DELAY", imm=16 * frame - prog.cursor)
         prog.emit("WINDOW", a=ch, imm=20)
         for f in photons:
-            case.photon(ch, 16 * (frame + f) + 48)
+            case.photon(ch, 16 * (frame + f) + STROBE_TICK + 7)
         return case.window(ch, number, frame, 20)
 
     # Each decision is waited on and followed by a TTL event with no
@@ -2553,7 +2572,7 @@ def build_zone_edge(case):
         frame = first + 4 * i
         case.action(16 * frame, 16 * frame - 100, "WINDOW", a=ch, imm=8)
         for f in (1, 2, 3):
-            case.photon(ch, 16 * (frame + f) + 48)
+            case.photon(ch, 16 * (frame + f) + STROBE_TICK + 7)
         result, tick = case.window(ch, 1, frame, 8)
         if result == RES_TIMEOUT:
             case.expect_fault(FLT_READOUT_TIMEOUT, ch, tick // 16,
@@ -2821,29 +2840,29 @@ def build_photon_gate(case):
     # interval; channel 11 counts one earlier in that interval and must not
     # count one seen in the first tick after it. Both see a stream of
     # photons and bursts from the closing edge on.
-    end = 16 * f_out + 57
+    end = 16 * f_out + END_TICK
     gate_zone(10, 1, 0, 1, 0)
     case.photon_seen(10, end - 1)
-    closed_before(10, 0, 16 * f_in + 41)
+    closed_before(10, 0, 16 * f_in + STROBE_TICK)
     closed_after(10, 0, end)
     gate_zone(11, 1, 0, 2, 0)
     case.photon_seen(11, end - 7)
     case.photon_seen(11, end)
-    closed_before(11, 0, 16 * f_in + 41)
+    closed_before(11, 0, 16 * f_in + STROBE_TICK)
     closed_after(11, 0, end)
 
     # Channel 12 must not count one seen in the last tick before the gate
     # opens, and channel 13 counts one in the first tick after it
     g12, g13 = 9, 3
     gate_zone(12, 1, 0, 2, g12)
-    opens = 16 * f_in + 41 + g12
+    opens = 16 * f_in + STROBE_TICK + g12
     case.photon_seen(12, opens - 1)
     case.photon_seen(12, opens + 7)
     case.photon_seen(12, opens + 32)
     closed_before(12, g12, opens - 1)
-    closed_after(12, g12, 16 * f_out + 57 + g12)
+    closed_after(12, g12, 16 * f_out + END_TICK + g12)
     gate_zone(13, 1, 0, 1, g13)
-    opens = 16 * f_in + 41 + g13
+    opens = 16 * f_in + STROBE_TICK + g13
     case.photon_seen(13, opens)
     closed_before(13, g13, opens)
 
