@@ -148,7 +148,7 @@ enum {
 #define DMA_STATUS_BUSY   0x10
 
 /* Abort */
-#define ABORT_DONE_TICK   34   /* tick of ABORT_DONE in its ramp frame   */
+#define ABORT_DONE_TICK   (34 + MIX_TICKS) /* ABORT_DONE in its ramp frame */
 #define NEVER             INT64_MAX
 
 /* ============================================================================
