@@ -29,6 +29,12 @@
 #define SEG_DEPTH      1024
 #define DESC_DEPTH     256
 #define CAL_WORDS      192
+#define CAL_TERM_AT    156  /* term t: offset code at 156 + 21t, then coef */
+#define CAL_TERM_BITS  21
+#define CAL_REST_AT    240
+#define N_TERMS        4    /* crosstalk terms of each electrode          */
+#define COUPLE_FRAC    17
+#define GUARD_BITS     12   /* Horner format bits below the code LSB      */
 #define FIR_ONE        (1 << 15)
 #define U_ONE          (1 << 20)
 #define ISSUE_LATENCY  12
@@ -106,6 +112,15 @@ enum {
 enum {
   TBL_IMEM, TBL_COEF, TBL_SEG, TBL_DESC, TBL_CAL
 };
+
+/* Electrode in a frame, and its output flags: bit 0 evaluated, 2:1 clamp,
+ * 4:3 depth, 5 bank of the record, 6 rested */
+enum {
+  ELEC_HELD, ELEC_EVALUATED, ELEC_RESTING
+};
+
+#define FLAG_EVALUATED 0x01
+#define FLAG_RESTED    0x40
 
 /* Sequencer command units, numbered as in the LATE_CMD index */
 enum {
@@ -285,6 +300,56 @@ int bcy_model_post(int64_t h, int64_t hp1, int64_t hp2, int depth,
   return (int)c2;
 }
 
+/* Offset codes 0 to 15 name +1 to +16, and 16 to 31 name -16 to -1 */
+static int term_offset(int k)
+{
+  k &= 31;
+  return k < 16 ? k + 1 : k - 32;
+}
+
+/* Exact sum of the terms of electrode elec; a term off the array adds
+ * nothing */
+static int64_t mix_sum(int elec, const int *offset, const int *coef,
+                       const int64_t *n)
+{
+  int64_t sum = 0;
+  int t;
+  for (t = 0; t < N_TERMS; t++) {
+    int j = elec + offset[t];
+    if (j >= 0 && j < N_ELEC) {
+      sum += (int64_t)coef[t] * n[j];
+    }
+  }
+  return sum;
+}
+
+static double mix_double(int elec, const int *offset, const int *coef,
+                         const double *n)
+{
+  double sum = 0.0;
+  int t;
+  for (t = 0; t < N_TERMS; t++) {
+    int j = elec + offset[t];
+    if (j >= 0 && j < N_ELEC) {
+      sum += ldexp((double)coef[t], -COUPLE_FRAC) * n[j];
+    }
+  }
+  return sum;
+}
+
+int64_t bcy_model_mix(int elec, int64_t h, const int64_t *neighbor,
+                      const int *offset_code, const int *coef)
+{
+  int offset[N_TERMS];
+  int c[N_TERMS];
+  int t;
+  for (t = 0; t < N_TERMS; t++) {
+    offset[t] = term_offset(offset_code[t]);
+    c[t] = (int)sext((uint64_t)(uint32_t)coef[t], 16);
+  }
+  return h + sra64(mix_sum(elec, offset, c, neighbor), COUPLE_FRAC);
+}
+
 /* ============================================================================
  * Case data
  * ============================================================================
@@ -339,6 +404,9 @@ typedef struct {
   int code_max;
   int safe;
   int step;
+  int term_offset[N_TERMS]; /* neighbor offset d, -16 to 16 */
+  int term_coef[N_TERMS];
+  int rest;
 } cal_t;
 
 typedef struct {
@@ -689,10 +757,12 @@ typedef struct {
 
   /* datapath */
   int       last[N_ELEC];
-  int64_t   hp1[N_ELEC];     /* latest previous Horner value */
+  int64_t   hp1[N_ELEC];     /* latest previous mixed value w */
   int64_t   hp2[N_ELEC];
   double    hp1_d[N_ELEC];   /* and the same on the double path */
   double    hp2_d[N_ELEC];
+  int64_t   hl[N_ELEC];      /* last Horner value, kept over rests */
+  double    hl_d[N_ELEC];
   int       depth[N_ELEC];   /* previous values present, 0 to 2 */
   int       sticky[N_ELEC];
   int       rec_bank[N_ELEC]; /* bank whose record shaped the last code */
@@ -747,6 +817,8 @@ typedef struct {
   int64_t  *out_vel;
   double   *line_plan;
   uint8_t  *out_flags;
+  int8_t   *out_term_offset; /* per frame, electrode and term */
+  int16_t  *out_term_coef;
   uint8_t  *out_active;
   result_rec_t *results;
   int       n_results;
@@ -1263,6 +1335,13 @@ static void write_table(int table, int bank, int addr, const uint64_t *w)
         c->code_max = (int)sext(get_bits(w, 112, 16), 16);
         c->safe = (int)sext(get_bits(w, 128, 16), 16);
         c->step = (int)get_bits(w, 144, 12);
+        for (i = 0; i < N_TERMS; i++) {
+          c->term_offset[i] = term_offset(
+              (int)get_bits(w, CAL_TERM_AT + CAL_TERM_BITS * i, 5));
+          c->term_coef[i] = (int)sext(
+              get_bits(w, CAL_TERM_AT + CAL_TERM_BITS * i + 5, 16), 16);
+        }
+        c->rest = (int)sext(get_bits(w, CAL_REST_AT, 16), 16);
         M->cal_loaded[bank][addr >> 6] |= 1ull << (addr & 63);
 
         /* Taps that do not sum to one void the waveform bound, so a case
@@ -3534,6 +3613,19 @@ static void traj_faults(int64_t frame, int shorts, int ends)
   }
 }
 
+/* An electrode rests when its owner does not evaluate it, its history is
+ * not empty and bank P gives it a coupling term */
+static int coupled(const cal_t *cal)
+{
+  int t;
+  for (t = 0; t < N_TERMS; t++) {
+    if (cal->term_coef[t] != 0) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
 static void frame_datapath(int64_t frame)
 {
   int l;
@@ -3547,6 +3639,14 @@ static void frame_datapath(int64_t frame)
   int clamp_faults = 0;
   int clamp_code[N_ELEC];
   int clamp_elec[N_ELEC];
+  int kind[N_ELEC];
+  int bank_of[N_ELEC];
+  int64_t h[N_ELEC];
+  int64_t n[N_ELEC];
+  double hd[N_ELEC];
+  double nd[N_ELEC];
+  int8_t *terms_offset = &M->out_term_offset[frame * N_ELEC * N_TERMS];
+  int16_t *terms_coef = &M->out_term_coef[frame * N_ELEC * N_TERMS];
 
   for (e = 0; e < N_ELEC; e++) {
     value[e] = NAN;
@@ -3619,6 +3719,7 @@ static void frame_datapath(int64_t frame)
   }
   traj_faults(frame, shorts, ends);
 
+  /* Horner values of the evaluated electrodes, and the resting ones */
   for (e = 0; e < N_ELEC; e++) {
     int o = M->elec_owner[e];
     lane_t *ln;
@@ -3628,27 +3729,27 @@ static void frame_datapath(int64_t frame)
     int rank;
     int row;
     coef_t *cf;
-    cal_t *cal;
-    int64_t h;
-    int clamp = 0;
-    int c2;
-    double hd;
-    double hpd1;
-    double hpd2;
-    double y;
 
-    if (o < 0 || !lane_eval(&M->lane[o], frame)) {
-      code[e] = (int16_t)M->last[e];
+    kind[e] = ELEC_HELD;
+    if (o < 0) {
       continue;
     }
     ln = &M->lane[o];
+    if (!lane_eval(ln, frame)) {
+      if (M->depth[e] > 0 && coupled(&M->cal[M->bank][e])) {
+        kind[e] = ELEC_RESTING;
+        bank_of[e] = M->bank;
+        h[e] = M->hl[e];
+        hd[e] = M->hl_d[e];
+      }
+      continue;
+    }
     d = &ln->desc;
 
     /* Owned outside the window being played, which no grant should give:
      * held, and counted */
     if (e < d->win_lo || e > d->win_hi) {
       M->ambiguous++;
-      code[e] = (int16_t)M->last[e];
       continue;
     }
     active = 1;
@@ -3656,18 +3757,55 @@ static void frame_datapath(int64_t frame)
     row = (d->row_base[p] + rank * (d->segments + 1) + ln->loc_k) &
           (COEF_ROWS - 1);
     cf = &M->coef[ln->bank][p][row];
-    cal = &M->cal[ln->bank][e];
-    h = bcy_model_horner(cf->a, cf->b, cf->c, cf->d, ln->loc_u);
-    c2 = bcy_model_post(h, M->hp1[e], M->hp2[e], M->depth[e], cal->f0,
+    kind[e] = ELEC_EVALUATED;
+    bank_of[e] = ln->bank;
+    h[e] = bcy_model_horner(cf->a, cf->b, cf->c, cf->d, ln->loc_u);
+    hd[e] = eval_double(ln, cf);
+  }
+
+  /* neighbor values, in Horner units */
+  for (e = 0; e < N_ELEC; e++) {
+    if (kind[e] == ELEC_EVALUATED) {
+      n[e] = h[e];
+      nd[e] = hd[e];
+    } else if (M->depth[e] > 0) {
+      n[e] = M->hl[e];
+      nd[e] = M->hl_d[e];
+    } else {
+      n[e] = (int64_t)M->cal[M->bank][e].rest * (1 << GUARD_BITS);
+      nd[e] = (double)M->cal[M->bank][e].rest;
+    }
+  }
+
+  /* mixing and post-processing */
+  for (e = 0; e < N_ELEC; e++) {
+    cal_t *cal;
+    int64_t w;
+    int clamp = 0;
+    int c2;
+    int t;
+    double wd;
+    double hpd1;
+    double hpd2;
+    double y;
+
+    if (kind[e] == ELEC_HELD) {
+      code[e] = (int16_t)M->last[e];
+      continue;
+    }
+    cal = &M->cal[bank_of[e]][e];
+    w = h[e] + sra64(mix_sum(e, cal->term_offset, cal->term_coef, n),
+                     COUPLE_FRAC);
+    c2 = bcy_model_post(w, M->hp1[e], M->hp2[e], M->depth[e], cal->f0,
                         cal->f1, cal->f2, cal->gain, cal->offset,
                         cal->code_min, cal->code_max, M->last[e], cal->step,
                         &clamp);
 
     /* double path, same history rule */
-    hd = eval_double(ln, cf);
-    hpd1 = M->depth[e] >= 1 ? M->hp1_d[e] : hd;
+    wd = hd[e] + mix_double(e, cal->term_offset, cal->term_coef, nd);
+    hpd1 = M->depth[e] >= 1 ? M->hp1_d[e] : wd;
     hpd2 = M->depth[e] >= 2 ? M->hp2_d[e] : hpd1;
-    y = ((double)cal->f0 * hd + (double)cal->f1 * hpd1 +
+    y = ((double)cal->f0 * wd + (double)cal->f1 * hpd1 +
          (double)cal->f2 * hpd2) / 32768.0;
     value[e] = (double)cal->gain * y / 32768.0 + (double)cal->offset;
 
@@ -3680,16 +3818,26 @@ static void frame_datapath(int64_t frame)
       }
       M->sticky[e] = 1;
     }
-    flags[e] = (uint8_t)(1 | (clamp << 1) | (M->depth[e] << 3) |
-                         (ln->bank << 5));
-    M->rec_bank[e] = ln->bank;
+    flags[e] = (uint8_t)((kind[e] == ELEC_EVALUATED ? FLAG_EVALUATED
+                                                     : FLAG_RESTED) |
+                         (clamp << 1) | (M->depth[e] << 3) |
+                         (bank_of[e] << 5));
+    for (t = 0; t < N_TERMS; t++) {
+      terms_offset[e * N_TERMS + t] = (int8_t)cal->term_offset[t];
+      terms_coef[e * N_TERMS + t] = (int16_t)cal->term_coef[t];
+    }
+    M->rec_bank[e] = bank_of[e];
     M->last[e] = c2;
     M->hp2[e] = M->hp1[e];
-    M->hp1[e] = h;
+    M->hp1[e] = w;
     M->hp2_d[e] = M->hp1_d[e];
-    M->hp1_d[e] = hd;
+    M->hp1_d[e] = wd;
     if (M->depth[e] < 2) {
       M->depth[e]++;
+    }
+    if (kind[e] == ELEC_EVALUATED) {
+      M->hl[e] = h[e];
+      M->hl_d[e] = hd[e];
     }
     code[e] = (int16_t)c2;
   }
@@ -3953,6 +4101,8 @@ void bcy_model_close(void)
   free(M->line_plan);
   free(M->poles);
   free(M->out_flags);
+  free(M->out_term_offset);
+  free(M->out_term_coef);
   free(M->out_active);
   free(M->results);
   free(M->edges);
@@ -3982,11 +4132,16 @@ int bcy_model_open(const char *case_dir)
   M->out_code = (int16_t *)calloc((size_t)M->frames * N_ELEC, sizeof(int16_t));
   M->out_value = (double *)calloc((size_t)M->frames * N_ELEC, sizeof(double));
   M->out_flags = (uint8_t *)calloc((size_t)M->frames * N_ELEC, 1);
+  M->out_term_offset = (int8_t *)calloc((size_t)M->frames * N_ELEC * N_TERMS,
+                                        sizeof(int8_t));
+  M->out_term_coef = (int16_t *)calloc((size_t)M->frames * N_ELEC * N_TERMS,
+                                       sizeof(int16_t));
   M->out_active = (uint8_t *)calloc((size_t)M->frames, 1);
   M->out_pos = (int64_t *)calloc((size_t)M->frames * N_LANES, sizeof(int64_t));
   M->out_vel = (int64_t *)calloc((size_t)M->frames * N_LANES, sizeof(int64_t));
   if (!M->out_code || !M->out_value || !M->out_flags || !M->out_active ||
-      !M->out_pos || !M->out_vel) {
+      !M->out_pos || !M->out_vel || !M->out_term_offset ||
+      !M->out_term_coef) {
     set_error("out of memory for %lld frames", (long long)M->frames);
     return -1;
   }

@@ -159,6 +159,12 @@ int         bcy_model_post(int64_t h, int64_t hp1, int64_t hp2, int depth,
                            int code_min, int code_max, int last, int step,
                            int *clamp);
 
+/* Mixed value w of electrode elec from its Horner value h, the neighbor
+ * values of all 192 electrodes and its four terms (5-bit offset codes and
+ * 16-bit coefficient codes) */
+int64_t     bcy_model_mix(int elec, int64_t h, const int64_t *neighbor,
+                          const int *offset_code, const int *coef);
+
 /* Trajectory of count segments (d1, d2, d3, n in segs[4i] to segs[4i + 3])
  * played at rate from start: the position of each of max_frames frames and
  * the steps each takes. Returns the frames that take steps, -1 on a bad
