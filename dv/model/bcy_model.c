@@ -4246,6 +4246,25 @@ int bcy_model_evaluated(int frame, int elec)
   return M->out_flags[(int64_t)frame * N_ELEC + elec] & 1;
 }
 
+int bcy_model_rested(int frame, int elec)
+{
+  if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
+    return 0;
+  return (M->out_flags[(int64_t)frame * N_ELEC + elec] & FLAG_RESTED) != 0;
+}
+
+int bcy_model_term(int frame, int elec, int t, int *offset, int *coef)
+{
+  int64_t i;
+  if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC ||
+      t < 0 || t >= N_TERMS)
+    return -1;
+  i = ((int64_t)frame * N_ELEC + elec) * N_TERMS + t;
+  *offset = M->out_term_offset[i];
+  *coef = M->out_term_coef[i];
+  return 0;
+}
+
 int bcy_model_clamped(int frame, int elec)
 {
   if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
@@ -4266,7 +4285,7 @@ int bcy_model_depth(int frame, int elec)
   if (!M || frame < 0 || frame >= M->frames || elec < 0 || elec >= N_ELEC)
     return -1;
   flags = M->out_flags[(int64_t)frame * N_ELEC + elec];
-  return (flags & 1) ? (flags >> 3) & 3 : -1;
+  return (flags & (FLAG_EVALUATED | FLAG_RESTED)) ? (flags >> 3) & 3 : -1;
 }
 
 double bcy_model_value(int frame, int elec)

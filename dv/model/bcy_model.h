@@ -72,19 +72,32 @@ int         bcy_model_pulse(int index, int *channel, int64_t *rise_ps,
  * ============================================================================
  */
 
-/* Code of electrode e applied by the strobe of frame F (tick 16F + 46) */
+/* Code of electrode e applied by the strobe of frame F (tick 16F + 46).
+ * An electrode is post-processed in a frame when it is evaluated from a
+ * Horner result or rests (owned, not evaluated, with history and a
+ * coupling term in bank P). value is the double-precision reference of a
+ * post-processed code, NaN otherwise, and line the generator's planned
+ * line filter output. */
 int         bcy_model_code(int frame, int elec);
 int         bcy_model_evaluated(int frame, int elec);
+int         bcy_model_rested(int frame, int elec);
 double      bcy_model_value(int frame, int elec);
 double      bcy_model_line(int frame, int elec);
 int         bcy_model_frame_active(int frame);
+
+/* Crosstalk term t (0 to 3) that mixed the code: offset -16 to 16 and
+ * coefficient code (17 fraction bits). The coefficient is 0 when the
+ * electrode is not post-processed in the frame, and a term whose neighbor
+ * lies outside 0 to 191 adds nothing. */
+int         bcy_model_term(int frame, int elec, int t, int *offset,
+                           int *coef);
 
 /* Board poles of a calibration record the case loads, found by its taps,
  * gain and offset; -1 when the case lists no such record */
 int         bcy_model_cal_poles(int f0, int f1, int f2, int gain, int offset,
                                 double *p1, double *p2);
 int         bcy_model_clamped(int frame, int elec);
-/* Previous Horner values (0 to 2) an evaluated code used, -1 otherwise */
+/* Previous mixed values (0 to 2) a post-processed code used, -1 otherwise */
 int         bcy_model_depth(int frame, int elec);
 
 /* Bank of the calibration record that shaped the electrode's latest code,

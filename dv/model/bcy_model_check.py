@@ -61,6 +61,12 @@ def build_model(build):
     model.bcy_model_lane_pos.argtypes = [
         ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_int64),
         ctypes.POINTER(ctypes.c_int64)]
+    model.bcy_model_mix.restype = ctypes.c_int64
+    model.bcy_model_mix.argtypes = [
+        ctypes.c_int, ctypes.c_int64, ctypes.POINTER(ctypes.c_int64),
+        ctypes.POINTER(ctypes.c_int), ctypes.POINTER(ctypes.c_int)]
+    model.bcy_model_term.argtypes = [ctypes.c_int] * 3 + [
+        ctypes.POINTER(ctypes.c_int)] * 2
     model.bcy_model_traj.restype = ctypes.c_int64
     model.bcy_model_traj.argtypes = [
         ctypes.POINTER(ctypes.c_int64), ctypes.c_int, ctypes.c_int,
@@ -432,6 +438,50 @@ def check_post(model, checks, rng, count):
                      "post: %s, spec %s" % ((got, clamp.value), (c2, flag)))
 
 
+def check_mix(model, checks, rng, count):
+    """Four neighbor terms against Python integers: every offset code,
+    electrodes at slot edges and at both ends of the array, terms off the
+    array, repeated neighbors and the extremes of c and n."""
+    n_lo = -(1 << 35)
+    n_hi = (1 << 35) - 1
+    edges = [0, 1, 15, 16, 17, 95, 96, 175, 176, 190, 191]
+    codes_seen = set()
+    for i in range(count):
+        elec = rng.choice([rng.randint(0, N_ELEC - 1), rng.choice(edges),
+                           16 * rng.randint(0, 11) + rng.choice([0, 15])])
+        mode = rng.randint(0, 3)
+        if mode == 0:
+            neighbor = [rng.choice([n_lo, n_hi]) for _ in range(N_ELEC)]
+        elif mode == 1:
+            neighbor = [rng.randint(-(1 << 16), 1 << 16) << 12
+                        for _ in range(N_ELEC)]
+        else:
+            neighbor = [rng.randint(n_lo, n_hi) for _ in range(N_ELEC)]
+        codes = [(4 * i + t) % 32 if i < 64 else rng.randint(0, 31)
+                 for t in range(4)]
+        if rng.randint(0, 7) == 0:
+            codes[1] = codes[0]
+        coef = [rng.choice([-32768, 32767, rng.randint(-32768, 32767), 0])
+                if mode == 0 else rng.randint(-32768, 32767)
+                for _ in range(4)]
+        h = rng.choice([n_lo, n_hi, rng.randint(n_lo, n_hi)])
+        total = 0
+        for k, c in zip(codes, coef):
+            d = k + 1 if k < 16 else k - 32
+            if 0 <= elec + d < N_ELEC:
+                total += c * neighbor[elec + d]
+            codes_seen.add(k)
+        want = h + (total >> 17)
+        got = model.bcy_model_mix(elec, h,
+                                  (ctypes.c_int64 * N_ELEC)(*neighbor),
+                                  (ctypes.c_int * 4)(*codes),
+                                  (ctypes.c_int * 4)(*coef))
+        checks.check(got == want and -(1 << 36) <= want < (1 << 36),
+                     "mix: electrode %d codes %s coefficients %s h %d: %d, "
+                     "spec %d" % (elec, codes, coef, h, got, want))
+    checks.check(len(codes_seen) == 32, "mix: every offset code is used")
+
+
 # ============================================================================
 # Cases
 # ============================================================================
@@ -518,6 +568,43 @@ def model_list(model, count, get, ints, longs):
     return out
 
 
+def check_rested(model, checks, name, value, depth, evaluated, rested):
+    """Flags and terms of post-processed electrodes: a resting code is not
+    evaluated, has a history and a coupling term, a double value goes with
+    every post-processed code only, and an electrode that is not
+    post-processed shows no term. Terms are read in every 16th frame and
+    wherever an electrode rests."""
+    processed = evaluated | rested
+    checks.check(not (evaluated & rested).any(),
+                 "%s: no code is both evaluated and rested" % name)
+    checks.check(((depth[rested] == 1) | (depth[rested] == 2)).all(),
+                 "%s: every resting code has a history" % name)
+    checks.check((np.isnan(value) == ~processed).all(),
+                 "%s: a double value with each post-processed code" % name)
+    offset = ctypes.c_int()
+    coef = ctypes.c_int()
+    bad = []
+    frames = value.shape[0]
+    for f in range(frames):
+        elecs = range(N_ELEC) if f % 16 == 0 else np.flatnonzero(rested[f])
+        for e in elecs:
+            terms = []
+            for t in range(4):
+                model.bcy_model_term(f, int(e), t, ctypes.byref(offset),
+                                     ctypes.byref(coef))
+                terms.append((offset.value, coef.value))
+            ok = all(-16 <= d <= 16 and d != 0 and -32768 <= c <= 32767
+                     for d, c in terms) if processed[f, e] else \
+                all(c == 0 for _, c in terms)
+            if rested[f, e]:
+                ok = ok and any(c != 0 for _, c in terms)
+            if not ok:
+                bad.append((f, int(e), terms))
+    checks.check(not bad, "%s: terms of post-processed electrodes %s" %
+                 (name, bad[:4]))
+    print("%s: %d resting codes" % (name, int(rested.sum())))
+
+
 def check_case(model, checks, case_dir):
     name = os.path.basename(case_dir)
     checks.check(model.bcy_model_open(case_dir.encode()) == 0,
@@ -531,21 +618,28 @@ def check_case(model, checks, case_dir):
     code = np.empty((frames, N_ELEC), dtype=np.int64)
     clamp = np.empty((frames, N_ELEC), dtype=np.int64)
     depth = np.empty((frames, N_ELEC), dtype=np.int64)
+    evaluated = np.empty((frames, N_ELEC), dtype=bool)
+    rested = np.empty((frames, N_ELEC), dtype=bool)
     for f in range(frames):
         for e in range(N_ELEC):
             value[f, e] = model.bcy_model_value(f, e)
             code[f, e] = model.bcy_model_code(f, e)
             clamp[f, e] = model.bcy_model_clamped(f, e)
             depth[f, e] = model.bcy_model_depth(f, e)
-    evaluated = ~np.isnan(value)
-    checks.check((evaluated == ~np.isnan(wave)).all(),
+            evaluated[f, e] = model.bcy_model_evaluated(f, e) != 0
+            rested[f, e] = model.bcy_model_rested(f, e) != 0
+    processed = evaluated | rested
+    planned = ~np.isnan(wave)
+    checks.check((planned | ~evaluated).all() and
+                 (processed | ~planned).all(),
                  "%s: model evaluates the planned frames and electrodes" %
                  name)
-    both = evaluated & ~np.isnan(wave)
+    check_rested(model, checks, name, value, depth, evaluated, rested)
+    both = processed & planned
     diff = np.abs(value[both] - wave[both]).max() if both.any() else 0.0
     checks.check(diff < 0.05, "%s: model double path within %.4f codes of "
                  "the SciPy waveform" % (name, diff))
-    plain = evaluated & (clamp == 0)
+    plain = processed & (clamp == 0)
     err = np.abs(code[plain] - value[plain])
     worst = err.max() if err.size else 0.0
     checks.check(worst <= 1.0, "%s: every code within 1 LSB (worst %.4f)" %
@@ -731,6 +825,7 @@ def main():
     check_locate(model, checks, rng, 20000)
     check_horner(model, checks, rng, 20000)
     check_post(model, checks, rng, 20000)
+    check_mix(model, checks, rng, 20000)
     check_traj(model, checks, rng, 4000)
     for name in args.cases:
         out = os.path.join(args.build, "cases", name)

@@ -69,6 +69,10 @@ import "DPI-C" function int bcy_model_evaluated(
   input int frame,
   input int elec
 );
+import "DPI-C" function int bcy_model_rested(
+  input int frame,
+  input int elec
+);
 import "DPI-C" function real bcy_model_value(
   input int frame,
   input int elec
@@ -78,6 +82,13 @@ import "DPI-C" function real bcy_model_line(
   input int elec
 );
 import "DPI-C" function int bcy_model_frame_active(input int frame);
+import "DPI-C" function int bcy_model_term(
+  input  int frame,
+  input  int elec,
+  input  int t,
+  output int offset,
+  output int coef
+);
 import "DPI-C" function int bcy_model_cal_poles(
   input  int  f0,
   input  int  f1,
