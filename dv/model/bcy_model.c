@@ -4574,6 +4574,7 @@ void bcy_model_summary(void)
 {
   int l;
   int64_t evaluated = 0;
+  int64_t rested = 0;
   int64_t f;
   int e;
   if (!M) {
@@ -4582,13 +4583,16 @@ void bcy_model_summary(void)
   }
   for (f = 0; f < M->frames; f++) {
     for (e = 0; e < N_ELEC; e++) {
-      evaluated += M->out_flags[f * N_ELEC + e] & 1;
+      evaluated += M->out_flags[f * N_ELEC + e] & FLAG_EVALUATED;
+      rested += (M->out_flags[f * N_ELEC + e] & FLAG_RESTED) != 0;
     }
   }
   printf("bcy_model: case %s, %lld frames, %lld evaluated codes, "
-         "%d results, %d TTL edges, %d faults, %d clamps\n",
-         M->name, (long long)M->frames, (long long)evaluated, M->n_results,
-         M->n_edges, M->n_faults, M->clamp_count);
+         "%lld resting codes, %d results, %d TTL edges, %d faults, "
+         "%d clamps\n",
+         M->name, (long long)M->frames, (long long)evaluated,
+         (long long)rested, M->n_results, M->n_edges, M->n_faults,
+         M->clamp_count);
   for (l = 0; l < N_LANES; l++) {
     if (M->lane[l].n_starts) {
       printf("bcy_model:   lane %d: %d starts, first at frame %lld, "
