@@ -217,5 +217,12 @@ import "DPI-C" function int bcy_model_post(
   input  int     step,
   output int     clamp
 );
+import "DPI-C" function longint bcy_model_mix(
+  input int     elec,
+  input longint h,
+  input longint neighbor   [192],
+  input int     offset_code[  4],
+  input int     coef       [  4]
+);
 
 `endif
