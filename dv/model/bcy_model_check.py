@@ -7,6 +7,7 @@ import argparse
 import ctypes
 import os
 import random
+import shutil
 import subprocess
 import sys
 from fractions import Fraction
@@ -21,8 +22,14 @@ N_ELEC = 192
 RES_BRIGHT = 2
 RES_ABORTED = 6
 TBL_CAL = 4
+REG_STATUS = 0x0008
 MASK64 = (1 << 64) - 1
 RATES = [1, 3, 16, 37, 64]
+
+# Cases checked again with crosstalk terms added to every calibration word
+COUPLE_CASES = ["abort_pass", "abort_swap", "accuracy_two_pole",
+                "clamp_two_pole", "lanes8", "settle_two_pole", "split_merge"]
+COUPLE_MAX = 4000
 
 # Line filter check of the interface specification, section 4.6
 LINE_TOLERANCE = 0.55
@@ -67,6 +74,8 @@ def build_model(build):
         ctypes.POINTER(ctypes.c_int), ctypes.POINTER(ctypes.c_int)]
     model.bcy_model_term.argtypes = [ctypes.c_int] * 3 + [
         ctypes.POINTER(ctypes.c_int)] * 2
+    model.bcy_model_reg_read.argtypes = [
+        ctypes.c_int, ctypes.c_int64, ctypes.POINTER(ctypes.c_int)]
     model.bcy_model_traj.restype = ctypes.c_int64
     model.bcy_model_traj.argtypes = [
         ctypes.POINTER(ctypes.c_int64), ctypes.c_int, ctypes.c_int,
@@ -805,6 +814,197 @@ def check_case(model, checks, case_dir):
                      (name, lane, frames_seen[lane], want))
 
 
+# ============================================================================
+# Coupled copies
+# ============================================================================
+
+def signed(v, width):
+    v &= (1 << width) - 1
+    return v - (1 << width) if v >> (width - 1) else v
+
+
+def couple_case(case_dir, out, rng):
+    """Copy of a case whose calibration words get four random terms and
+    the rest value of their safe code."""
+    if os.path.exists(out):
+        shutil.rmtree(out)
+    shutil.copytree(case_dir, out)
+    words = set()
+    with open(os.path.join(case_dir, "tables", "loads.txt")) as fp:
+        for line in fp:
+            f = line.split()
+            if int(f[1]) == TBL_CAL:
+                words.update(range(int(f[7]), int(f[7]) + int(f[9])))
+    with open(os.path.join(case_dir, "host.hex")) as fp:
+        host = [int(line, 16) for line in fp if line.strip()]
+    for i in sorted(words):
+        v = host[i] & ((1 << 156) - 1)
+        for t in range(4):
+            coef = rng.choice([rng.randint(-COUPLE_MAX, COUPLE_MAX)] * 6 +
+                              [0, -32768, 32767])
+            v |= (rng.randint(0, 31) | (coef & 0xffff) << 5) << (156 + 21 * t)
+        gain = (v >> 64) & 0xffff
+        offset = signed(v >> 80, 16)
+        safe = signed(v >> 128, 16)
+        rest = round((safe - offset) * 32768 / gain) if gain else 0
+        host[i] = v | (min(max(rest, -32768), 32767) & 0xffff) << 240
+    with open(os.path.join(out, "host.hex"), "w") as fp:
+        fp.write("".join("%064x\n" % v for v in host))
+
+
+def case_cal(case_dir):
+    """Calibration record of each bank and electrode, None when a case
+    loads one word twice with different records."""
+    with open(os.path.join(case_dir, "host.hex")) as fp:
+        host = [int(line, 16) for line in fp if line.strip()]
+    cal = [{}, {}]
+    with open(os.path.join(case_dir, "tables", "loads.txt")) as fp:
+        for line in fp:
+            f = line.split()
+            if int(f[1]) != TBL_CAL:
+                continue
+            bank, first, word, length = (int(f[3]), int(f[5]), int(f[7]),
+                                         int(f[9]))
+            for i in range(length):
+                v = host[word + i]
+                codes = [(v >> (156 + 21 * t)) & 31 for t in range(4)]
+                rec = dict(f0=signed(v, 21), f1=signed(v >> 21, 21),
+                           f2=signed(v >> 42, 21), gain=(v >> 64) & 0xffff,
+                           offset=signed(v >> 80, 16),
+                           rest=signed(v >> 240, 16),
+                           offset_d=[k + 1 if k < 16 else k - 32
+                                     for k in codes],
+                           coef=[signed(v >> (161 + 21 * t), 16)
+                                 for t in range(4)])
+                if cal[bank].get(first + i, rec) != rec:
+                    return None
+                cal[bank][first + i] = rec
+    return cal
+
+
+def model_frames(model, case_dir):
+    opened = model.bcy_model_open(case_dir.encode()) == 0
+    frames = model.bcy_model_frames()
+    known = ctypes.c_int()
+    out = {}
+    for key, get in [("value", model.bcy_model_value),
+                     ("code", model.bcy_model_code),
+                     ("clamp", model.bcy_model_clamped),
+                     ("depth", model.bcy_model_depth),
+                     ("bank", model.bcy_model_cal_bank),
+                     ("evaluated", model.bcy_model_evaluated),
+                     ("rested", model.bcy_model_rested)]:
+        out[key] = np.array([[get(f, e) for e in range(N_ELEC)]
+                             for f in range(frames)])
+    out["abort"] = np.array([(model.bcy_model_reg_read(
+        REG_STATUS, 16 * f + 8, ctypes.byref(known)) >> 2) & 1
+        for f in range(frames)])
+    return opened, out
+
+
+def check_couple(model, checks, case_dir, name, rng):
+    """The double path of a coupled copy against a Python version of the
+    mixing, resting and pre-emphasis. The exact Horner values come from the
+    uncoupled case, whose double values the pre-emphasis inverts. The
+    rested flags are taken from the model and checked for their rule, and
+    bank P is the bank that an electrode without history shows. The codes
+    must be within 1 LSB of the double path, 99.5% of them equal to it
+    rounded."""
+    out = case_dir + "_couple"
+    couple_case(case_dir, out, rng)
+    cal = case_cal(out)
+    if cal is None or any(r["gain"] == 0 or r["f0"] == 0
+                          for bank in cal for r in bank.values()):
+        print("%s: no coupled copy, a record cannot be inverted" % name)
+        return
+    ok_a, a = model_frames(model, case_dir)
+    ok_b, b = model_frames(model, out)
+    checks.check(ok_a and ok_b, "%s: model opens the coupled copy" % name)
+    checks.check((a["evaluated"] == b["evaluated"]).all(),
+                 "%s: coupling changes no evaluation" % name)
+    frames = a["value"].shape[0]
+    horner = np.zeros((N_ELEC, 2))
+    hl = np.zeros(N_ELEC)
+    hist = np.zeros((N_ELEC, 2))
+    depth = np.zeros(N_ELEC, dtype=int)
+    bad = []
+    compared = 0
+    rested = 0
+    worst = 0.0
+    for f in range(frames):
+        if a["abort"][f]:
+            depth[:] = 0
+            continue
+        processed = (b["evaluated"][f] | b["rested"][f]) != 0
+        idle = set(int(b["bank"][f, j]) for j in range(N_ELEC)
+                   if depth[j] == 0 and not processed[j])
+        if len(idle) > 1:
+            bad.append((f, "banks %s" % idle))
+        bank_p = idle.pop() if idle else int(b["bank"][f, 0])
+
+        # exact Horner values of the uncoupled case
+        h = {}
+        for e in np.flatnonzero(a["evaluated"][f]):
+            r = cal[a["bank"][f, e]][e]
+            y = (a["value"][f, e] - r["offset"]) * 32768.0 / r["gain"] * \
+                32768.0
+            d = a["depth"][f, e]
+            if d == 0:
+                h[e] = y / (r["f0"] + r["f1"] + r["f2"])
+            elif d == 1:
+                h[e] = (y - (r["f1"] + r["f2"]) * horner[e, 0]) / r["f0"]
+            else:
+                h[e] = (y - r["f1"] * horner[e, 0] -
+                        r["f2"] * horner[e, 1]) / r["f0"]
+            horner[e] = [h[e], horner[e, 0]]
+
+        rest = cal[bank_p]
+        n = [h[j] if j in h else hl[j] if depth[j] > 0 else
+             float(rest[j]["rest"] if j in rest else 0)
+             for j in range(N_ELEC)]
+        for e in np.flatnonzero(processed):
+            if b["rested"][f, e]:
+                rested += 1
+                if b["evaluated"][f, e] or depth[e] == 0 or \
+                        b["bank"][f, e] != bank_p or \
+                        not any(rest.get(e, {"coef": [0]})["coef"]):
+                    bad.append((f, e, "rests against its rule"))
+                    continue
+                value_h = hl[e]
+            else:
+                value_h = h[e]
+            r = cal[b["bank"][f, e]][e]
+            w = value_h + sum(c / 131072.0 * n[e + d]
+                              for d, c in zip(r["offset_d"], r["coef"])
+                              if 0 <= e + d < N_ELEC)
+            p1 = hist[e, 0] if depth[e] >= 1 else w
+            p2 = hist[e, 1] if depth[e] >= 2 else p1
+            y = (r["f0"] * w + r["f1"] * p1 + r["f2"] * p2) / 32768.0
+            value = r["gain"] * y / 32768.0 + r["offset"]
+            err = abs(value - b["value"][f, e])
+            worst = max(worst, err)
+            compared += 1
+            if not err < 1e-6 or b["depth"][f, e] != depth[e]:
+                bad.append((f, int(e), value, b["value"][f, e]))
+            hist[e] = [w, hist[e, 0]]
+            depth[e] = min(depth[e] + 1, 2)
+            if b["evaluated"][f, e]:
+                hl[e] = value_h
+    checks.check(compared > 0 and rested > 0 and not bad,
+                 "%s: coupled copy, %d codes against Python, %d resting, "
+                 "worst %.3g codes, first differences %s" %
+                 (name, compared, rested, worst, bad[:4]))
+    plain = ((b["evaluated"] | b["rested"]) != 0) & (b["clamp"] == 0)
+    err = np.abs(b["code"][plain] - b["value"][plain])
+    share = (np.floor(b["value"][plain] + 0.5) == b["code"][plain]).mean()
+    checks.check(err.max() <= 1.0 and share >= 0.995,
+                 "%s: coupled codes within 1 LSB (worst %.4f), %.3f%% "
+                 "round to nearest" % (name, err.max(), 100 * share))
+    print("%s: coupled copy, %d codes against Python, %d resting, worst "
+          "%.3g codes, codes worst %.4f LSB, %.3f%% round to nearest" %
+          (name, compared, rested, worst, err.max(), 100 * share))
+
+
 def generator_cases():
     """Every case that the generator can write."""
     sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
@@ -834,6 +1034,8 @@ def main():
                                "--case", name, "--out", out,
                                "--seed", str(args.seed)])
         check_case(model, checks, out)
+        if name in COUPLE_CASES:
+            check_couple(model, checks, out, name, rng)
     print("bcy_model_check: %d passed, %d failed" % (checks.passed,
                                                      checks.failed))
     return 1 if checks.failed else 0
