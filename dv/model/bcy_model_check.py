@@ -7,6 +7,7 @@ import argparse
 import ctypes
 import os
 import random
+import shutil
 import subprocess
 import sys
 from fractions import Fraction
@@ -21,8 +22,14 @@ N_ELEC = 192
 RES_BRIGHT = 2
 RES_ABORTED = 6
 TBL_CAL = 4
+REG_STATUS = 0x0008
 MASK64 = (1 << 64) - 1
 RATES = [1, 3, 16, 37, 64]
+
+# Cases checked again with crosstalk terms added to every calibration word
+COUPLE_CASES = ["abort_pass", "abort_swap", "accuracy_two_pole",
+                "clamp_two_pole", "lanes8", "settle_two_pole", "split_merge"]
+COUPLE_MAX = 4000
 
 # Line filter check of the interface specification, section 4.6
 LINE_TOLERANCE = 0.55
@@ -61,6 +68,14 @@ def build_model(build):
     model.bcy_model_lane_pos.argtypes = [
         ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_int64),
         ctypes.POINTER(ctypes.c_int64)]
+    model.bcy_model_mix.restype = ctypes.c_int64
+    model.bcy_model_mix.argtypes = [
+        ctypes.c_int, ctypes.c_int64, ctypes.POINTER(ctypes.c_int64),
+        ctypes.POINTER(ctypes.c_int), ctypes.POINTER(ctypes.c_int)]
+    model.bcy_model_term.argtypes = [ctypes.c_int] * 3 + [
+        ctypes.POINTER(ctypes.c_int)] * 2
+    model.bcy_model_reg_read.argtypes = [
+        ctypes.c_int, ctypes.c_int64, ctypes.POINTER(ctypes.c_int)]
     model.bcy_model_traj.restype = ctypes.c_int64
     model.bcy_model_traj.argtypes = [
         ctypes.POINTER(ctypes.c_int64), ctypes.c_int, ctypes.c_int,
@@ -432,6 +447,50 @@ def check_post(model, checks, rng, count):
                      "post: %s, spec %s" % ((got, clamp.value), (c2, flag)))
 
 
+def check_mix(model, checks, rng, count):
+    """Four neighbor terms against Python integers: every offset code,
+    electrodes at slot edges and at both ends of the array, terms off the
+    array, repeated neighbors and the extremes of c and n."""
+    n_lo = -(1 << 35)
+    n_hi = (1 << 35) - 1
+    edges = [0, 1, 15, 16, 17, 95, 96, 175, 176, 190, 191]
+    codes_seen = set()
+    for i in range(count):
+        elec = rng.choice([rng.randint(0, N_ELEC - 1), rng.choice(edges),
+                           16 * rng.randint(0, 11) + rng.choice([0, 15])])
+        mode = rng.randint(0, 3)
+        if mode == 0:
+            neighbor = [rng.choice([n_lo, n_hi]) for _ in range(N_ELEC)]
+        elif mode == 1:
+            neighbor = [rng.randint(-(1 << 16), 1 << 16) << 12
+                        for _ in range(N_ELEC)]
+        else:
+            neighbor = [rng.randint(n_lo, n_hi) for _ in range(N_ELEC)]
+        codes = [(4 * i + t) % 32 if i < 64 else rng.randint(0, 31)
+                 for t in range(4)]
+        if rng.randint(0, 7) == 0:
+            codes[1] = codes[0]
+        coef = [rng.choice([-32768, 32767, rng.randint(-32768, 32767), 0])
+                if mode == 0 else rng.randint(-32768, 32767)
+                for _ in range(4)]
+        h = rng.choice([n_lo, n_hi, rng.randint(n_lo, n_hi)])
+        total = 0
+        for k, c in zip(codes, coef):
+            d = k + 1 if k < 16 else k - 32
+            if 0 <= elec + d < N_ELEC:
+                total += c * neighbor[elec + d]
+            codes_seen.add(k)
+        want = h + (total >> 17)
+        got = model.bcy_model_mix(elec, h,
+                                  (ctypes.c_int64 * N_ELEC)(*neighbor),
+                                  (ctypes.c_int * 4)(*codes),
+                                  (ctypes.c_int * 4)(*coef))
+        checks.check(got == want and -(1 << 36) <= want < (1 << 36),
+                     "mix: electrode %d codes %s coefficients %s h %d: %d, "
+                     "spec %d" % (elec, codes, coef, h, got, want))
+    checks.check(len(codes_seen) == 32, "mix: every offset code is used")
+
+
 # ============================================================================
 # Cases
 # ============================================================================
@@ -518,6 +577,43 @@ def model_list(model, count, get, ints, longs):
     return out
 
 
+def check_rested(model, checks, name, value, depth, evaluated, rested):
+    """Flags and terms of post-processed electrodes: a resting code is not
+    evaluated, has a history and a coupling term, a double value goes with
+    every post-processed code only, and an electrode that is not
+    post-processed shows no term. Terms are read in every 16th frame and
+    wherever an electrode rests."""
+    processed = evaluated | rested
+    checks.check(not (evaluated & rested).any(),
+                 "%s: no code is both evaluated and rested" % name)
+    checks.check(((depth[rested] == 1) | (depth[rested] == 2)).all(),
+                 "%s: every resting code has a history" % name)
+    checks.check((np.isnan(value) == ~processed).all(),
+                 "%s: a double value with each post-processed code" % name)
+    offset = ctypes.c_int()
+    coef = ctypes.c_int()
+    bad = []
+    frames = value.shape[0]
+    for f in range(frames):
+        elecs = range(N_ELEC) if f % 16 == 0 else np.flatnonzero(rested[f])
+        for e in elecs:
+            terms = []
+            for t in range(4):
+                model.bcy_model_term(f, int(e), t, ctypes.byref(offset),
+                                     ctypes.byref(coef))
+                terms.append((offset.value, coef.value))
+            ok = all(-16 <= d <= 16 and d != 0 and -32768 <= c <= 32767
+                     for d, c in terms) if processed[f, e] else \
+                all(c == 0 for _, c in terms)
+            if rested[f, e]:
+                ok = ok and any(c != 0 for _, c in terms)
+            if not ok:
+                bad.append((f, int(e), terms))
+    checks.check(not bad, "%s: terms of post-processed electrodes %s" %
+                 (name, bad[:4]))
+    print("%s: %d resting codes" % (name, int(rested.sum())))
+
+
 def check_case(model, checks, case_dir):
     name = os.path.basename(case_dir)
     checks.check(model.bcy_model_open(case_dir.encode()) == 0,
@@ -531,21 +627,28 @@ def check_case(model, checks, case_dir):
     code = np.empty((frames, N_ELEC), dtype=np.int64)
     clamp = np.empty((frames, N_ELEC), dtype=np.int64)
     depth = np.empty((frames, N_ELEC), dtype=np.int64)
+    evaluated = np.empty((frames, N_ELEC), dtype=bool)
+    rested = np.empty((frames, N_ELEC), dtype=bool)
     for f in range(frames):
         for e in range(N_ELEC):
             value[f, e] = model.bcy_model_value(f, e)
             code[f, e] = model.bcy_model_code(f, e)
             clamp[f, e] = model.bcy_model_clamped(f, e)
             depth[f, e] = model.bcy_model_depth(f, e)
-    evaluated = ~np.isnan(value)
-    checks.check((evaluated == ~np.isnan(wave)).all(),
+            evaluated[f, e] = model.bcy_model_evaluated(f, e) != 0
+            rested[f, e] = model.bcy_model_rested(f, e) != 0
+    processed = evaluated | rested
+    planned = ~np.isnan(wave)
+    checks.check((planned | ~evaluated).all() and
+                 (processed | ~planned).all(),
                  "%s: model evaluates the planned frames and electrodes" %
                  name)
-    both = evaluated & ~np.isnan(wave)
+    check_rested(model, checks, name, value, depth, evaluated, rested)
+    both = processed & planned
     diff = np.abs(value[both] - wave[both]).max() if both.any() else 0.0
     checks.check(diff < 0.05, "%s: model double path within %.4f codes of "
                  "the SciPy waveform" % (name, diff))
-    plain = evaluated & (clamp == 0)
+    plain = processed & (clamp == 0)
     err = np.abs(code[plain] - value[plain])
     worst = err.max() if err.size else 0.0
     checks.check(worst <= 1.0, "%s: every code within 1 LSB (worst %.4f)" %
@@ -711,6 +814,197 @@ def check_case(model, checks, case_dir):
                      (name, lane, frames_seen[lane], want))
 
 
+# ============================================================================
+# Coupled copies
+# ============================================================================
+
+def signed(v, width):
+    v &= (1 << width) - 1
+    return v - (1 << width) if v >> (width - 1) else v
+
+
+def couple_case(case_dir, out, rng):
+    """Copy of a case whose calibration words get four random terms and
+    the rest value of their safe code."""
+    if os.path.exists(out):
+        shutil.rmtree(out)
+    shutil.copytree(case_dir, out)
+    words = set()
+    with open(os.path.join(case_dir, "tables", "loads.txt")) as fp:
+        for line in fp:
+            f = line.split()
+            if int(f[1]) == TBL_CAL:
+                words.update(range(int(f[7]), int(f[7]) + int(f[9])))
+    with open(os.path.join(case_dir, "host.hex")) as fp:
+        host = [int(line, 16) for line in fp if line.strip()]
+    for i in sorted(words):
+        v = host[i] & ((1 << 156) - 1)
+        for t in range(4):
+            coef = rng.choice([rng.randint(-COUPLE_MAX, COUPLE_MAX)] * 6 +
+                              [0, -32768, 32767])
+            v |= (rng.randint(0, 31) | (coef & 0xffff) << 5) << (156 + 21 * t)
+        gain = (v >> 64) & 0xffff
+        offset = signed(v >> 80, 16)
+        safe = signed(v >> 128, 16)
+        rest = round((safe - offset) * 32768 / gain) if gain else 0
+        host[i] = v | (min(max(rest, -32768), 32767) & 0xffff) << 240
+    with open(os.path.join(out, "host.hex"), "w") as fp:
+        fp.write("".join("%064x\n" % v for v in host))
+
+
+def case_cal(case_dir):
+    """Calibration record of each bank and electrode, None when a case
+    loads one word twice with different records."""
+    with open(os.path.join(case_dir, "host.hex")) as fp:
+        host = [int(line, 16) for line in fp if line.strip()]
+    cal = [{}, {}]
+    with open(os.path.join(case_dir, "tables", "loads.txt")) as fp:
+        for line in fp:
+            f = line.split()
+            if int(f[1]) != TBL_CAL:
+                continue
+            bank, first, word, length = (int(f[3]), int(f[5]), int(f[7]),
+                                         int(f[9]))
+            for i in range(length):
+                v = host[word + i]
+                codes = [(v >> (156 + 21 * t)) & 31 for t in range(4)]
+                rec = dict(f0=signed(v, 21), f1=signed(v >> 21, 21),
+                           f2=signed(v >> 42, 21), gain=(v >> 64) & 0xffff,
+                           offset=signed(v >> 80, 16),
+                           rest=signed(v >> 240, 16),
+                           offset_d=[k + 1 if k < 16 else k - 32
+                                     for k in codes],
+                           coef=[signed(v >> (161 + 21 * t), 16)
+                                 for t in range(4)])
+                if cal[bank].get(first + i, rec) != rec:
+                    return None
+                cal[bank][first + i] = rec
+    return cal
+
+
+def model_frames(model, case_dir):
+    opened = model.bcy_model_open(case_dir.encode()) == 0
+    frames = model.bcy_model_frames()
+    known = ctypes.c_int()
+    out = {}
+    for key, get in [("value", model.bcy_model_value),
+                     ("code", model.bcy_model_code),
+                     ("clamp", model.bcy_model_clamped),
+                     ("depth", model.bcy_model_depth),
+                     ("bank", model.bcy_model_cal_bank),
+                     ("evaluated", model.bcy_model_evaluated),
+                     ("rested", model.bcy_model_rested)]:
+        out[key] = np.array([[get(f, e) for e in range(N_ELEC)]
+                             for f in range(frames)])
+    out["abort"] = np.array([(model.bcy_model_reg_read(
+        REG_STATUS, 16 * f + 8, ctypes.byref(known)) >> 2) & 1
+        for f in range(frames)])
+    return opened, out
+
+
+def check_couple(model, checks, case_dir, name, rng):
+    """The double path of a coupled copy against a Python version of the
+    mixing, resting and pre-emphasis. The exact Horner values come from the
+    uncoupled case, whose double values the pre-emphasis inverts. The
+    rested flags are taken from the model and checked for their rule, and
+    bank P is the bank that an electrode without history shows. The codes
+    must be within 1 LSB of the double path, 99.5% of them equal to it
+    rounded."""
+    out = case_dir + "_couple"
+    couple_case(case_dir, out, rng)
+    cal = case_cal(out)
+    if cal is None or any(r["gain"] == 0 or r["f0"] == 0
+                          for bank in cal for r in bank.values()):
+        print("%s: no coupled copy, a record cannot be inverted" % name)
+        return
+    ok_a, a = model_frames(model, case_dir)
+    ok_b, b = model_frames(model, out)
+    checks.check(ok_a and ok_b, "%s: model opens the coupled copy" % name)
+    checks.check((a["evaluated"] == b["evaluated"]).all(),
+                 "%s: coupling changes no evaluation" % name)
+    frames = a["value"].shape[0]
+    horner = np.zeros((N_ELEC, 2))
+    hl = np.zeros(N_ELEC)
+    hist = np.zeros((N_ELEC, 2))
+    depth = np.zeros(N_ELEC, dtype=int)
+    bad = []
+    compared = 0
+    rested = 0
+    worst = 0.0
+    for f in range(frames):
+        if a["abort"][f]:
+            depth[:] = 0
+            continue
+        processed = (b["evaluated"][f] | b["rested"][f]) != 0
+        idle = set(int(b["bank"][f, j]) for j in range(N_ELEC)
+                   if depth[j] == 0 and not processed[j])
+        if len(idle) > 1:
+            bad.append((f, "banks %s" % idle))
+        bank_p = idle.pop() if idle else int(b["bank"][f, 0])
+
+        # exact Horner values of the uncoupled case
+        h = {}
+        for e in np.flatnonzero(a["evaluated"][f]):
+            r = cal[a["bank"][f, e]][e]
+            y = (a["value"][f, e] - r["offset"]) * 32768.0 / r["gain"] * \
+                32768.0
+            d = a["depth"][f, e]
+            if d == 0:
+                h[e] = y / (r["f0"] + r["f1"] + r["f2"])
+            elif d == 1:
+                h[e] = (y - (r["f1"] + r["f2"]) * horner[e, 0]) / r["f0"]
+            else:
+                h[e] = (y - r["f1"] * horner[e, 0] -
+                        r["f2"] * horner[e, 1]) / r["f0"]
+            horner[e] = [h[e], horner[e, 0]]
+
+        rest = cal[bank_p]
+        n = [h[j] if j in h else hl[j] if depth[j] > 0 else
+             float(rest[j]["rest"] if j in rest else 0)
+             for j in range(N_ELEC)]
+        for e in np.flatnonzero(processed):
+            if b["rested"][f, e]:
+                rested += 1
+                if b["evaluated"][f, e] or depth[e] == 0 or \
+                        b["bank"][f, e] != bank_p or \
+                        not any(rest.get(e, {"coef": [0]})["coef"]):
+                    bad.append((f, e, "rests against its rule"))
+                    continue
+                value_h = hl[e]
+            else:
+                value_h = h[e]
+            r = cal[b["bank"][f, e]][e]
+            w = value_h + sum(c / 131072.0 * n[e + d]
+                              for d, c in zip(r["offset_d"], r["coef"])
+                              if 0 <= e + d < N_ELEC)
+            p1 = hist[e, 0] if depth[e] >= 1 else w
+            p2 = hist[e, 1] if depth[e] >= 2 else p1
+            y = (r["f0"] * w + r["f1"] * p1 + r["f2"] * p2) / 32768.0
+            value = r["gain"] * y / 32768.0 + r["offset"]
+            err = abs(value - b["value"][f, e])
+            worst = max(worst, err)
+            compared += 1
+            if not err < 1e-6 or b["depth"][f, e] != depth[e]:
+                bad.append((f, int(e), value, b["value"][f, e]))
+            hist[e] = [w, hist[e, 0]]
+            depth[e] = min(depth[e] + 1, 2)
+            if b["evaluated"][f, e]:
+                hl[e] = value_h
+    checks.check(compared > 0 and rested > 0 and not bad,
+                 "%s: coupled copy, %d codes against Python, %d resting, "
+                 "worst %.3g codes, first differences %s" %
+                 (name, compared, rested, worst, bad[:4]))
+    plain = ((b["evaluated"] | b["rested"]) != 0) & (b["clamp"] == 0)
+    err = np.abs(b["code"][plain] - b["value"][plain])
+    share = (np.floor(b["value"][plain] + 0.5) == b["code"][plain]).mean()
+    checks.check(err.max() <= 1.0 and share >= 0.995,
+                 "%s: coupled codes within 1 LSB (worst %.4f), %.3f%% "
+                 "round to nearest" % (name, err.max(), 100 * share))
+    print("%s: coupled copy, %d codes against Python, %d resting, worst "
+          "%.3g codes, codes worst %.4f LSB, %.3f%% round to nearest" %
+          (name, compared, rested, worst, err.max(), 100 * share))
+
+
 def generator_cases():
     """Every case that the generator can write."""
     sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
@@ -731,6 +1025,7 @@ def main():
     check_locate(model, checks, rng, 20000)
     check_horner(model, checks, rng, 20000)
     check_post(model, checks, rng, 20000)
+    check_mix(model, checks, rng, 20000)
     check_traj(model, checks, rng, 4000)
     for name in args.cases:
         out = os.path.join(args.build, "cases", name)
@@ -739,6 +1034,8 @@ def main():
                                "--case", name, "--out", out,
                                "--seed", str(args.seed)])
         check_case(model, checks, out)
+        if name in COUPLE_CASES:
+            check_couple(model, checks, out, name, rng)
     print("bcy_model_check: %d passed, %d failed" % (checks.passed,
                                                      checks.failed))
     return 1 if checks.failed else 0
