@@ -110,9 +110,10 @@ package bcy_pkg;
   localparam int unsigned SHIFT_W = 7;
   localparam int unsigned FIR_W = 21;
   localparam int unsigned FIR_FRAC = 15;
-  // Sum of the three taps, and f1 * hp1 + f2 * hp2 at full width
+  // Sum of the three taps, and f1 * hp1 + f2 * hp2 at full width over the
+  // mixed values, which carry one bit more than h
   localparam int unsigned FIR_SUM_W = FIR_W + 2;
-  localparam int unsigned HIST_TERM_W = FIR_W + HVAL_W + 1;
+  localparam int unsigned HIST_TERM_W = FIR_W + HVAL_W + 2;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned GAIN_FRAC = 15;
   // Crosstalk terms: four per electrode, each a neighbor offset code and a

@@ -38,8 +38,12 @@ module bcy_post
   localparam int unsigned CLAMPS_W = PIPE_W + 1;
   localparam int unsigned FIRST_OUT = PH_FANOUT + HORNER_LAT + POST_LAT;
 
-  // Register stages from the tag input to the history read
-  localparam int unsigned TAG_STAGES = HORNER_LAT + MIX_LAT - HTAG_LAT - HIST_LEAD;
+  // The neighbor table is read one cycle ahead of the Horner value. Tags
+  // wait here until then, and the frame flags are tapped for that read, the
+  // history read and the input stage after the mixing.
+  localparam int unsigned NBR_LEAD = 1;
+  localparam int unsigned TAG_STAGES = HORNER_LAT - HTAG_LAT - NBR_LEAD;
+  localparam int unsigned FLAG_NBR = HORNER_LAT - NBR_LEAD;
   localparam int unsigned FLAG_LEAD = HORNER_LAT + MIX_LAT - HIST_LEAD;
   localparam int unsigned FLAG_STAGES = HORNER_LAT + MIX_LAT;
 
@@ -55,11 +59,12 @@ module bcy_post
 
   // Each frame's abort, bank and calibration-valid state, sampled at its
   // fan-out cycle and delayed to meet the frame's Horner records
-  frame_flags_t                  frame_cur;
-  frame_flags_t                  frame_r;
+  frame_flags_t                   frame_cur;
+  frame_flags_t                   frame_r;
   frame_flags_t [FLAG_STAGES-1:0] frame_line_r;
-  frame_flags_t                  frame_in;
-  frame_flags_t                  frame_ahead;
+  frame_flags_t                   frame_in;
+  frame_flags_t                   frame_ahead;
+  frame_flags_t                   frame_nbr;
 
   always_comb begin
     frame_cur = frame_r;
@@ -80,19 +85,17 @@ module bcy_post
 
   assign frame_in    = frame_line_r[FLAG_STAGES-1];
   assign frame_ahead = frame_line_r[FLAG_LEAD-1];
+  assign frame_nbr   = frame_line_r[FLAG_NBR-1];
 
   logic unused_time;
-  assign unused_time = ^{i_time.sample, i_time.tick, frame_ahead.bank, frame_ahead.cal_ok};
+  assign unused_time = ^{i_time.sample, i_time.tick, frame_ahead.cal_ok, frame_nbr.cal_ok};
 
   // ==========================================================================
   // Horner tags
   // ==========================================================================
 
-  // Tags wait here until HIST_LEAD cycles before their Horner values. The
-  // later read leaves 12 cycles between the history write of a slot and
-  // its read for the next frame.
   htag_t [TAG_STAGES-1:0][N_PIPES-1:0] htag_line_r;
-  htag_t [   N_PIPES-1:0]              htag_ahead;
+  htag_t [   N_PIPES-1:0]              htag_nbr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -102,21 +105,32 @@ module bcy_post
     end
   end
 
-  assign htag_ahead = htag_line_r[TAG_STAGES-1];
+  assign htag_nbr = htag_line_r[TAG_STAGES-1];
 
-  // Interim: Horner values wait MIX_LAT cycles in place of the mixing
-  hslot_t [MIX_LAT-1:0][N_PIPES-1:0] hslot_line_r;
-  hslot_t [N_PIPES-1:0]              hslot_mixed;
+  // ==========================================================================
+  // Crosstalk mixing
+  // ==========================================================================
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hslot_line_r <= '0;
-    end else begin
-      hslot_line_r <= {hslot_line_r[MIX_LAT-2:0], i_hslot};
-    end
-  end
+  // Every pipeline offers the neighbor value and terms of its electrode as
+  // the Horner value arrives, and takes w back MIX_LAT + 1 cycles later, in
+  // its calibration read stage
+  hval_t   [N_PIPES-1:0]              mix_nbr;
+  couple_t [N_PIPES-1:0][N_TERMS-1:0] mix_terms;
+  wval_t   [N_PIPES-1:0]              mix_w;
+  logic                               mix_valid;
+  logic    [ SLOT_W-1:0]              mix_slot;
 
-  assign hslot_mixed = hslot_line_r[MIX_LAT-1];
+  bcy_post_mix u_mix (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_hslot[0].valid),
+      .i_slot (i_hslot[0].slot),
+      .i_nbr  (mix_nbr),
+      .i_terms(mix_terms),
+      .o_valid(mix_valid),
+      .o_slot (mix_slot),
+      .o_w    (mix_w)
+  );
 
   // ==========================================================================
   // Restart age
@@ -188,9 +202,15 @@ module bcy_post
     ) u_pipe (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_htag        (htag_ahead[p]),
+        .i_htag        (htag_nbr[p]),
+        .i_nbr_ramp    (frame_nbr.ramp),
+        .i_nbr_bank    (frame_nbr.bank),
         .i_htag_ramp   (frame_ahead.ramp),
-        .i_hslot       (hslot_mixed[p]),
+        .i_htag_bank   (frame_ahead.bank),
+        .i_hslot       (i_hslot[p]),
+        .o_nbr         (mix_nbr[p]),
+        .o_terms       (mix_terms[p]),
+        .i_w           (mix_w[p]),
         .i_ramp        (frame_in.ramp),
         .i_ramp_bank   (frame_in.bank),
         .i_cal_ok      (frame_in.cal_ok),
@@ -335,7 +355,8 @@ module bcy_post
 
 `ifndef SYNTHESIS
   localparam int unsigned WARM_W = $clog2(FIRST_OUT + 1);
-  localparam int unsigned READ_SPAN = HIST_LEAD + 7;
+  // Reads of a record run from the neighbor table read to the limit read
+  localparam int unsigned READ_SPAN = NBR_LEAD + MIX_LAT + 7;
 
   // Cycles since reset, saturating, so that a tick loaded below FIRST_OUT
   // does not switch the schedule check off
@@ -426,8 +447,10 @@ module bcy_post
   a_count_monotonic :
   assert property (p_count_monotonic);
 
-  // Banks read by the records in flight, from the tap read ahead to the
-  // limit read READ_SPAN - 1 cycles later
+  // Banks read by the records in flight, from the neighbor table read to the
+  // limit read READ_SPAN - 1 cycles later. A ramp or resting record reads
+  // bank P. The rest values that held slots offer their neighbors are left
+  // out, because bank P is the playing bank, which takes no load.
   logic [N_TABLE_BANKS-1:0]                    bank_read;
   logic [    READ_SPAN-2:0][N_TABLE_BANKS-1:0] bank_read_r;
   logic [N_TABLE_BANKS-1:0]                    bank_in_flight;
@@ -435,10 +458,10 @@ module bcy_post
   always_comb begin
     bank_read = '0;
     for (int p = 0; p < N_PIPES; p++) begin
-      if (htag_ahead[p].valid && frame_ahead.ramp) begin
-        bank_read[frame_ahead.bank] = 1'b1;
-      end else if (htag_ahead[p].valid && htag_ahead[p].eval) begin
-        bank_read[htag_ahead[p].bank] = 1'b1;
+      if (htag_nbr[p].valid && (frame_nbr.ramp || htag_nbr[p].rest)) begin
+        bank_read[frame_nbr.bank] = 1'b1;
+      end else if (htag_nbr[p].valid && htag_nbr[p].eval) begin
+        bank_read[htag_nbr[p].bank] = 1'b1;
       end
     end
     bank_in_flight = bank_read;
@@ -454,6 +477,47 @@ module bcy_post
       bank_read_r <= {bank_read_r[READ_SPAN-3:0], bank_read};
     end
   end
+
+  // The mixing returns each slot in the calibration read stage
+  logic [MIX_LAT:0]             mix_in_valid_r;
+  logic [MIX_LAT:0][SLOT_W-1:0] mix_in_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mix_in_valid_r <= '0;
+      mix_in_slot_r  <= '0;
+    end else begin
+      mix_in_valid_r <= {mix_in_valid_r[MIX_LAT-1:0], i_hslot[0].valid};
+      mix_in_slot_r  <= {mix_in_slot_r[MIX_LAT-1:0], i_hslot[0].slot};
+    end
+  end
+
+  property p_mix_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (mix_valid == mix_in_valid_r[MIX_LAT])
+      && (!mix_valid || (mix_slot == mix_in_slot_r[MIX_LAT]));
+  endproperty
+  a_mix_aligned :
+  assert property (p_mix_aligned);
+
+  // Every pipeline carries the same slot in the same cycle
+  logic hslot_apart;
+
+  always_comb begin
+    hslot_apart = 1'b0;
+    for (int p = 1; p < N_PIPES; p++) begin
+      if ((i_hslot[p].valid != i_hslot[0].valid)
+          || (i_hslot[0].valid && (i_hslot[p].slot != i_hslot[0].slot))) begin
+        hslot_apart = 1'b1;
+      end
+    end
+  end
+
+  property p_hslot_together;
+    @(posedge i_clk) disable iff (!i_rst_n) !hslot_apart;
+  endproperty
+  a_hslot_together :
+  assert property (p_hslot_together);
 
   // Old and new calibration never meet in one frame of a lane
   property p_cal_write_unread;

@@ -5,12 +5,12 @@
 module bcy_post_calc
   import bcy_pkg::*;
 #(
-    localparam int unsigned R_W = GAIN_W + FIR_W + HVAL_W + 3 - FIR_FRAC - GAIN_FRAC - GUARD_BITS
+    localparam int unsigned R_W = GAIN_W + FIR_W + WVAL_W + 3 - FIR_FRAC - GAIN_FRAC - GUARD_BITS
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_live,
-    input  hval_t                         i_h,
+    input  wval_t                         i_w,
     input  logic signed [  FIR_SUM_W-1:0] i_tap,
     input  logic signed [HIST_TERM_W-1:0] i_term,
     input  logic        [     GAIN_W-1:0] i_gain,
@@ -22,16 +22,17 @@ module bcy_post_calc
   // Parameters and types
   // ==========================================================================
 
-  // h is cut into six 6-bit pieces so that each FIR product is a 23x7 array
-  localparam int unsigned N_H_PIECES = 6;
-  localparam int unsigned H_PIECE_W = HVAL_W / N_H_PIECES;
-  localparam int unsigned FP_W = FIR_SUM_W + H_PIECE_W + 1;
+  // w is cut into five 6-bit pieces and a signed top piece of 7 bits, so
+  // that each FIR product is a 23x7 array
+  localparam int unsigned N_W_PIECES = 6;
+  localparam int unsigned W_PIECE_W = (WVAL_W - 1) / N_W_PIECES;
+  localparam int unsigned FP_W = FIR_SUM_W + W_PIECE_W + 1;
 
-  // The three FIR products stay below 3 * 2^55 together, which needs 58
-  // bits, so y needs 43 and keeps one spare sign bit for a_y_fits
-  localparam int unsigned Y_W = FIR_W + HVAL_W + 2 - FIR_FRAC;
+  // The three FIR products stay below 3 * 2^56 together, which needs 59
+  // bits, so y needs 44 and keeps one spare sign bit for a_y_fits
+  localparam int unsigned Y_W = FIR_W + WVAL_W + 2 - FIR_FRAC;
 
-  // y is cut into pieces of 15, 15 and 14 bits for the gain products
+  // y is cut into three pieces of 15 bits for the gain products
   localparam int unsigned Y_PIECE_W = 15;
   localparam int unsigned Y_TOP_W = Y_W - 2 * Y_PIECE_W;
   localparam int unsigned GP_W = GAIN_W + Y_PIECE_W;
@@ -55,29 +56,29 @@ module bcy_post_calc
   // FIR partial products
   // ==========================================================================
 
-  typedef logic signed [H_PIECE_W:0] h_piece_t;
+  typedef logic signed [W_PIECE_W:0] w_piece_t;
   typedef logic signed [FP_W-1:0] fir_prod_t;
 
   // The history term comes in resolved from bcy_post_hist, so the only
-  // product after the Horner result is the current tap times h
-  h_piece_t                      h_piece     [N_H_PIECES];
+  // product after the mixing is the current tap times w
+  w_piece_t                      w_piece     [N_W_PIECES];
 
-  fir_prod_t                     fp_cur_r    [N_H_PIECES];
+  fir_prod_t                     fp_cur_r    [N_W_PIECES];
   logic signed [HIST_TERM_W-1:0] fp_term_r;
   logic        [     GAIN_W-1:0] fp_gain_r;
   code_t                         fp_offset_r;
 
   // Low pieces are unsigned, the top piece carries the sign
   always_comb begin
-    for (int i = 0; i < N_H_PIECES - 1; i++) begin
-      h_piece[i] = $signed({1'b0, i_h[i*H_PIECE_W+:H_PIECE_W]});
+    for (int i = 0; i < N_W_PIECES - 1; i++) begin
+      w_piece[i] = $signed({1'b0, i_w[i*W_PIECE_W+:W_PIECE_W]});
     end
-    h_piece[N_H_PIECES-1] = (H_PIECE_W + 1)'($signed(i_h[HVAL_W-1-:H_PIECE_W]));
+    w_piece[N_W_PIECES-1] = $signed(i_w[WVAL_W-1-:W_PIECE_W+1]);
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < N_H_PIECES; i++) begin
-      fp_cur_r[i] <= FP_W'(i_tap) * FP_W'(h_piece[i]);
+    for (int i = 0; i < N_W_PIECES; i++) begin
+      fp_cur_r[i] <= FP_W'(i_tap) * FP_W'(w_piece[i]);
     end
     fp_term_r   <= i_term;
     fp_gain_r   <= i_gain;
@@ -88,7 +89,7 @@ module bcy_post_calc
   // FIR sum, carry-save and low carry
   // ==========================================================================
 
-  acc_t  [N_H_PIECES:0] fir_term;
+  acc_t  [N_W_PIECES:0] fir_term;
   acc_t  [         4:0] fir_level1;
   acc_t  [         3:0] fir_level2;
   acc_t  [         2:0] fir_level3;
@@ -103,10 +104,10 @@ module bcy_post_calc
   code_t                fs_offset_r;
 
   always_comb begin
-    for (int i = 0; i < N_H_PIECES; i++) begin
-      fir_term[i] = ACC_W'(fp_cur_r[i]) << (i * H_PIECE_W);
+    for (int i = 0; i < N_W_PIECES; i++) begin
+      fir_term[i] = ACC_W'(fp_cur_r[i]) << (i * W_PIECE_W);
     end
-    fir_term[N_H_PIECES] = ACC_W'(fp_term_r);
+    fir_term[N_W_PIECES] = ACC_W'(fp_term_r);
   end
 
   // Seven terms in four carry-save levels
@@ -238,7 +239,7 @@ module bcy_post_calc
     end
   end
 
-  // |f0 * h + f1 * hp1 + f2 * hp2| stays below 3 * 2^55, so y keeps a spare
+  // |f0 * w + f1 * wp1 + f2 * wp2| stays below 3 * 2^56, so y keeps a spare
   // sign bit
   property p_y_fits;
     @(posedge i_clk) disable iff (!i_rst_n) live_r[Y_LAT-1] |-> (y_r[Y_W-1] == y_r[Y_W-2]);

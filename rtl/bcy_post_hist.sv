@@ -9,10 +9,12 @@ module bcy_post_hist
     input  logic                          i_rst_n,
     input  htag_t                         i_tag,
     input  logic                          i_tag_ramp,
+    input  logic                          i_tag_rest,
+    input  logic                          i_tag_bank,
     input  logic                          i_wr_live,
     input  logic                          i_wr_clear,
     input  logic        [     SLOT_W-1:0] i_wr_slot,
-    input  hval_t                         i_wr_value,
+    input  wval_t                         i_wr_value,
     input  logic                          i_cal_wr_valid,
     input  logic                          i_cal_wr_bank,
     input  logic        [     SLOT_W-1:0] i_cal_wr_slot,
@@ -20,7 +22,8 @@ module bcy_post_hist
     input  logic signed [      FIR_W-1:0] i_cal_wr_fir1,
     input  logic signed [      FIR_W-1:0] i_cal_wr_fir2,
     output logic signed [  FIR_SUM_W-1:0] o_tap,
-    output logic signed [HIST_TERM_W-1:0] o_term
+    output logic signed [HIST_TERM_W-1:0] o_term,
+    output logic        [    N_SLOTS-1:0] o_filled
 );
 
   // ==========================================================================
@@ -31,10 +34,10 @@ module bcy_post_hist
   localparam int unsigned CAL_DEPTH = N_BANKS * N_SLOTS;
   localparam int unsigned CAL_ADDR_W = $clog2(CAL_DEPTH);
 
-  // Each history value is cut into nine 4-bit pieces, so that every product
-  // is a 21x5 array
+  // Each history value is cut into eight 4-bit pieces and a signed top piece
+  // of 5 bits, so that every product is a 21x5 array
   localparam int unsigned N_PIECES = 9;
-  localparam int unsigned PIECE_W = HVAL_W / N_PIECES;
+  localparam int unsigned PIECE_W = (WVAL_W - 1) / N_PIECES;
   localparam int unsigned PROD_W = FIR_W + PIECE_W + 1;
 
   typedef struct packed {
@@ -43,7 +46,7 @@ module bcy_post_hist
     logic signed [FIR_W-1:0] fir0;
   } taps_t;
 
-  // Previous Horner values held by an electrode
+  // Previous mixed values held by an electrode
   typedef enum logic [1:0] {
     DEPTH_NONE = 2'd0,
     DEPTH_ONE  = 2'd1,
@@ -114,27 +117,36 @@ module bcy_post_hist
   assign hist_we_a = i_rst_n && i_wr_live && !wr_to_b;
   assign hist_we_b = i_rst_n && i_wr_live && wr_to_b;
 
+  always_comb begin
+    for (int s = 0; s < N_SLOTS; s++) begin
+      o_filled[s] = depth_r[s] != DEPTH_NONE;
+    end
+  end
+
   // ==========================================================================
   // Read ahead
   // ==========================================================================
 
+  // A resting record reads the taps of bank P
   logic   read_en;
+  logic   read_bank;
   logic   cal_we;
   taps_t  cal_wr_taps;
   taps_t  rd_taps;
-  hval_t  rd_hist_a;
-  hval_t  rd_hist_b;
+  wval_t  rd_hist_a;
+  wval_t  rd_hist_b;
   depth_e depth_sel;
   logic   newer_b_sel;
 
   depth_e rd_depth_r;
   logic   rd_newer_b_r;
 
-  assign read_en = i_rst_n && i_tag.valid && i_tag.eval && !i_tag_ramp;
+  assign read_en   = i_rst_n && i_tag.valid && (i_tag.eval || i_tag_rest) && !i_tag_ramp;
+  assign read_bank = i_tag.eval ? i_tag.bank : i_tag_bank;
+  assign cal_we    = i_rst_n && i_cal_wr_valid;
 
   logic unused_rest;
   assign unused_rest = i_tag.rest;
-  assign cal_we = i_rst_n && i_cal_wr_valid;
 
   assign cal_wr_taps.fir2 = i_cal_wr_fir2;
   assign cal_wr_taps.fir1 = i_cal_wr_fir1;
@@ -149,12 +161,12 @@ module bcy_post_hist
       .i_waddr(tap_addr(i_cal_wr_bank, i_cal_wr_slot)),
       .i_wdata(cal_wr_taps),
       .i_re   (read_en),
-      .i_raddr(tap_addr(i_tag.bank, i_tag.slot)),
+      .i_raddr(tap_addr(read_bank, i_tag.slot)),
       .o_rdata(rd_taps)
   );
 
   bcy_ram_1r1w #(
-      .WIDTH(HVAL_W),
+      .WIDTH(WVAL_W),
       .DEPTH(N_SLOTS)
   ) u_hist_a_ram (
       .i_clk  (i_clk),
@@ -167,7 +179,7 @@ module bcy_post_hist
   );
 
   bcy_ram_1r1w #(
-      .WIDTH(HVAL_W),
+      .WIDTH(WVAL_W),
       .DEPTH(N_SLOTS)
   ) u_hist_b_ram (
       .i_clk  (i_clk),
@@ -208,14 +220,14 @@ module bcy_post_hist
   // for hp2. Both are exact, so the term matches the formula at every depth.
   // Missing values are selected away rather than multiplied by zero, so an
   // unwritten history never reaches the sum.
-  hval_t                       hp_newer;
-  hval_t                       hp_older;
+  wval_t                       hp_newer;
+  wval_t                       hp_older;
   logic signed [FIR_SUM_W-1:0] tap_sum;
 
   logic signed [    FIR_W-1:0] op_fir1_r;
   logic signed [    FIR_W-1:0] op_fir2_r;
-  hval_t                       op_hp1_r;
-  hval_t                       op_hp2_r;
+  wval_t                       op_hp1_r;
+  wval_t                       op_hp2_r;
   logic signed [FIR_SUM_W-1:0] op_tap_r;
 
   assign hp_newer = rd_newer_b_r ? rd_hist_b : rd_hist_a;
@@ -261,8 +273,8 @@ module bcy_post_hist
       hp1_piece[i] = $signed({1'b0, op_hp1_r[i*PIECE_W+:PIECE_W]});
       hp2_piece[i] = $signed({1'b0, op_hp2_r[i*PIECE_W+:PIECE_W]});
     end
-    hp1_piece[N_PIECES-1] = (PIECE_W + 1)'($signed(op_hp1_r[HVAL_W-1-:PIECE_W]));
-    hp2_piece[N_PIECES-1] = (PIECE_W + 1)'($signed(op_hp2_r[HVAL_W-1-:PIECE_W]));
+    hp1_piece[N_PIECES-1] = $signed(op_hp1_r[WVAL_W-1-:PIECE_W+1]);
+    hp2_piece[N_PIECES-1] = $signed(op_hp2_r[WVAL_W-1-:PIECE_W+1]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -330,7 +342,7 @@ module bcy_post_hist
   // History term
   // ==========================================================================
 
-  // |f1 * hp1 + f2 * hp2| is at most 2^56, so the sum modulo 2^58 is exact
+  // |f1 * hp1 + f2 * hp2| is at most 2^57, so the sum modulo 2^59 is exact
   logic signed [HIST_TERM_W-1:0] term_r;
   logic signed [  FIR_SUM_W-1:0] tap_r;
 
@@ -347,17 +359,20 @@ module bcy_post_hist
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Tags of the reads made in the last HIST_LEAD cycles, newest first
-  logic [HIST_LEAD-1:0]             look_valid_r;
-  logic [HIST_LEAD-1:0][SLOT_W-1:0] look_slot_r;
+  // The write of a slot comes one cycle after its record's input stage
+  localparam int unsigned WRITE_LAG = HIST_LEAD + 1;
+
+  // Tags of the reads made in the last WRITE_LAG cycles, newest first
+  logic [WRITE_LAG-1:0]             look_valid_r;
+  logic [WRITE_LAG-1:0][SLOT_W-1:0] look_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       look_valid_r <= '0;
       look_slot_r  <= '0;
     end else begin
-      look_valid_r <= {look_valid_r[HIST_LEAD-2:0], i_tag.valid};
-      look_slot_r  <= {look_slot_r[HIST_LEAD-2:0], i_tag.slot};
+      look_valid_r <= {look_valid_r[WRITE_LAG-2:0], i_tag.valid};
+      look_slot_r  <= {look_slot_r[WRITE_LAG-2:0], i_tag.slot};
     end
   end
 
@@ -365,7 +380,7 @@ module bcy_post_hist
 
   always_comb begin
     read_before_write = 1'b0;
-    for (int k = 0; k < HIST_LEAD; k++) begin
+    for (int k = 0; k < WRITE_LAG; k++) begin
       if (look_valid_r[k] && (look_slot_r[k] == i_tag.slot)) begin
         read_before_write = 1'b1;
       end
@@ -373,7 +388,7 @@ module bcy_post_hist
   end
 
   // A slot's history is read only after the write of its previous frame,
-  // which comes with the value of a read made HIST_LEAD cycles before
+  // which comes with the value of a read made WRITE_LAG cycles before
   property p_read_after_write;
     @(posedge i_clk) disable iff (!i_rst_n) i_tag.valid |-> !read_before_write;
   endproperty
@@ -383,7 +398,7 @@ module bcy_post_hist
   property p_write_matches_read;
     @(posedge i_clk) disable iff (!i_rst_n)
       (i_wr_live || i_wr_clear)
-      |-> look_valid_r[HIST_LEAD-1] && (look_slot_r[HIST_LEAD-1] == i_wr_slot);
+      |-> look_valid_r[WRITE_LAG-1] && (look_slot_r[WRITE_LAG-1] == i_wr_slot);
   endproperty
   a_write_matches_read :
   assert property (p_write_matches_read);

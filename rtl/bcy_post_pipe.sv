@@ -7,33 +7,39 @@ module bcy_post_pipe
 #(
     parameter int unsigned AGE_W = 6
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  htag_t                i_htag,
-    input  logic                 i_htag_ramp,
-    input  hslot_t               i_hslot,
-    input  logic                 i_ramp,
-    input  logic                 i_ramp_bank,
-    input  logic                 i_cal_ok,
-    input  logic                 i_abort,
-    input  logic                 i_restart,
-    input  logic   [  AGE_W-1:0] i_restart_age,
-    input  code_t  [N_SLOTS-1:0] i_applied,
-    input  logic                 i_cal_wr_valid,
-    input  logic                 i_cal_wr_bank,
-    input  logic   [ SLOT_W-1:0] i_cal_wr_slot,
-    input  cal_t                 i_cal_wr_data,
-    input  logic                 i_clamp_clear,
-    input  logic                 i_take,
-    input  logic                 i_out_hold,
-    input  logic   [ SLOT_W-1:0] i_out_slot,
-    output pslot_t               o_pslot,
-    output logic                 o_clamp,
-    output logic   [N_SLOTS-1:0] o_sticky,
-    output logic   [N_SLOTS-1:0] o_settled,
-    output logic                 o_cand_valid,
-    output logic   [ SLOT_W-1:0] o_cand_slot,
-    output logic                 o_cand_step
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  htag_t                 i_htag,
+    input  logic                  i_nbr_ramp,
+    input  logic                  i_nbr_bank,
+    input  logic                  i_htag_ramp,
+    input  logic                  i_htag_bank,
+    input  hslot_t                i_hslot,
+    output hval_t                 o_nbr,
+    output couple_t [N_TERMS-1:0] o_terms,
+    input  wval_t                 i_w,
+    input  logic                  i_ramp,
+    input  logic                  i_ramp_bank,
+    input  logic                  i_cal_ok,
+    input  logic                  i_abort,
+    input  logic                  i_restart,
+    input  logic    [  AGE_W-1:0] i_restart_age,
+    input  code_t   [N_SLOTS-1:0] i_applied,
+    input  logic                  i_cal_wr_valid,
+    input  logic                  i_cal_wr_bank,
+    input  logic    [ SLOT_W-1:0] i_cal_wr_slot,
+    input  cal_t                  i_cal_wr_data,
+    input  logic                  i_clamp_clear,
+    input  logic                  i_take,
+    input  logic                  i_out_hold,
+    input  logic    [ SLOT_W-1:0] i_out_slot,
+    output pslot_t                o_pslot,
+    output logic                  o_clamp,
+    output logic    [N_SLOTS-1:0] o_sticky,
+    output logic    [N_SLOTS-1:0] o_settled,
+    output logic                  o_cand_valid,
+    output logic    [ SLOT_W-1:0] o_cand_slot,
+    output logic                  o_cand_step
 );
 
   // ==========================================================================
@@ -46,8 +52,14 @@ module bcy_post_pipe
 
   // Stages and output width of bcy_post_calc
   localparam int unsigned CALC_LAT = 6;
-  localparam int unsigned R_W = GAIN_W + FIR_W + HVAL_W + 3 - FIR_FRAC - GAIN_FRAC - GUARD_BITS;
+  localparam int unsigned R_W = GAIN_W + FIR_W + WVAL_W + 3 - FIR_FRAC - GAIN_FRAC - GUARD_BITS;
   localparam int unsigned LIM_W = CODE_W + 1;
+
+  // The neighbor table is read one cycle ahead of the Horner value
+  localparam int unsigned NBR_LEAD = 1;
+  localparam int unsigned TAG_LINE = NBR_LEAD + MIX_LAT;
+  localparam int unsigned AHEAD_AT = NBR_LEAD + MIX_LAT - HIST_LEAD;
+  localparam int unsigned REST_LINE = HIST_LEAD;
 
   // A record is killed when a restart came after its frame's fan-out cycle
   localparam int unsigned KILL_BASE = HORNER_LAT + POST_LAT - 2;
@@ -82,37 +94,95 @@ module bcy_post_pipe
   // Electrode state
   // ==========================================================================
 
-  code_t  [N_SLOTS-1:0] last_r;
-  code_t  [N_SLOTS-1:0] last_nxt;
-  logic   [N_SLOTS-1:0] settled_r;
-  logic   [N_SLOTS-1:0] settled_nxt;
-  logic   [N_SLOTS-1:0] sticky_r;
-  logic   [N_SLOTS-1:0] sticky_nxt;
-  logic   [N_SLOTS-1:0] pend_r;
-  logic   [N_SLOTS-1:0] pend_nxt;
-  logic   [N_SLOTS-1:0] pend_step_r;
-  logic   [N_SLOTS-1:0] pend_step_nxt;
+  code_t [  N_SLOTS-1:0] last_r;
+  code_t [  N_SLOTS-1:0] last_nxt;
+  logic  [  N_SLOTS-1:0] settled_r;
+  logic  [  N_SLOTS-1:0] settled_nxt;
+  logic  [  N_SLOTS-1:0] sticky_r;
+  logic  [  N_SLOTS-1:0] sticky_nxt;
+  logic  [  N_SLOTS-1:0] pend_r;
+  logic  [  N_SLOTS-1:0] pend_nxt;
+  logic  [  N_SLOTS-1:0] pend_step_r;
+  logic  [  N_SLOTS-1:0] pend_step_nxt;
+
+  // ==========================================================================
+  // Tag line
+  // ==========================================================================
+
+  // The tag comes NBR_LEAD cycles ahead of the Horner value and follows the
+  // slot through the mixing, so that the reads ahead and the input stage
+  // see it with the mixed value
+  htag_t [ TAG_LINE-1:0] tag_line_r;
+  logic  [REST_LINE-1:0] rest_line_r;
+  htag_t                 tag_ahead;
+  htag_t                 tag_in;
+  logic                  rest_ahead;
+  logic                  rest_in;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_line_r  <= '0;
+      rest_line_r <= '0;
+    end else begin
+      tag_line_r  <= {tag_line_r[TAG_LINE-2:0], i_htag};
+      rest_line_r <= {rest_line_r[REST_LINE-2:0], rest_ahead};
+    end
+  end
+
+  assign tag_ahead = tag_line_r[AHEAD_AT-1];
+  assign tag_in    = tag_line_r[TAG_LINE-1];
+  assign rest_in   = rest_line_r[REST_LINE-1];
+
+  // ==========================================================================
+  // Neighbor value and resting decision
+  // ==========================================================================
+
+  logic               fill_set;
+  logic               fill_clear;
+  logic [ SLOT_W-1:0] fill_slot;
+  logic [N_SLOTS-1:0] nbr_filled;
+
+  bcy_post_nbr u_nbr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tag          (i_htag),
+      .i_tag_ramp     (i_nbr_ramp),
+      .i_tag_bank     (i_nbr_bank),
+      .i_hslot        (i_hslot),
+      .o_nbr          (o_nbr),
+      .o_terms        (o_terms),
+      .o_rest         (rest_ahead),
+      .i_fill_set     (fill_set),
+      .i_fill_clear   (fill_clear),
+      .i_fill_slot    (fill_slot),
+      .i_cal_wr_valid (i_cal_wr_valid),
+      .i_cal_wr_bank  (i_cal_wr_bank),
+      .i_cal_wr_slot  (i_cal_wr_slot),
+      .i_cal_wr_couple(i_cal_wr_data.couple),
+      .i_cal_wr_rest  (i_cal_wr_data.rest),
+      .o_filled       (nbr_filled)
+  );
 
   // ==========================================================================
   // Input and calibration read
   // ==========================================================================
 
-  tag_t                 in_tag;
-  scale_t               cal_wr_scale;
-  limit_t               cal_wr_limit;
+  // A resting record is live with bank P, the bank of its frame
+  tag_t   in_tag;
+  scale_t cal_wr_scale;
+  limit_t cal_wr_limit;
 
-  tag_t                 rd_tag_r;
-  hval_t                rd_h_r;
-  scale_t               rd_scale;
+  tag_t   rd_tag_r;
+  scale_t rd_scale;
 
   always_comb begin
     in_tag        = '0;
-    in_tag.valid  = i_hslot.valid;
-    in_tag.live   = i_hslot.valid && i_hslot.eval && !i_ramp;
-    in_tag.ramp   = i_hslot.valid && i_ramp;
+    in_tag.valid  = tag_in.valid;
+    in_tag.live   = tag_in.valid && (tag_in.eval || rest_in) && !i_ramp;
+    in_tag.ramp   = tag_in.valid && i_ramp;
     in_tag.cal_ok = i_cal_ok;
-    in_tag.bank   = i_ramp ? i_ramp_bank : i_hslot.bank;
-    in_tag.slot   = i_hslot.slot;
+    in_tag.bank   = (tag_in.eval && !i_ramp) ? tag_in.bank : i_ramp_bank;
+    in_tag.slot   = tag_in.slot;
   end
 
   always_comb begin
@@ -125,7 +195,7 @@ module bcy_post_pipe
   end
 
   logic unused_cal;
-  assign unused_cal = ^{i_cal_wr_data.rest, i_cal_wr_data.couple, i_cal_wr_data.pad};
+  assign unused_cal = i_cal_wr_data.pad;
 
   // Enables are held off in reset, because the tags are not reset before the
   // first edge and a stray slot above 11 would address past the arrays
@@ -157,28 +227,32 @@ module bcy_post_pipe
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    rd_h_r <= i_hslot.value;
-  end
-
   // ==========================================================================
   // History and taps, read ahead
   // ==========================================================================
 
   // The taps and history of a slot are read HIST_LEAD cycles before its
-  // Horner value arrives, and the history term is ready with the value
+  // record reaches the input stage, and the history term is ready with the
+  // mixed value w. The history stores w, one cycle after the input stage.
   logic signed [  FIR_SUM_W-1:0] rd_tap;
   logic signed [HIST_TERM_W-1:0] rd_term;
+  logic        [    N_SLOTS-1:0] hist_filled;
+
+  assign fill_set   = rd_tag_r.live;
+  assign fill_clear = rd_tag_r.ramp;
+  assign fill_slot  = rd_tag_r.slot;
 
   bcy_post_hist u_hist (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_tag         (i_htag),
+      .i_tag         (tag_ahead),
       .i_tag_ramp    (i_htag_ramp),
-      .i_wr_live     (in_tag.live),
-      .i_wr_clear    (in_tag.ramp),
-      .i_wr_slot     (in_tag.slot),
-      .i_wr_value    (i_hslot.value),
+      .i_tag_rest    (rest_ahead),
+      .i_tag_bank    (i_htag_bank),
+      .i_wr_live     (fill_set),
+      .i_wr_clear    (fill_clear),
+      .i_wr_slot     (fill_slot),
+      .i_wr_value    (i_w),
       .i_cal_wr_valid(i_cal_wr_valid),
       .i_cal_wr_bank (i_cal_wr_bank),
       .i_cal_wr_slot (i_cal_wr_slot),
@@ -186,7 +260,8 @@ module bcy_post_pipe
       .i_cal_wr_fir1 (i_cal_wr_data.fir1),
       .i_cal_wr_fir2 (i_cal_wr_data.fir2),
       .o_tap         (rd_tap),
-      .o_term        (rd_term)
+      .o_term        (rd_term),
+      .o_filled      (hist_filled)
   );
 
   // ==========================================================================
@@ -201,7 +276,7 @@ module bcy_post_pipe
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_live  (rd_tag_r.live),
-      .i_h     (rd_h_r),
+      .i_w     (i_w),
       .i_tap   (rd_tap),
       .i_term  (rd_term),
       .i_gain  (rd_scale.gain),
@@ -481,25 +556,31 @@ module bcy_post_pipe
     win_limit_r <= r_limit;
   end
 
-  // The tag read ahead names the record that arrives HIST_LEAD cycles later
-  htag_t [HIST_LEAD-1:0] htag_line_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      htag_line_r <= '0;
-    end else begin
-      htag_line_r <= {htag_line_r[HIST_LEAD-2:0], i_htag};
-    end
-  end
-
+  // The tag taken ahead names the Horner record that arrives NBR_LEAD
+  // cycles later
   property p_htag_matches;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (i_hslot.valid || htag_line_r[HIST_LEAD-1].valid)
+      (i_hslot.valid || tag_line_r[NBR_LEAD-1].valid)
       |-> ({i_hslot.valid, i_hslot.eval, i_hslot.rest, i_hslot.bank, i_hslot.slot}
-           == htag_line_r[HIST_LEAD-1]);
+           == tag_line_r[NBR_LEAD-1]);
   endproperty
   a_htag_matches :
   assert property (p_htag_matches);
+
+  // hl is valid exactly while the pre-emphasis history is not empty
+  property p_filled_depth;
+    @(posedge i_clk) disable iff (!i_rst_n) nbr_filled == hist_filled;
+  endproperty
+  a_filled_depth :
+  assert property (p_filled_depth);
+
+  // A resting record is owned, not evaluated and never in a ramp frame
+  property p_rest_live;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      rest_in |-> tag_in.valid && tag_in.rest && !tag_in.eval && !i_ramp && in_tag.live;
+  endproperty
+  a_rest_live :
+  assert property (p_rest_live);
 
   property p_slot_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) i_hslot.valid |-> (i_hslot.slot < SLOT_W'(N_SLOTS));

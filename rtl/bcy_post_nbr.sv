@@ -1,0 +1,265 @@
+// ============================================================================
+// bcy_post_nbr.sv : neighbor value, coupling terms and resting decision
+// ============================================================================
+
+module bcy_post_nbr
+  import bcy_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  htag_t                 i_tag,
+    input  logic                  i_tag_ramp,
+    input  logic                  i_tag_bank,
+    input  hslot_t                i_hslot,
+    output hval_t                 o_nbr,
+    output couple_t [N_TERMS-1:0] o_terms,
+    output logic                  o_rest,
+    input  logic                  i_fill_set,
+    input  logic                  i_fill_clear,
+    input  logic    [ SLOT_W-1:0] i_fill_slot,
+    input  logic                  i_cal_wr_valid,
+    input  logic                  i_cal_wr_bank,
+    input  logic    [ SLOT_W-1:0] i_cal_wr_slot,
+    input  couple_t [N_TERMS-1:0] i_cal_wr_couple,
+    input  code_t                 i_cal_wr_rest,
+    output logic    [N_SLOTS-1:0] o_filled
+);
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int unsigned N_BANKS = 2;
+  localparam int unsigned CAL_DEPTH = N_BANKS * N_SLOTS;
+  localparam int unsigned CAL_ADDR_W = $clog2(CAL_DEPTH);
+
+  typedef struct packed {
+    code_t                 rest;
+    couple_t [N_TERMS-1:0] couple;
+  } mix_cal_t;
+
+  function automatic logic [CAL_ADDR_W-1:0] couple_addr(input logic bank,
+                                                        input logic [SLOT_W-1:0] slot);
+    return bank ? CAL_ADDR_W'(slot) + CAL_ADDR_W'(N_SLOTS) : CAL_ADDR_W'(slot);
+  endfunction
+
+  // ==========================================================================
+  // Electrode state
+  // ==========================================================================
+
+  // filled_r tracks the pre-emphasis depth being non-zero, coupled_r that a
+  // bank holds a nonzero coefficient for the slot
+  logic [N_SLOTS-1:0]              filled_r;
+  logic [N_SLOTS-1:0]              filled_nxt;
+  logic [N_BANKS-1:0][N_SLOTS-1:0] coupled_r;
+
+  always_comb begin
+    filled_nxt = filled_r;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      if (i_fill_slot == SLOT_W'(s)) begin
+        if (i_fill_set) begin
+          filled_nxt[s] = 1'b1;
+        end else if (i_fill_clear) begin
+          filled_nxt[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filled_r <= '0;
+    end else begin
+      filled_r <= filled_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Calibration write
+  // ==========================================================================
+
+  logic     cal_we;
+  logic     cal_wr_coupled;
+  mix_cal_t cal_wr_word;
+
+  assign cal_we = i_rst_n && i_cal_wr_valid;
+
+  always_comb begin
+    cal_wr_coupled = 1'b0;
+    for (int t = 0; t < N_TERMS; t++) begin
+      if (i_cal_wr_couple[t].coef != '0) begin
+        cal_wr_coupled = 1'b1;
+      end
+    end
+    cal_wr_word.rest   = i_cal_wr_rest;
+    cal_wr_word.couple = i_cal_wr_couple;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coupled_r <= '0;
+    end else if (cal_we) begin
+      coupled_r[i_cal_wr_bank][i_cal_wr_slot] <= cal_wr_coupled;
+    end
+  end
+
+  // ==========================================================================
+  // Read one cycle ahead
+  // ==========================================================================
+
+  // A live evaluation reads the terms of its lane's bank. Every other record
+  // reads bank P, whose rest value stands in for an empty history.
+  logic     tag_own_bank;
+  logic     tag_bank;
+  logic     filled_sel;
+  logic     cal_re;
+  logic     last_re;
+  mix_cal_t rd_cal;
+  hval_t    rd_last;
+
+  htag_t    tag_r;
+  logic     ramp_r;
+  logic     bank_p_r;
+  logic     use_last_r;
+
+  assign tag_own_bank = i_tag.eval && !i_tag_ramp;
+  assign tag_bank     = tag_own_bank ? i_tag.bank : i_tag_bank;
+  assign cal_re       = i_rst_n && i_tag.valid;
+  assign last_re      = i_rst_n && i_tag.valid && !i_tag.eval;
+
+  always_comb begin
+    filled_sel = 1'b0;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      if (i_tag.slot == SLOT_W'(s)) begin
+        filled_sel = filled_r[s];
+      end
+    end
+  end
+
+  bcy_ram_1r1w #(
+      .WIDTH($bits(mix_cal_t)),
+      .DEPTH(CAL_DEPTH)
+  ) u_couple_ram (
+      .i_clk  (i_clk),
+      .i_we   (cal_we),
+      .i_waddr(couple_addr(i_cal_wr_bank, i_cal_wr_slot)),
+      .i_wdata(cal_wr_word),
+      .i_re   (cal_re),
+      .i_raddr(couple_addr(tag_bank, i_tag.slot)),
+      .o_rdata(rd_cal)
+  );
+
+  // hl, the Horner value of each slot's last live evaluation. It is not
+  // reset, because it is read only while the history is not empty.
+  logic last_we;
+
+  assign last_we = i_rst_n && i_hslot.valid && i_hslot.eval && !ramp_r;
+
+  bcy_ram_1r1w #(
+      .WIDTH(HVAL_W),
+      .DEPTH(N_SLOTS)
+  ) u_last_ram (
+      .i_clk  (i_clk),
+      .i_we   (last_we),
+      .i_waddr(i_hslot.slot),
+      .i_wdata(i_hslot.value),
+      .i_re   (last_re),
+      .i_raddr(i_tag.slot),
+      .o_rdata(rd_last)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_r      <= '0;
+      ramp_r     <= 1'b0;
+      bank_p_r   <= 1'b0;
+      use_last_r <= 1'b0;
+    end else begin
+      tag_r      <= i_tag;
+      ramp_r     <= i_tag_ramp;
+      bank_p_r   <= i_tag_bank;
+      use_last_r <= filled_sel;
+    end
+  end
+
+  // ==========================================================================
+  // Neighbor value and terms
+  // ==========================================================================
+
+  hval_t rest_value;
+
+  assign rest_value = hval_t'(rd_cal.rest) <<< GUARD_BITS;
+
+  always_comb begin
+    if (i_hslot.eval) begin
+      o_nbr = i_hslot.value;
+    end else if (use_last_r) begin
+      o_nbr = rd_last;
+    end else begin
+      o_nbr = rest_value;
+    end
+  end
+
+  assign o_terms = rd_cal.couple;
+
+  logic unused_tag;
+  assign unused_tag = ^{i_hslot.rest, i_hslot.bank, tag_r.bank};
+
+  // ==========================================================================
+  // Resting decision
+  // ==========================================================================
+
+  logic coupled_sel;
+  logic rest_nxt;
+  logic rest_r;
+
+  always_comb begin
+    coupled_sel = 1'b0;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      if (tag_r.slot == SLOT_W'(s)) begin
+        coupled_sel = coupled_r[bank_p_r][s];
+      end
+    end
+  end
+
+  assign rest_nxt = tag_r.valid && tag_r.rest && !ramp_r && use_last_r && coupled_sel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rest_r <= 1'b0;
+    end else begin
+      rest_r <= rest_nxt;
+    end
+  end
+
+  assign o_rest   = rest_r;
+  assign o_filled = filled_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // An owned slot is either evaluated or resting, never both
+  property p_rest_not_eval;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tag.valid && i_tag.rest |-> !i_tag.eval;
+  endproperty
+  a_rest_not_eval :
+  assert property (p_rest_not_eval);
+
+  // A resting record needs a history and a coupled bank P
+  property p_rest_coupled;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      rest_nxt |-> filled_r[tag_r.slot] && coupled_r[bank_p_r][tag_r.slot] && !tag_r.eval;
+  endproperty
+  a_rest_coupled :
+  assert property (p_rest_coupled);
+
+  property p_fill_once;
+    @(posedge i_clk) disable iff (!i_rst_n) !(i_fill_set && i_fill_clear);
+  endproperty
+  a_fill_once :
+  assert property (p_fill_once);
+`endif
+
+endmodule
