@@ -39,6 +39,8 @@ rtl/bcy_locate.sv
 rtl/bcy_horner_pipe.sv
 rtl/bcy_horner.sv
 rtl/bcy_post_calc.sv
+rtl/bcy_post_mix_sum.sv
+rtl/bcy_post_mix.sv
 rtl/bcy_post_hist.sv
 rtl/bcy_post_pipe.sv
 rtl/bcy_post.sv
