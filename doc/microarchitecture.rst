@@ -150,6 +150,12 @@ with the number of instances where there is more than one.
    * - bcy_post_calc
      - bcy_post_pipe
      - Current tap product, gain, offset and rounding
+   * - bcy_post_mix
+     - bcy_post
+     - Neighbor window, term select and range mask of all 16 pipelines
+   * - bcy_post_mix_sum
+     - bcy_post_mix (16)
+     - Coupling products and the mixed value ``w`` of one pipeline
    * - bcy_readout_chan
      - bcy_readout (32)
      - Gate, window contexts and counts of one channel
@@ -825,6 +831,91 @@ listed below. Each product of a 21-bit tap and a 36-bit value is at most
      - 44 bits signed, one spare sign bit checked by ``a_y_fits``
    * - ``r``
      - 34 bits signed
+
+5.3 Crosstalk mixing
+--------------------
+
+bcy_post_mix forms the mixed value ``w = n + (S >>> 17)`` of every electrode,
+where ``S`` is the exact sum of the four products ``c_t * n(e + d_t)`` whose
+neighbor lies in 0..191. One instance spans the 16 post pipelines, because
+the neighbors of an electrode are offered by other pipelines. Each pipeline
+offers the neighbor value ``n`` of its electrode in every slot, with the
+electrode's four terms. Every slot passes through the same stages, with or
+without coupling, and no slot stalls.
+
+Because ``|d| <= 16``, electrode ``e + d`` lies in slot ``s - 1``, ``s`` or
+``s + 1``. The neighbor values of three consecutive slots are held in
+registers as a window of 48 values, in which pipeline ``p`` of slot ``s``
+sits at position ``16 + p``. Slot ``s`` is mixed in the cycle after slot
+``s + 1`` arrives. Offset code ``k`` of pipeline ``p`` always names position
+``16 + p + d``, so each term needs one 32-input multiplexer with fixed
+inputs, selected by the code itself.
+
+The stages of slot ``s`` are listed below, by cycle relative to the cycle
+``H`` in which its neighbor value reaches bcy_post_mix.
+
+.. list-table:: Mixing stages
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - H
+     - Neighbor value and terms of slot ``s`` in
+   * - H + 1
+     - Neighbor value of slot ``s + 1`` in
+   * - H + 2
+     - Window complete, four multiplexers per pipeline select the
+       neighbors, out-of-range terms forced to zero
+   * - H + 3
+     - 32 radix-4 Booth partial products and the own value, reduced to sum
+       and carry in eight carry-save levels
+   * - H + 4
+     - Low 27 bits of the sum added
+   * - H + 5
+     - High 27 bits added with the low carry
+   * - H + 6
+     - ``w`` registered, read in the same cycle as the calibration of slot
+       ``s``
+
+Slots arrive in 12 consecutive cycles followed by 4 idle cycles. The window
+of slot 0 therefore holds an idle-cycle value in place of slot ``-1``, and
+that of slot 11 one in place of slot 12. A term is forced to zero in slot 0
+when ``p + d < 0`` and in slot 11 when ``p + d > 15``, which is the range
+rule ``0 <= e + d <= 191``. The selected neighbor value is zeroed rather
+than the coefficient, so that an unknown idle-cycle value never reaches the
+sum in simulation.
+
+Each signed operand of the carry-save sum enters with its sign bit inverted
+and without sign extension, and one constant operand removes the offset this
+adds. The ``+1`` of each negative Booth digit is placed in free low columns
+of the constant and of the own value. The own value enters shifted left by
+17, so ``w`` is bits 53:17 of the sum, and the single floor shift costs
+nothing. The widths are listed below. They hold for any neighbor values and
+coefficients of their formats, and ``w = 2^36 - 1`` is reached when every
+value is ``-2^35`` and every coefficient ``-2^15``.
+
+.. list-table:: Mixing widths
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+   * - Neighbor value ``n`` (``HVAL_W``)
+     - 36 bits signed
+   * - Coefficient ``c`` (``COUPLE_W``, ``COUPLE_FRAC`` fraction bits)
+     - 16 bits signed
+   * - Booth multiple of ``n`` (0, ``n`` or ``2n``)
+     - 37 bits signed
+   * - Sum ``(n << 17) + S``, magnitude below ``2^53``
+     - 54 bits signed
+   * - ``w`` (``WVAL_W``)
+     - 37 bits signed
+
+``a_w_formula`` checks every ``w`` against the formula, evaluated on
+electrode numbers from delayed copies of the inputs, unless the inputs it
+needs are unknown. ``a_valid_delay`` and ``a_valid_cause`` check the
+latency of ``MIX_LAT + 1`` cycles, and ``a_slot_next`` and
+``a_slot_first`` that the slots of a frame arrive in consecutive cycles, on
+which the window depends.
 
 6 Abort, restart and faults
 ===========================
