@@ -183,6 +183,9 @@ module bcy_post_mix
     electrode = int'(N_PIPES) * slot + pipe;
     sum       = '0;
     for (int t = 0; t < N_TERMS; t++) begin
+      if ($isunknown(terms[t].offset)) begin
+        return 'x;
+      end
       neighbor = electrode + code_offset(int'(terms[t].offset));
       if (neighbor >= 0 && neighbor < int'(N_ELEC)) begin
         age = int'(CHECK_OWN) - ((neighbor >> PIPE_W) - slot);

@@ -23,6 +23,9 @@ module bcy_post_mix_sum
   localparam int unsigned N_DIGITS = COUPLE_W / 2;
   localparam int unsigned MULT_W = HVAL_W + 1;
   localparam int unsigned N_PP = N_TERMS * N_DIGITS;
+
+  // Partial products, then the bias, the own value and two vectors of digit
+  // signs
   localparam int unsigned N_OPS = N_PP + 4;
 
   // The carry-propagate add is split at bit 27
