@@ -41,6 +41,8 @@ rtl/bcy_horner.sv
 rtl/bcy_post_mix.sv
 rtl/bcy_post_nbr.sv
 rtl/bcy_post_calc.sv
+rtl/bcy_post_mix_sum.sv
+rtl/bcy_post_mix.sv
 rtl/bcy_post_hist.sv
 rtl/bcy_post_pipe.sv
 rtl/bcy_post.sv
