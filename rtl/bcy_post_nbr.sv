@@ -33,7 +33,10 @@ module bcy_post_nbr
   localparam int unsigned CAL_DEPTH = N_BANKS * N_SLOTS;
   localparam int unsigned CAL_ADDR_W = $clog2(CAL_DEPTH);
 
+  // The coupled flag is worked out at the calibration write and kept with
+  // the terms, so that it survives a reset as the tables do
   typedef struct packed {
+    logic                  coupled;
     code_t                 rest;
     couple_t [N_TERMS-1:0] couple;
   } mix_cal_t;
@@ -47,11 +50,9 @@ module bcy_post_nbr
   // Electrode state
   // ==========================================================================
 
-  // filled_r tracks the pre-emphasis depth being non-zero, coupled_r that a
-  // bank holds a nonzero coefficient for the slot
-  logic [N_SLOTS-1:0]              filled_r;
-  logic [N_SLOTS-1:0]              filled_nxt;
-  logic [N_BANKS-1:0][N_SLOTS-1:0] coupled_r;
+  // Set while the pre-emphasis depth of the slot is not zero
+  logic [N_SLOTS-1:0] filled_r;
+  logic [N_SLOTS-1:0] filled_nxt;
 
   always_comb begin
     filled_nxt = filled_r;
@@ -91,16 +92,9 @@ module bcy_post_nbr
         cal_wr_coupled = 1'b1;
       end
     end
-    cal_wr_word.rest   = i_cal_wr_rest;
-    cal_wr_word.couple = i_cal_wr_couple;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      coupled_r <= '0;
-    end else if (cal_we) begin
-      coupled_r[i_cal_wr_bank][i_cal_wr_slot] <= cal_wr_coupled;
-    end
+    cal_wr_word.coupled = cal_wr_coupled;
+    cal_wr_word.rest    = i_cal_wr_rest;
+    cal_wr_word.couple  = i_cal_wr_couple;
   end
 
   // ==========================================================================
@@ -108,7 +102,8 @@ module bcy_post_nbr
   // ==========================================================================
 
   // A live evaluation reads the terms of its lane's bank. Every other record
-  // reads bank P, whose rest value stands in for an empty history.
+  // reads bank P, whose rest value stands in for an empty history and whose
+  // coupled flag decides the resting.
   logic     tag_own_bank;
   logic     tag_bank;
   logic     filled_sel;
@@ -119,7 +114,6 @@ module bcy_post_nbr
 
   htag_t    tag_r;
   logic     ramp_r;
-  logic     bank_p_r;
   logic     use_last_r;
 
   assign tag_own_bank = i_tag.eval && !i_tag_ramp;
@@ -172,12 +166,10 @@ module bcy_post_nbr
     if (!i_rst_n) begin
       tag_r      <= '0;
       ramp_r     <= 1'b0;
-      bank_p_r   <= 1'b0;
       use_last_r <= 1'b0;
     end else begin
       tag_r      <= i_tag;
       ramp_r     <= i_tag_ramp;
-      bank_p_r   <= i_tag_bank;
       use_last_r <= filled_sel;
     end
   end
@@ -209,20 +201,11 @@ module bcy_post_nbr
   // Resting decision
   // ==========================================================================
 
-  logic coupled_sel;
+  // The word read for a record that is not evaluated is always bank P's
   logic rest_nxt;
   logic rest_r;
 
-  always_comb begin
-    coupled_sel = 1'b0;
-    for (int s = 0; s < N_SLOTS; s++) begin
-      if (tag_r.slot == SLOT_W'(s)) begin
-        coupled_sel = coupled_r[bank_p_r][s];
-      end
-    end
-  end
-
-  assign rest_nxt = tag_r.valid && tag_r.rest && !ramp_r && use_last_r && coupled_sel;
+  assign rest_nxt = tag_r.valid && tag_r.rest && !ramp_r && use_last_r && rd_cal.coupled;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,10 +230,30 @@ module bcy_post_nbr
   a_rest_not_eval :
   assert property (p_rest_not_eval);
 
+  // The coupled flag written with the terms agrees with them
+  logic any_coef;
+
+  always_comb begin
+    any_coef = 1'b0;
+    for (int t = 0; t < N_TERMS; t++) begin
+      if (rd_cal.couple[t].coef != '0) begin
+        any_coef = 1'b1;
+      end
+    end
+  end
+
+  property p_coupled_matches;
+    @(posedge i_clk) disable iff (!i_rst_n) tag_r.valid && !$isunknown(
+        rd_cal
+    ) |-> (rd_cal.coupled == any_coef);
+  endproperty
+  a_coupled_matches :
+  assert property (p_coupled_matches);
+
   // A resting record needs a history and a coupled bank P
   property p_rest_coupled;
     @(posedge i_clk) disable iff (!i_rst_n)
-      rest_nxt |-> filled_r[tag_r.slot] && coupled_r[bank_p_r][tag_r.slot] && !tag_r.eval;
+      rest_nxt |-> filled_r[tag_r.slot] && !tag_r.eval && any_coef;
   endproperty
   a_rest_coupled :
   assert property (p_rest_coupled);
