@@ -147,6 +147,9 @@ with the number of instances where there is more than one.
    * - bcy_post_hist
      - bcy_post_pipe
      - Pre-emphasis history, depths, taps and history term, read ahead
+   * - bcy_post_nbr
+     - bcy_post_pipe
+     - Neighbor value, coupling terms, last Horner values and resting decision
    * - bcy_post_calc
      - bcy_post_pipe
      - Current tap product, gain, offset and rounding
@@ -172,7 +175,7 @@ with the number of instances where there is more than one.
      - bcy_seq_fetch, bcy_junction_fetch, bcy_traj, bcy_horner_pipe
      - One-port RAM wrapper, macros or flops
    * - bcy_ram_1r1w
-     - bcy_post_pipe, bcy_post_hist, bcy_fifo
+     - bcy_post_pipe, bcy_post_hist, bcy_post_nbr, bcy_fifo
      - One-read one-write flop array wrapper
    * - bcy_fifo
      - bcy_fb, bcy_fb_result, bcy_ttl
@@ -213,12 +216,17 @@ and a smaller one from flops. ``bcy_ram_1r1w`` is a flop array of at most
      - 2 banks of 512 words of 192 bits per pipeline, two rows a word
      - 64
    * - Calibration
-     - bcy_post_hist, bcy_post_pipe
-     - Tap, scale and limit arrays of 24 entries per pipeline (12 slots, 2 banks)
+     - bcy_post_hist, bcy_post_pipe, bcy_post_nbr
+     - Tap, scale, limit and coupling arrays of 24 entries per pipeline (12
+       slots, 2 banks)
      - Flops
    * - Pre-emphasis history
      - bcy_post_hist
-     - Two arrays of 12 values per pipeline
+     - Two arrays of 12 mixed values per pipeline
+     - Flops
+   * - Last Horner values
+     - bcy_post_nbr
+     - 12 values per pipeline
      - Flops
    * - Result queue
      - bcy_fb_result
@@ -297,15 +305,20 @@ The fixed frame schedule is given in the table below, in cycles after ``c0``.
      - Horner pipelines issue slot ``s`` (0 to 11)
    * - c0 + s + 2
      - ``htag_t`` of slot ``s`` leaves bcy_horner
-   * - c0 + s + 8
-     - bcy_post reads the taps and history of slot ``s``
+   * - c0 + s + 11
+     - bcy_post reads the coupling terms, rest value and last Horner value
+       of slot ``s``
    * - c0 + s + 12
      - ``hslot_t`` of slot ``s`` leaves bcy_horner
-   * - c0 + s + 21
+   * - c0 + s + 13
+     - bcy_post reads the taps and history of slot ``s``
+   * - c0 + s + 18
+     - Mixed value ``w`` of slot ``s`` reaches its post pipeline
+   * - c0 + s + 26
      - ``pslot_t`` of slot ``s`` leaves bcy_post
-   * - c0 + 25 to c0 + 39
+   * - c0 + 30 to c0 + 44
      - DAC beats of frame F may be accepted
-   * - c0 + 40
+   * - c0 + 45
      - Update strobe of frame F
 
 3 Per-frame lane data
@@ -732,16 +745,17 @@ The bounds measured are listed in the table below.
 -----------
 
 Pipeline ``p`` handles electrode ``e = 16s + p`` in slot ``s``.
-``hslot[p]`` carries the Horner value (Q.12 code units), the evaluate flag and
-the owner's bank. ``pslot[p]`` carries the code that bcy_dacout sends for that
+``hslot[p]`` carries the Horner value (Q.12 code units), the evaluate flag,
+the owner's bank and the rest flag, which marks an owned electrode whose lane
+does not evaluate it in the frame. ``pslot[p]`` carries the code that bcy_dacout sends for that
 electrode, evaluated or held. Both are emitted for every slot of every frame,
 so bcy_dacout always receives 192 codes per frame. A record never stalls.
 
-``htag[p]`` carries the valid bit, evaluate flag, owner's bank and slot of
-the evaluation that pipeline ``p`` issued ``HTAG_LAT`` (2) cycles before. It
-names the ``hslot[p]`` record that leaves bcy_horner ten cycles later, and
-bcy_post uses it to read the taps and history of the slot before the Horner
-value arrives. ``a_htag_record`` in bcy_horner and ``a_htag_matches`` in
+``htag[p]`` carries the valid bit, evaluate flag, rest flag, owner's bank
+and slot of the evaluation that pipeline ``p`` issued ``HTAG_LAT`` (2) cycles
+before. It names the ``hslot[p]`` record that leaves bcy_horner ten cycles
+later, and bcy_post uses it to read the coupling word, taps and history of
+the slot ahead of the values that need them. ``a_htag_record`` in bcy_horner and ``a_htag_matches`` in
 bcy_post_pipe check that tag and record agree.
 
 The row read for electrode ``e`` owned by lane ``l`` is
@@ -752,85 +766,99 @@ number of grid rows (segments + 1) and ``k`` is the lane's knot index.
 5.2 Pre-emphasis
 ----------------
 
-Each post pipeline keeps two previous Horner values and a depth for each of
-its 12 slots (interface specification, section 4.5). The values alternate
+Each post pipeline keeps two previous mixed values ``w`` and a depth for each
+of its 12 slots (interface specification, section 4.5). The values alternate
 between two flop arrays, and one bit per slot names the array that holds
 ``hp1``, so a write replaces ``hp2`` and flips the bit. A live record raises
 the depth by one up to 2, a ramp record sets it to 0, and reset clears
 every depth and bit.
 
 The history term ``f1 * hp1 + f2 * hp2`` depends only on earlier frames and
-on the taps of the owner's bank, so bcy_post_hist computes it while the
-Horner pipeline still evaluates the slot. The tag waits in bcy_post until
-``HIST_LEAD`` (4) cycles before its Horner value. Depth 0 is computed as
-``(f0 + f1 + f2) * h`` with a history term of zero, and depth 1 with ``hp1``
-in place of ``hp2``. Both are exact rewrites of the formula, so the codes do
-not change. A missing value is selected away rather than multiplied by
-zero, so an unwritten array word never reaches the sum. After the Horner
-value there is one product and one add before the single shift, which
-keeps ``POST_LAT`` at 9 cycles.
+on the taps of the record's bank, so bcy_post_hist computes it while the
+Horner value is still being evaluated and mixed. Depth 0 is computed as
+``(f0 + f1 + f2) * w`` with a history term of zero, and depth 1 with
+``hp1`` in place of ``hp2``. Both are exact rewrites of the formula, so the
+codes do not change. A missing value is selected away rather than
+multiplied by zero, so an unwritten array word never reaches the sum. After
+the mixed value there is one product and one add before the single shift.
+``POST_LAT`` is 14 cycles, of which ``MIX_LAT`` (5) are the mixing.
 
 The stages of slot ``s`` are listed below, by cycle relative to the cycle
-``H`` (``c0 + s + 12``) in which its Horner value reaches bcy_post.
+``H`` (``c0 + s + 12``) in which its Horner value reaches bcy_post. The
+tag of the slot is delayed in bcy_post and bcy_post_pipe so that it meets
+each of these reads, and the frame's abort and bank flags are tapped from
+one delay line at the same cycles.
 
 .. list-table:: Post pipeline stages
    :header-rows: 1
 
    * - Cycle
      - Step
-   * - H - 4
-     - Taps read from the tag's bank, both history arrays and the depth read
-   * - H - 3
-     - Operands selected by depth, current tap formed
-   * - H - 2
-     - 18 partial products of 21 x 5 bits
    * - H - 1
-     - Carry-save sum of the partial products
+     - Coupling word and last Horner value read, from the lane's bank for a
+       live evaluation and from bank P otherwise
    * - H
-     - History term added at full width. Horner value in, gain and offset
-       read, history written and depth updated
+     - Horner value in, neighbor value and terms offered to bcy_post_mix,
+       last Horner value written, resting decided
    * - H + 1
-     - Current tap times ``h`` in 6 partial products
+     - Taps read from the record's bank, both history arrays and the depth
+       read
    * - H + 2
-     - Carry-save sum with the history term, low 15 bits added
+     - Operands selected by depth, current tap formed
    * - H + 3
-     - ``y``
+     - 18 partial products of 21 x 5 bits
    * - H + 4
-     - Gain partial products
+     - Carry-save sum of the partial products
    * - H + 5
-     - Gain sum with offset and rounding bit, low 27 bits added
+     - History term added at full width. Record at the input stage, gain and
+       offset read
    * - H + 6
-     - ``r``, limits read
+     - ``w`` in from bcy_post_mix, current tap times ``w`` in 6 partial
+       products. History written, depth and filled flag updated
    * - H + 7
-     - Window clamp and step bounds
+     - Carry-save sum with the history term, low 15 bits added
    * - H + 8
+     - ``y``
+   * - H + 9
+     - Gain partial products
+   * - H + 10
+     - Gain sum with offset and rounding bit, low 27 bits added
+   * - H + 11
+     - ``r``, limits read
+   * - H + 12
+     - Window clamp and step bounds
+   * - H + 13
      - Step clamp and code, ``pslot`` out in the next cycle
 
-A live record reads the taps, gain, offset and limits from the bank in its
-tag and record. A ramp record reads only the limits, from the bank of its
-fan-out cycle, and makes no read ahead. The history of slot ``s`` is
-written in cycle ``H`` of frame ``F`` and read for frame ``F + 1`` twelve
-cycles later. ``a_read_after_write`` in bcy_post_hist checks that no slot is
-read while a write of it is still to come, and ``a_write_matches_read`` that
-each write belongs to the read made ``HIST_LEAD`` cycles before.
+A live record reads the taps, gain, offset, limits and terms from the bank in
+its tag and record, and a resting record reads them from bank P. A ramp
+record reads only the limits, from bank P, and makes no read ahead. The
+history of slot ``s`` is written in cycle ``H + 6`` of frame ``F`` and read
+for frame ``F + 1`` eleven cycles later. ``a_read_after_write`` in
+bcy_post_hist checks that no slot is read while a write of it is still to
+come, and ``a_write_matches_read`` that each write belongs to the read made
+``HIST_LEAD + 1`` cycles before.
 
-The widths are set for any taps and Horner values of their formats, as
-listed below. Each product of a 21-bit tap and a 36-bit value is at most
-``2^55`` in magnitude, so the three together stay below ``3 * 2^55``.
+The widths are set for any taps and mixed values of their formats, as
+listed below. Each product of a 21-bit tap and a 37-bit value is at most
+``2^56`` in magnitude, so the three together stay below ``3 * 2^56``. Every
+product and sum is exact.
 
 .. list-table:: Pre-emphasis widths
    :header-rows: 1
 
    * - Quantity
      - Width
+   * - History values ``hp1``, ``hp2`` (``WVAL_W``)
+     - 37 bits signed
    * - Current tap, ``f0`` or ``f0 + f1 + f2`` (``FIR_SUM_W``)
      - 23 bits signed
    * - History term (``HIST_TERM_W``)
-     - 58 bits signed
+     - 59 bits signed
    * - ``y``
-     - 44 bits signed, one spare sign bit checked by ``a_y_fits``
+     - 45 bits signed, one spare sign bit checked by ``a_y_fits``
    * - ``r``
-     - 34 bits signed
+     - 35 bits signed
 
 5.3 Crosstalk mixing
 --------------------
@@ -917,6 +945,79 @@ latency of ``MIX_LAT + 1`` cycles, and ``a_slot_next`` and
 ``a_slot_first`` that the slots of a frame arrive in consecutive cycles, on
 which the window depends.
 
+5.4 Neighbor values and resting
+-------------------------------
+
+bcy_post_nbr in each post pipeline supplies the neighbor value ``n`` of its
+electrode in every slot (interface specification, section 4.5). The choice
+is listed below. ``n`` is always in Horner units, so it does not jump when
+an electrode changes between moving, resting and held.
+
+.. list-table:: Neighbor value of electrode ``e`` in frame F
+   :header-rows: 1
+
+   * - Electrode ``e``
+     - ``n``
+   * - Evaluated in F
+     - Horner value ``h`` of frame F
+   * - Not evaluated, filled flag set
+     - ``hl``, the Horner value of its last live evaluation
+   * - Not evaluated, filled flag clear
+     - Rest value of bank P shifted left by 12
+
+The state kept per pipeline is listed below. The coupling word is read one
+cycle ahead of the Horner value by the tag, from the lane's bank for a live
+evaluation and from bank P for every other record, so the rest value and
+coupled flag always come from bank P when they are used. ``hl`` is written
+with ``h`` by every live evaluation and is not reset, because it is read
+only while the filled flag is set.
+
+.. list-table:: Neighbor state of one pipeline
+   :header-rows: 1
+
+   * - State
+     - Organization
+     - Reset
+   * - Coupling words: coupled flag, rest value, four terms
+     - 24 words of 101 bits (12 slots, 2 banks), flop array
+     - No
+   * - Last Horner values ``hl``
+     - 12 words of 36 bits, flop array
+     - No
+   * - Filled flags
+     - 12 bits
+     - Cleared
+
+The filled flag of a slot follows its pre-emphasis depth. It is set by the
+history write of a live record and cleared by that of a ramp record, so it
+is set exactly while the depth is 1 or 2. ``a_filled_depth`` in
+bcy_post_pipe checks that both agree in every cycle.
+
+The calibration write sets the coupled flag when any of the four
+coefficients is not zero. The flag is stored in the coupling word rather
+than in a reset register, because a reset keeps the tables and the flag
+must keep matching them. ``a_coupled_matches`` checks the flag against the
+terms of every word read.
+
+A record rests when its rest flag is set, the frame is not a ramp frame,
+the filled flag is set and the coupled flag of bank P is set. The decision
+is made in cycle ``H`` and follows the tag to the input stage. A resting
+record is live with bank P: its ``n`` is ``hl``, so ``w`` is mixed from
+``hl``, and it runs the pre-emphasis, updates the history and depth, and is
+clamped and flagged like an evaluated record. It does not write ``hl``. A
+record with the rest flag that does not rest holds its last code, as every
+held record does. ``a_rest_coupled`` and ``a_rest_live`` check the
+conditions, and ``a_rest_not_eval`` that no tag is both evaluated and
+resting.
+
+bcy_post passes ``hslot[0]`` valid and slot to bcy_post_mix for all 16
+pipelines. ``a_hslot_together`` checks that every pipeline carries the same
+slot, and ``a_mix_aligned`` that ``w`` of a slot arrives ``MIX_LAT + 1``
+cycles after its Horner value. ``a_cal_write_unread`` covers every record
+from its coupling read to its limit read. It leaves out the rest values that
+held records offer their neighbors, because those come from bank P, the
+playing bank, which takes no load.
+
 6 Abort, restart and faults
 ===========================
 
@@ -932,11 +1033,11 @@ of a frame fanned out during the previous abort can still arrive after a new
 abort has begun, when the new one starts within a frame of the previous
 clear, and they set the flags again. ``ramp_done`` is therefore the
 registered AND of the flags, held low until ``abort`` has been high for
-``N_SLOTS + HORNER_LAT + POST_LAT`` (33) cycles, when the first ramp frame of
+``N_SLOTS + HORNER_LAT + POST_LAT`` (38) cycles, when the first ramp frame of
 this abort has left bcy_post and has rewritten every flag.
 
 bcy_fb counts the cycles since ``abort`` rose, and ``abort_done`` is set
-only while that count has reached the same 33 and ``ramp_done`` is set. A
+only while that count has reached the same 38 and ``ramp_done`` is set. A
 ``ramp_done`` that rose early therefore cannot let a clear through. bcy_fb
 accepts ``abort_clear_req`` only with ``abort_done``. ``abort_clear`` is a
 one-cycle pulse in the cycle after the accept, in which ``abort`` is already
@@ -1181,13 +1282,13 @@ specification, section 7.4). ``a_swap_on_time`` checks that a swap is not
 applied later than this, and ``a_stage_bank_stable`` that ``stage_bank``
 holds through the sample point and the fan-out cycle.
 
-A lane's last settle frame is still in the post pipelines until 14 cycles
+A lane's last settle frame is still in the post pipelines until 19 cycles
 after the sample point that ends its reference, and its last calibration reads
 come from the lane's bank. A load therefore treats a bank as referenced
 until the first sample point at which no lane references it
 (``ref_hold_r``). The assertion ``a_cal_write_unread`` in bcy_post checks
 that no calibration write reaches a bank that a record in flight still
-reads, between its tap read ahead and its limit read.
+reads, between its coupling read and its limit read.
 
 The lanes leave their staged commands and primitives in the fan-out cycle
 that first sees ``abort``, one cycle after the abort's sample point. Their
