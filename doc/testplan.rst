@@ -886,6 +886,25 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - 6.1, 8.6, 9.1
      - Not written
 
+3.1 Unit tests
+--------------
+
+The post unit test (``make build/test/unit_post.rc``) checks every code and
+every rounded value of ``bcy_post`` against its own C version of the
+interface specification, sections 4.5 and 5.5, with the crosstalk terms
+mixed in. A sweep of 32 bank loads gives every term of every electrode each
+of the 32 offset codes, so terms past either end and terms into the next or
+previous slot are all seen, and random records add coefficients of -32768,
+32767 and 0, two terms on one neighbor and records without coupling.
+Neighbors offer their Horner value, their last Horner value or their rest
+value after reset and after an abort ramp. Alternating Horner extremes
+against the largest coefficients take ``w`` to the top of its 37-bit format.
+Resting records are post-processed from the last Horner value with bank
+``P``, across swaps of the bank pointer, and are held when bank ``P`` has no
+coupling or the history is empty. Codes must come out on the schedule of
+the package's latencies and at no other tick. The test fails if any of
+these is never seen.
+
 4 Checks
 ========
 
