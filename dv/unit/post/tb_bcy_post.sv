@@ -913,16 +913,17 @@ module tb_bcy_post;
   endtask
 
   // Each round loads the sweep's offset codes into one bank, which then
-  // plays while the next round loads the other
+  // plays while the next round loads the other. Aborts are left out, so
+  // that every electrode is post-processed in a few frames of each round.
   task automatic sweep_offsets();
     cal_mode = 1;
     for (int round = 0; round < SWEEP_ROUNDS; round++) begin
       sweep_round = round;
-      reload_bank(round % 2, 40);
+      reload_bank(round % 2, 0);
     end
     bank_rule = (SWEEP_ROUNDS - 1) % 2;
     ramp_bank = 1'((SWEEP_ROUNDS - 1) % 2);
-    play_frames(14, 1'b1, 40);
+    play_frames(14, 1'b1, 0);
     cal_mode = 0;
   endtask
 
@@ -939,9 +940,11 @@ module tb_bcy_post;
     cal_mode  = 0;
   endtask
 
+  // Cover failures are printed past the limit of the other checks
   function automatic void require(input int unsigned count, input string what);
     if (count == 0) begin
-      fail($sformatf("never seen: %s", what));
+      failed++;
+      $error("never seen: %s", what);
     end
   endfunction
 
@@ -954,8 +957,8 @@ module tb_bcy_post;
         for (int e = 0; e < N_ELEC; e++) begin
           if (!term_seen[t][k][e]) begin
             if (missing == 0) begin
-              fail($sformatf("term %0d with offset code %0d never mixed at electrode %0d", t, k, e
-                   ));
+              $display("tb_bcy_post: term %0d with offset code %0d never mixed at electrode %0d",
+                       t, k, e);
             end
             missing++;
           end
@@ -964,6 +967,7 @@ module tb_bcy_post;
     end
     $display("tb_bcy_post: %0d of %0d term, offset code and electrode triples mixed",
              N_TERMS * SWEEP_ROUNDS * N_ELEC - missing, N_TERMS * SWEEP_ROUNDS * N_ELEC);
+    require(int'(missing == 0), "every offset code of every term at every electrode");
   endfunction
 
   // Codes and clamp records of one run, once the frames have drained
