@@ -239,6 +239,7 @@ module tb_bcy_post;
   int unsigned coef_zero_seen;
   int unsigned wide_w;
   int unsigned top_w;
+  int unsigned bottom_w;
   int unsigned rest_posted;
   int unsigned rest_other_bank;
   int unsigned rest_after_swap;
@@ -563,6 +564,7 @@ module tb_bcy_post;
     end
     wide_w += (w > H_MAX || w < H_MIN);
     top_w += (w == W_MAX);
+    bottom_w += (w == -W_MAX);
 
     code = tb_post_ref(
         w,
@@ -1018,6 +1020,7 @@ module tb_bcy_post;
     coef_zero_seen  = 0;
     wide_w          = 0;
     top_w           = 0;
+    bottom_w        = 0;
     rest_posted     = 0;
     rest_other_bank = 0;
     rest_after_swap = 0;
@@ -1097,6 +1100,7 @@ module tb_bcy_post;
     require(coef_zero_seen, "a zero coefficient");
     require(wide_w, "w outside the Horner format");
     require(top_w, "w at the top of its format");
+    require(bottom_w, "w one above the bottom of its format");
     require(rest_posted, "a resting record");
     require(rest_other_bank, "a resting record tagged with the other bank");
     require(rest_after_swap, "a resting record just after a bank swap");
@@ -1107,9 +1111,10 @@ module tb_bcy_post;
         from_horner, from_last, from_rest_reset, from_rest_abort);
     $display("tb_bcy_post: %0d terms past the ends, %0d across slots, %0d on a shared neighbor",
              outside_edge, slot_edge, same_neighbor);
-    $display(
-        "tb_bcy_post: coefficients 32767 %0d, -32768 %0d, 0 %0d; w wider than h %0d, at top %0d",
-        coef_max_seen, coef_min_seen, coef_zero_seen, wide_w, top_w);
+    $display("tb_bcy_post: coefficients 32767 %0d, -32768 %0d, 0 %0d; w wider than h %0d",
+             coef_max_seen, coef_min_seen, coef_zero_seen, wide_w);
+    $display("tb_bcy_post: w at the top of its format %0d, one above the bottom %0d", top_w,
+             bottom_w);
     $display(
         "tb_bcy_post: %0d resting records, %0d after a swap; held for zero terms %0d, empty history %0d",
         rest_posted, rest_after_swap, rest_zero_held, rest_empty_held);
