@@ -898,12 +898,19 @@ previous slot are all seen, and random records add coefficients of -32768,
 32767 and 0, two terms on one neighbor and records without coupling.
 Neighbors offer their Horner value, their last Horner value or their rest
 value after reset and after an abort ramp. Alternating Horner extremes
-against the largest coefficients take ``w`` to the top of its 37-bit format.
+against the largest coefficients take ``w`` to the top of its 37-bit format
+and to one above its bottom.
 Resting records are post-processed from the last Horner value with bank
 ``P``, across swaps of the bank pointer, and are held when bank ``P`` has no
 coupling or the history is empty. Codes must come out on the schedule of
 the package's latencies and at no other tick. The test fails if any of
 these is never seen.
+
+Against the mixing stage every code, rounded value, clamp count, sticky bit
+and fault of the test matches at seeds 1, 2 and 3. The run still fails,
+because the mixing stage's ``a_valid_delay`` assertion fires in the first
+three cycles after the reset that the test applies while slots are in
+flight.
 
 4 Checks
 ========
