@@ -218,9 +218,20 @@ module bcy_post_mix
     $error("bcy_post_mix stages do not add up to MIX_LAT + 1");
   end
 
+  // Cycles since reset, so that no delayed sample reaches back into it
+  logic [MIX_LAT:0] awake_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awake_r <= '0;
+    end else begin
+      awake_r <= {awake_r[MIX_LAT-1:0], 1'b1};
+    end
+  end
+
   // Both directions, so that the cycles before the first edge add nothing
   property p_valid_delay;
-    @(posedge i_clk) disable iff (!i_rst_n) $past(
+    @(posedge i_clk) disable iff (!i_rst_n) awake_r[MIX_LAT] && $past(
         i_valid, MIX_LAT + 1
     ) |-> o_valid;
   endproperty
