@@ -2930,8 +2930,8 @@ def build_abort_clear_early(case):
 
     # Nothing is ever evaluated, so every code rests on its safe code of
     # zero, and each abort's first ramp frame is already done. ABORT_DONE
-    # then rises in tick 34 of the abort's frame, and a clear is accepted
-    # when performed in tick 33 or later.
+    # then rises in tick 39 of the abort's frame, and a clear is accepted
+    # when performed in tick 38 or later.
     for c in case.cal:
         c["safe"] = 0
     ch = 3
@@ -2959,13 +2959,14 @@ def build_abort_clear_early(case):
     case.expect.append("ttl 21 1 %d %d" % (16 * abort, 16 * abort + 4))
 
     # Each abort is a list of (tick in the abort's frame, operation). The
-    # first three read STATUS on both sides of tick 33, clear in tick 32
+    # first three read STATUS on both sides of tick 38, clear in tick 37
     # and later, and start the next abort four frames on. The fourth is
-    # cleared in tick 33, the earliest, and the next abort starts at the
-    # first sample point after the clear, while the last ramp still shows
-    # done. Each of the 20 aborts after it is cleared in tick k, which is
-    # ignored, and again in tick 33, and starts the next in the same way.
+    # cleared in tick 38, the earliest, and the next abort starts at the
+    # sample point after its stop, while the last ramp still shows done.
+    # Each of the 20 aborts after it is cleared in tick k, which is
+    # ignored, and again in tick 38, and starts the next in the same way.
     # Operations are spaced by the ticks that each takes.
+    later = G.MIX_TICKS
     lanes = [(lane_state(lane), 0xF) for lane in range(G.N_LANES)]
     plans = [
         [(28, "Y", lanes[0]), (32, "Y", status), (37, "X", clear),
@@ -2979,16 +2980,18 @@ def build_abort_clear_early(case):
          (52, "X", stop)],
         [(28, "Y", lanes[3]), (33, "X", clear), (35, "Y", status),
          (40, "X", run), (43, "X", stop)]]
+    plans = [[(tick + later, kind, op) for tick, kind, op in plan]
+             for plan in plans]
     sweep = 20
     for k in range(sweep):
         after = status if k % 2 == 0 else lanes[k % G.N_LANES]
         plan = [(k, "X", clear), (k + 3, "Y", status),
-                (k + 7, "Y", lanes[k % G.N_LANES]), (33, "X", clear),
-                (35, "Y", after)]
+                (k + 7, "Y", lanes[k % G.N_LANES]), (33 + later, "X", clear),
+                (35 + later, "Y", after)]
         if k < sweep - 1:
-            plan += [(40, "X", run), (43, "X", stop)]
+            plan += [(40 + later, "X", run), (43 + later, "X", stop)]
         else:
-            plan += [(39, "Y", lanes[0])]
+            plan += [(39 + later, "Y", lanes[0])]
         plans.append(plan)
 
     ops = []
