@@ -51,13 +51,17 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   rate_accuracy.160 rate_endpoints.161 rate_lanes8.162 \
                   rate_reversal.163 rate_arm.164 rate_stage8.165 rate_branch.166 \
                   rate_split_merge.167 rate_abort_pass.168 rate_abort_short.169 \
-                  rate_short.170 rate_gate.171 rate_change.172 rate_refuse.173
+                  rate_short.170 rate_gate.171 rate_change.172 rate_refuse.173 \
+                  accuracy_couple.180 throughput_couple.181 rest_couple.182 \
+                  restart_couple.183 abort_couple.184 offsets_couple.185 \
+                  split_merge_couple.186 reset_couple.187 arm_phases.188
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs
 ARGS.smoke.9   := +test=dma_error
 ARGS.lanes8.10 := +dac_stress=2
 ARGS.smoke.27  := $(call sim_random_init,27)
+ARGS.reset_couple.187 := +reset_mid=1
 
 # The formal checkers, bound into their units as concurrent assertions
 FORMAL_CHECKERS := formal/bcy_junction_props.sv formal/bcy_fb_props.sv \
@@ -126,7 +130,7 @@ $(BUILD)/test:
 cases: $(CASE_FILES)
 
 $(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py \
-                           dv/gen/bcy_cases_rate.py
+                           dv/gen/bcy_cases_rate.py dv/gen/bcy_cases_couple.py
 	$(PYTHON) dv/gen/bcy_gen.py --case $* --out $(BUILD)/cases/$* --seed $(SEED) > /dev/null
 
 unit: $(UNIT_RCS)

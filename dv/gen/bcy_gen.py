@@ -503,6 +503,9 @@ NO_POLE_SHARE = 0.1
 # Packed calibration word to the board poles it was made for
 CAL_POLES = {}
 
+COUPLE_ONE = 1 << H["CAL_COUPLE_FRAC"]
+COUPLE_REACH = 16
+
 
 def taps_of_poles(p1, p2):
     """Taps that cancel the line filter of poles p1 and p2: f0 and f2
@@ -580,8 +583,24 @@ def cal_word(c):
     v |= put("CAL_MAX", c["max"])
     v |= put("CAL_SAFE", c["safe"])
     v |= put("CAL_STEP", c["step"])
+    for t, (d, coef) in enumerate(c.get("terms", ())):
+        at = H["CAL_TERM_SHIFT"] + H["CAL_TERM_STRIDE"] * t
+        v |= put("CAL_TERM_OFFSET", offset_code(d), at)
+        v |= put("CAL_TERM_COEF", coef, at)
+    v |= put("CAL_REST", c.get("rest", 0))
     CAL_POLES[v] = record_poles(c)
     return v
+
+
+def offset_code(d):
+    """Offset code of a coupling term to the neighbor at e + d."""
+    if not 1 <= abs(d) <= COUPLE_REACH:
+        raise ValueError("coupling offset %d out of range" % d)
+    return d - 1 if d > 0 else d + 32
+
+
+def coupled(cal):
+    return any(coef for c in cal for _, coef in c.get("terms", ()))
 
 
 def cal_words(cal):
@@ -698,6 +717,7 @@ class Case:
         self.end_pos = {}
         self.end_state = {}
         self.aborted = None
+        self.swaps = []
         self.abort_frame = None
         self.sets = []
         self.chan_end = {}
@@ -1059,6 +1079,51 @@ class Case:
         """One detector pulse that counts at tick."""
         self.pulses.append((channel, tick - 3, tick))
 
+    def bank_cal(self, f):
+        """Calibration of the playing bank in frame f: the last set loaded
+        at set-up, then each timed swap from its first frame."""
+        cal = self.bank_sets[-1]["cal"] or self.cal
+        for frame, swapped in self.swaps:
+            if f >= frame:
+                cal = swapped
+        return cal
+
+    def holds(self, frames):
+        """Electrodes that each lane holds without evaluating them, frame by
+        frame: from the end of a start's settle frames to the lane's next
+        start, a merge that takes it, or the abort. A split leaves its part
+        with the partner."""
+        held = [set() for _ in range(frames)]
+        stop = frames if self.abort_frame is None else \
+            min(frames, self.abort_frame)
+        events = {}
+        for st in self.starts:
+            events.setdefault(st["lane"], []).append(st["frame"])
+            if st["op"] in ("SPLIT", "MERGE"):
+                events.setdefault(st["partner"], []).append(st["frame"])
+
+        def next_event(lane, after):
+            later = [f for f in events.get(lane, []) if f > after]
+            return min(later + [stop])
+
+        for st in self.starts:
+            if self.abort_frame is not None and \
+                    st["frame"] >= self.abort_frame:
+                continue
+            d = self.start_desc(st)
+            last = st["frame"] + st["steps"] + SETTLE_FRAMES
+            own = set(d["shape"].elecs)
+            if st["op"] == "SPLIT":
+                lo, hi, _ = d["part"]
+                part = {e for e in own if lo <= e <= hi}
+                own -= part
+                for f in range(last + 1, next_event(st["partner"],
+                                                    st["frame"])):
+                    held[f] |= part
+            for f in range(last + 1, next_event(st["lane"], st["frame"])):
+                held[f] |= own
+        return held
+
     def waveforms(self, frames):
         """SciPy codes before rounding at every planned position, and the
         voltage behind the line filter (self.line).
@@ -1067,6 +1132,10 @@ class Case:
         depth. The line plan holds gain * h + offset of the latest
         evaluation, and is left out for LINE_SETTLE_FRAMES from every
         evaluation at depth 0 or 1, whose code the taps do not shape."""
+        if coupled(self.cal) or any(coupled(st.get("cal") or [])
+                                    for st in self.starts) or \
+                any(coupled(cal) for _, cal in self.swaps):
+            return self.coupled_waveforms(frames)
         wave = np.full((frames, N_ELEC), np.nan)
         line = np.full((frames, N_ELEC), np.nan)
         hp1 = np.zeros(N_ELEC)
@@ -1110,6 +1179,88 @@ class Case:
                 held[elecs] = gain[elecs] * h + offset[elecs]
                 shallow = elecs[n < 2]
                 settled[shallow] = f + LINE_SETTLE_FRAMES
+            ready = (settled >= 0) & (f >= settled)
+            if self.abort_frame is not None and f >= self.abort_frame:
+                ready[:] = False
+            line[f, ready] = held[ready]
+        self.line = line
+        return wave
+
+    def coupled_waveforms(self, frames):
+        """waveforms() with the compensation matrix. Every evaluated
+        electrode mixes in its neighbors' planned values, and an electrode
+        that its lane holds without evaluating it rests: it is mixed and
+        filtered again from its last planned value, with the playing bank's
+        calibration, while its history is not empty and a coefficient is
+        set. A neighbor offers its value of the frame, else its last one,
+        else its rest value while its history is empty."""
+        wave = np.full((frames, N_ELEC), np.nan)
+        line = np.full((frames, N_ELEC), np.nan)
+        hp1 = np.zeros(N_ELEC)
+        hp2 = np.zeros(N_ELEC)
+        last_h = np.zeros(N_ELEC)
+        depth = np.zeros(N_ELEC, dtype=int)
+        held = np.zeros(N_ELEC)
+        settled = np.full(N_ELEC, -1)
+        holds = self.holds(frames)
+        plays = []
+        for st in self.starts:
+            plays.append((st["frame"], st["frame"] + st["steps"] +
+                          SETTLE_FRAMES, self.start_desc(st)["shape"],
+                          self.played(st), st.get("cal") or self.cal))
+        for f in range(frames):
+            if f == self.abort_frame:
+                depth[:] = 0
+                settled[:] = -1
+            bank = self.bank_cal(f)
+
+            # planned values of the frame
+            now = {}
+            for first, last, shp, traj, cal in plays:
+                if not first <= f <= last:
+                    continue
+                if self.abort_frame is not None and \
+                        first < self.abort_frame <= f:
+                    continue
+                x = traj.pos[min(f - first, len(traj.pos) - 1)]
+                x = min(max(x, shp.origin), shp.origin + shp.length)
+                for e, h in zip(shp.elecs, shp.spline(to_um(x))):
+                    now[e] = (float(h), cal[e])
+            resting = {e: (last_h[e], bank[e]) for e in holds[f]
+                       if e not in now and depth[e] > 0 and
+                       any(coef for _, coef in bank[e].get("terms", ()))}
+
+            def offered(j):
+                if j in now:
+                    return now[j][0]
+                if depth[j] > 0:
+                    return last_h[j]
+                return float(bank[j].get("rest", 0))
+
+            # mix, filter and keep the history
+            mixed = {}
+            for e, (h, c) in list(now.items()) + list(resting.items()):
+                w = h
+                for d, coef in c.get("terms", ()):
+                    if 0 <= e + d < N_ELEC:
+                        w += coef / COUPLE_ONE * offered(e + d)
+                mixed[e] = w
+            for e, w in mixed.items():
+                h, c = now.get(e) or resting[e]
+                n = depth[e]
+                p1 = hp1[e] if n >= 1 else w
+                p2 = hp2[e] if n >= 2 else p1
+                y = (c["f0"] * w + c["f1"] * p1 + c.get("f2", 0) * p2) / \
+                    FIR_ONE
+                wave[f, e] = c["gain"] / 32768 * y + c["offset"]
+                hp2[e] = hp1[e]
+                hp1[e] = w
+                depth[e] = min(n + 1, 2)
+                if e in now:
+                    last_h[e] = h
+                    held[e] = c["gain"] / 32768 * h + c["offset"]
+                    if n < 2:
+                        settled[e] = f + LINE_SETTLE_FRAMES
             ready = (settled >= 0) & (f >= settled)
             if self.abort_frame is not None and f >= self.abort_frame:
                 ready[:] = False
@@ -1424,6 +1575,8 @@ class Case:
             for e, c in enumerate(self.cal):
                 fp.write("%d %s\n" % (e, " ".join(
                     "%s=%.6f" % kv if isinstance(kv[1], float) else
+                    "terms=%s" % ",".join("%+d:%d" % t for t in kv[1])
+                    if kv[0] == "terms" else
                     "%s=%d" % kv for kv in c.items())))
 
 
@@ -2918,8 +3071,10 @@ BUILDERS = {
 
 import bcy_cases_more  # noqa: E402
 import bcy_cases_rate  # noqa: E402
+import bcy_cases_couple  # noqa: E402
 bcy_cases_more.register(sys.modules[__name__], BUILDERS, DIRECTED)
 bcy_cases_rate.register(sys.modules[__name__], BUILDERS, DIRECTED)
+bcy_cases_couple.register(sys.modules[__name__], BUILDERS, DIRECTED)
 
 
 def main():
