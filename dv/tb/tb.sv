@@ -231,6 +231,10 @@ module tb;
   logic        [N_STREAMS-1:0][            1:0][N_STREAM_CH-1:0]       stream_poles_known;
   logic                                                                playing_bank;
   logic                                                     line_check;
+  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][          63:0]       stream_line;
+  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0]                       stream_settled;
+  logic        [   N_ELEC-1:0][          63:0]                        line_value;
+  logic        [   N_ELEC-1:0]                                        line_settled;
 
   int unsigned                                              dac_mode;
   int unsigned                                              dac_stall_pct;
@@ -267,7 +271,9 @@ module tb;
         .i_poles_known   (stream_poles_known[t]),
         .i_bank          (playing_bank),
         .i_ready_tick    (dac_ready_tick),
-        .i_line_check    (line_check)
+        .i_line_check    (line_check),
+        .o_line          (stream_line[t]),
+        .o_line_settled  (stream_settled[t])
     );
 
     always @(u_sb.withheld_event) begin
@@ -287,6 +293,8 @@ module tb;
   // Electrode e is channel e / 12 of stream e % 12
   for (genvar e = 0; e < N_ELEC; e++) begin : g_applied
     assign applied[e]                            = dac_code[e%N_STREAMS][e/N_STREAMS];
+    assign line_value[e]                         = stream_line[e%N_STREAMS][e/N_STREAMS];
+    assign line_settled[e]                       = stream_settled[e%N_STREAMS][e/N_STREAMS];
     for (genvar b = 0; b < 2; b++) begin : g_bank
       assign stream_pole1[e%N_STREAMS][b][e/N_STREAMS]       = pole1[b][e];
       assign stream_pole2[e%N_STREAMS][b][e/N_STREAMS]       = pole2[b][e];
@@ -391,6 +399,20 @@ module tb;
       .o_pole2      (pole2),
       .o_poles_known(poles_known),
       .o_bank       (playing_bank)
+  );
+
+  // Filtered outputs coupled through the board
+  tb_board u_board (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_tick   (tick),
+      .i_update (dac_update),
+      .i_line   (line_value),
+      .i_settled(line_settled),
+      .i_bank   (probe_bank),
+      .i_tbl_wr (probe_tbl_wr),
+      .i_enable (line_check),
+      .i_stop   (u_sb.withheld_seen)
   );
 
   tb_cover u_cover (
@@ -1177,6 +1199,7 @@ module tb;
     u_sb.report_frames();
     if (line_check) begin
       report_line();
+      u_board.report();
     end
 
     reg_read(REG_STATUS, data);

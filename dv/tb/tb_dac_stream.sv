@@ -30,7 +30,12 @@ module tb_dac_stream
     input logic        [1:0][N_STREAM_CH-1:0]       i_poles_known,
     input logic                                     i_bank,
     input longint                                   i_ready_tick,
-    input logic                                     i_line_check
+    input logic                                     i_line_check,
+
+    // Filter outputs as $realtobits and the skip rule of the last strobe,
+    // for the board check
+    output logic [N_STREAM_CH-1:0][63:0] o_line,
+    output logic [N_STREAM_CH-1:0]       o_line_settled
 );
 
   // ==========================================================================
@@ -79,6 +84,8 @@ module tb_dac_stream
       line_quiet[c] = 0;
     end
     line_unknown   = 1'b0;
+    o_line         = '0;
+    o_line_settled = '0;
     line_compared  = 0;
     line_over      = 0;
     line_worst     = 0.0;
@@ -137,6 +144,7 @@ module tb_dac_stream
     if (shallow || bcy_model_clamped(int'(frame), elec) != 0) begin
       line_quiet[c] = frame + LINE_SETTLE_FRAMES;
     end
+    o_line_settled[c] = frame >= line_quiet[c];
     planned = bcy_model_line(int'(frame), elec);
     if (planned != planned || frame < line_quiet[c]) begin
       return;
@@ -233,6 +241,8 @@ module tb_dac_stream
         line_out[c]   = 0.0;
         line_quiet[c] = 0;
       end
+      o_line         = '0;
+      o_line_settled = '0;
       input_reg = '0;
       o_code <= '0;
     end else begin
@@ -279,6 +289,8 @@ module tb_dac_stream
           frame = (longint'(i_tick) - STROBE_TICK) / 16;
           bank  = i_tick >= STROBE_TICK ? line_bank(c, frame) : int'(i_bank);
           line_filter(c, bank);
+          o_line[c]         = $realtobits(line_out[c]);
+          o_line_settled[c] = 1'b0;
           if (i_line_check && i_tick >= STROBE_TICK) begin
             line_compare(c, frame, bank);
           end
