@@ -93,6 +93,9 @@ module tb_scoreboard
   int                                             latency_ttl = -1;
   int                                             latency_lane = -1;
 
+  // Decision to the first strobe of an armed start
+  localparam int ARM_START_LIMIT = 64;
+
   // Lanes started by a LANE_START straight after a BRANCH, whose
   // decision-to-strobe latency is measured at every phase of the decision,
   // and its limit at r = 1 and at r > 1
@@ -165,6 +168,10 @@ module tb_scoreboard
   logic      [ N_TTL-1:0]                         ttl_prev;
   longint                                         latency_ttl_max;
   longint                                         latency_branch_max;
+  longint                                         latency_branch_min;
+  longint                                         arm_phase_low        [      16];
+  longint                                         arm_phase_high       [      16];
+  int                                             arm_phase_count      [      16];
   int                                             latency_ttl_count;
   int                                             latency_branch_count;
 
@@ -209,6 +216,12 @@ module tb_scoreboard
     ttl_prev             = '0;
     latency_ttl_max      = 0;
     latency_branch_max   = 0;
+    latency_branch_min   = 0;
+    foreach (arm_phase_count[p]) begin
+      arm_phase_count[p] = 0;
+      arm_phase_low[p]   = 0;
+      arm_phase_high[p]  = 0;
+    end
     latency_ttl_count    = 0;
     latency_branch_count = 0;
   endfunction
@@ -800,7 +813,7 @@ module tb_scoreboard
 
   // Faults after the last one compared: the model's next faults while the
   // abort has not yet started, and one UNDERRUN. The strobe of frame F is
-  // withheld at tick 16F + 41, in frame F + 2, which the fault's stamp
+  // withheld at tick 16F + 46, in frame F + 2, which the fault's stamp
   // gives unless the queue takes it a frame later.
   function automatic void check_underrun_faults(input fault_rec_t popped[$], input int matched,
                                                 input int model_next);
@@ -987,12 +1000,24 @@ module tb_scoreboard
           if (go_tick >= decisions[i].tick) begin
             if (go_tick < limit) begin
               longint latency;
+              int     phase;
               latency = go_tick + STROBE_TICK - decisions[i].tick;
-              latency_branch_count++;
-              if (latency > latency_branch_max) begin
+              phase   = int'(decisions[i].tick % 16);
+              if (latency_branch_count == 0 || latency > latency_branch_max) begin
                 latency_branch_max = latency;
               end
-              check(latency <= 64, $sformatf(
+              if (latency_branch_count == 0 || latency < latency_branch_min) begin
+                latency_branch_min = latency;
+              end
+              if (arm_phase_count[phase] == 0 || latency < arm_phase_low[phase]) begin
+                arm_phase_low[phase] = latency;
+              end
+              if (arm_phase_count[phase] == 0 || latency > arm_phase_high[phase]) begin
+                arm_phase_high[phase] = latency;
+              end
+              arm_phase_count[phase]++;
+              latency_branch_count++;
+              check(latency <= ARM_START_LIMIT, $sformatf(
                     "decision at tick %0d to the first strobe of lane %0d: %0d cycles",
                     decisions[i].tick,
                     latency_lane,
@@ -1013,13 +1038,35 @@ module tb_scoreboard
     if (latency_lane >= 0) begin
       check(latency_branch_count > 0, $sformatf(
             "no start of lane %0d after a decision to measure", latency_lane));
-      $display("latency: decision to branch strobe, %0d measured, worst %0d cycles (limit 64)",
-               latency_branch_count, latency_branch_max);
+      report_arm_phases();
     end
     if (branch_lanes != 0) begin
       measure_branch_starts();
     end
 `endif
+  endfunction
+
+  // Range of the armed start's latency over the run, and by the phase of
+  // the decision in its frame when the run has decisions in several phases
+  function automatic void report_arm_phases();
+    int phases;
+    phases = 0;
+    foreach (arm_phase_count[p]) begin
+      if (arm_phase_count[p] > 0) begin
+        phases++;
+      end
+    end
+    if (phases > 1) begin
+      foreach (arm_phase_count[p]) begin
+        if (arm_phase_count[p] > 0) begin
+          $display("latency: phase %2d, %0d decisions, %0d to %0d cycles to the armed strobe", p,
+                   arm_phase_count[p], arm_phase_low[p], arm_phase_high[p]);
+        end
+      end
+    end
+    $display("latency: decision to the armed strobe, %0d measured in %0d of the 16 phases, %0d to %0d cycles, worst %0d (limit %0d)",
+             latency_branch_count, phases, latency_branch_min, latency_branch_max,
+             latency_branch_max, ARM_START_LIMIT);
   endfunction
 
   // Each decision to the first strobe of the next start of a lane in
