@@ -44,6 +44,9 @@ module tb_dac_stream
 
   localparam int unsigned FRAME_START = int'(STROBE_PHASE) + 1;
 
+  // Cycles of an overrun frame's window with ready high
+  localparam longint OVERRUN_OPEN = 4;
+
   // Line filter of the board, two real poles per channel in cascade, each
   // section with unit gain at DC: s = p * s + (1 - p) * input. The poles
   // are those the case drew for the record in play, which is in the bank
@@ -213,9 +216,10 @@ module tb_dac_stream
         return 1'b1;
       end
       2: begin
-        // Stall the tail of one frame's window, so its last beats miss
+        // Stall the tail of one frame's window, which opens one cycle
+        // after the previous strobe, so its last beats miss
         if (i_overrun_enable && i_overrun_frame >= 0 &&
-            next >= 16 * longint'(i_overrun_frame) + 30 &&
+            next >= 16 * (longint'(i_overrun_frame) - 1) + STROBE_TICK + 1 + OVERRUN_OPEN &&
             next <= 16 * longint'(i_overrun_frame) + STROBE_TICK - 1) begin
           return 1'b0;
         end
