@@ -69,6 +69,15 @@ module tb_cover
     HIT_ARM_RATE,
     HIT_SPLIT_MERGE_RATE,
     HIT_RATE_CHANGE,
+    HIT_NEIGHBOR_EVALUATED,
+    HIT_NEIGHBOR_LAST,
+    HIT_NEIGHBOR_REST,
+    HIT_NEIGHBOR_OUTSIDE,
+    HIT_SLOT_FORWARD,
+    HIT_SLOT_BACKWARD,
+    HIT_RESTING,
+    HIT_REST_BESIDE_RESTART,
+    HIT_SWAP_WHILE_RESTING,
     HIT_COUNT
   } hit_e;
 
@@ -610,6 +619,153 @@ module tb_cover
         end
       end
       cov_lanes.sample(count);
+    end
+  end
+
+  // ==========================================================================
+  // Crosstalk terms
+  // ==========================================================================
+
+  // Terms of every electrode that the model post-processes, classed by the
+  // neighbor value they read and by their offset. A neighbor's history is
+  // taken as empty from reset and from an abort until it is next evaluated
+  // or rests. A rest value read by an evaluated electrode after an abort or
+  // a second reset is one read beside a restarted lane.
+  localparam int NEIGHBOR_EVALUATED = 0;
+  localparam int NEIGHBOR_LAST = 1;
+  localparam int NEIGHBOR_REST = 2;
+  localparam int NEIGHBOR_OUTSIDE = 3;
+  localparam int SLOT_SAME = 0;
+  localparam int SLOT_FORWARD = 1;
+  localparam int SLOT_BACKWARD = 2;
+
+  covergroup cg_couple with function sample (int unsigned neighbor_kind, int offset,
+                                             int unsigned slot_step);
+    option.per_instance = 1;
+    cp_kind: coverpoint neighbor_kind {
+      bins evaluated = {NEIGHBOR_EVALUATED};
+      bins last = {NEIGHBOR_LAST};
+      bins rest = {NEIGHBOR_REST};
+      bins outside = {NEIGHBOR_OUTSIDE};
+    }
+    cp_offset: coverpoint offset {
+      bins one = {-1, 1};
+      bins near = {[-11 : -2], [2 : 11]};
+      bins twelve = {-12, 12};
+      bins far = {[-16 : -13], [13 : 16]};
+    }
+    cp_slot: coverpoint slot_step {
+      bins same = {SLOT_SAME}; bins forward = {SLOT_FORWARD}; bins backward = {SLOT_BACKWARD};
+    }
+  endgroup
+
+  cg_couple cov_couple = new();
+
+  bit          has_history [N_ELEC];
+  bit          rested_prev [N_ELEC];
+  int          rest_bank   [N_ELEC];
+  int unsigned resets;
+  bit          in_reset;
+  bit          aborted;
+
+  initial begin
+    resets   = 0;
+    in_reset = 1'b0;
+    aborted  = 1'b0;
+  end
+
+  function automatic bit post_processed(input int frame, input int e);
+    return bcy_model_evaluated(frame, e) != 0 || bcy_model_rested(frame, e) != 0;
+  endfunction
+
+  function automatic void sample_terms(input int frame, input int e, input bit evaluated);
+    for (int t = 0; t < int'(N_TERMS); t++) begin
+      int          offset;
+      int          coef;
+      int          neighbor;
+      int unsigned kind;
+      int unsigned slot_step;
+      void'(bcy_model_term(frame, e, t, offset, coef));
+      if (coef == 0) begin
+        continue;
+      end
+      neighbor = e + offset;
+      if (neighbor < 0 || neighbor >= int'(N_ELEC)) begin
+        kind = NEIGHBOR_OUTSIDE;
+        hit(HIT_NEIGHBOR_OUTSIDE);
+      end else if (bcy_model_evaluated(frame, neighbor) != 0) begin
+        kind = NEIGHBOR_EVALUATED;
+        hit(HIT_NEIGHBOR_EVALUATED);
+      end else if (has_history[neighbor]) begin
+        kind = NEIGHBOR_LAST;
+        hit(HIT_NEIGHBOR_LAST);
+      end else begin
+        kind = NEIGHBOR_REST;
+        hit(HIT_NEIGHBOR_REST);
+        if (evaluated && (resets > 1 || aborted)) begin
+          hit(HIT_REST_BESIDE_RESTART);
+        end
+      end
+      slot_step = SLOT_SAME;
+      if (kind != NEIGHBOR_OUTSIDE && neighbor / int'(N_PIPES) > e / int'(N_PIPES)) begin
+        slot_step = SLOT_FORWARD;
+        hit(HIT_SLOT_FORWARD);
+      end else if (kind != NEIGHBOR_OUTSIDE && neighbor / int'(N_PIPES) < e / int'(N_PIPES)) begin
+        slot_step = SLOT_BACKWARD;
+        hit(HIT_SLOT_BACKWARD);
+      end
+      cov_couple.sample(kind, offset, slot_step);
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      foreach (has_history[e]) begin
+        has_history[e] = 1'b0;
+        rested_prev[e] = 1'b0;
+        rest_bank[e]   = -1;
+      end
+      in_reset = 1'b1;
+    end else if (in_reset) begin
+      resets++;
+      in_reset = 1'b0;
+    end else if (i_abort) begin
+      foreach (has_history[e]) begin
+        has_history[e] = 1'b0;
+      end
+      aborted = 1'b1;
+    end else if (i_tick[3:0] == PHASE_W'(MID_PHASE) && int'(i_tick >> 4) < bcy_model_frames()) begin
+      int frame;
+      frame = int'(i_tick >> 4);
+      for (int e = 0; e < int'(N_ELEC); e++) begin
+        bit evaluated;
+        bit rested;
+        evaluated = bcy_model_evaluated(frame, e) != 0;
+        rested    = bcy_model_rested(frame, e) != 0;
+        if (evaluated || rested) begin
+          sample_terms(frame, e, evaluated);
+        end
+        if (rested) begin
+          int bank;
+          hit(HIT_RESTING);
+          bank = bcy_model_cal_bank(frame, e);
+          if (bank < 0) begin
+            bank = int'(bank_of_frame[frame%BANK_HISTORY]);
+          end
+          if (rested_prev[e] && rest_bank[e] >= 0 && bank != rest_bank[e]) begin
+            hit(HIT_SWAP_WHILE_RESTING);
+          end
+          rest_bank[e] = bank;
+        end
+        rested_prev[e] = rested;
+      end
+
+      // Histories after this frame's post-processing
+      for (int e = 0; e < int'(N_ELEC); e++) begin
+        if (post_processed(frame, e)) begin
+          has_history[e] = 1'b1;
+        end
+      end
     end
   end
 
