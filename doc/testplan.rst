@@ -57,6 +57,10 @@ The testbench is made of the modules listed below.
    * - ``tb_scoreboard``
      - Frame comparison, accuracy, results, faults, TTL edges, lane starts,
        endpoints, abort ramp and feedback latencies
+   * - ``tb_board``
+     - Board crosstalk check. The filtered outputs of all 192 channels are
+       coupled through the inverse of ``I + C`` of the terms in play, which
+       ``tb_board.c`` computes in double
    * - ``tb_cover``
      - Covergroups, cover properties and hit counters of the corner cases
 
@@ -65,7 +69,7 @@ The testbench is made of the modules listed below.
 
 The clock period is 1,739 ps with a 1 ps time unit. The testbench counts
 ticks from the first cycle after reset, as the block's timebase does, so
-frame ``F`` is strobed at tick ``16F + 41``. Inputs are driven by
+frame ``F`` is strobed at tick ``16F + 46``. Inputs are driven by
 nonblocking assignments at the rising edge and outputs are sampled at the
 rising edge. Detector and trigger edges come from the case in picoseconds
 from the start of tick 0, at any phase to the clock. The driver checks
@@ -594,8 +598,7 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        already holds its grant and restarts its hold
      - Each decision on its tick, each start in the one frame the model
        gives, every decision starting a lane, all 16 phases seen. Decision
-       to first strobe printed by phase and by lane (67 to 84 cycles
-       measured)
+       to first strobe printed by phase and by lane (at most 89 cycles)
      - 6.1, 6.3, 8.1, 12
      - Passes
    * - ``tick_load_edge``
@@ -834,7 +837,7 @@ faults, TTL edges, lane starts, endpoints and register state compared.
    * - ``rate_branch``
      - As ``branch_strobe`` with the starts at rate 64
      - Decision to the strobe of a ``LANE_START`` after ``BRANCH`` at most
-       148 cycles in every phase
+       153 cycles in every phase
      - 8.1, 12
      - Passes
    * - ``rate_split_merge``
@@ -922,7 +925,7 @@ The checks of a case run are listed below.
 
    * - Check
      - Rule
-   * - Every strobe at ``16F + 41``, every 16 cycles once the first has come,
+   * - Every strobe at ``16F + 46``, every 16 cycles once the first has come,
        and none missing after that
      - 3.1, 3.3
    * - No strobe later than the first frame in which the model evaluates an
@@ -945,6 +948,16 @@ The checks of a case run are listed below.
        outside the 28 frames from a code at history depth 0 or 1 or a
        clamped code
      - 4.6
+   * - With ``line_check``, in every frame in which the model evaluates or
+       rests all 192 electrodes, the filtered outputs in planned units
+       coupled through ``M = (I + C)^-1`` of the model's terms in play.
+       Electrode ``i`` is within ``0.55 * gain_i * sum_j |M_ij| / gain_j``
+       LSB of the planned voltage, and is skipped while any ``j`` with
+       ``|M_ij| > 1e-9`` is inside the line check's skip window. ``M`` is
+       recomputed only when the terms change. Without coupling ``M = I``
+       and the figures equal the line check's in those frames. The check
+       fails when coupling is in play and no sample was compared
+     - 4.6, 5.5
    * - Popped results equal the model's results in order, and each decision
        falls in the model's tick window
      - 8.5
@@ -985,11 +998,13 @@ The checks of a case run are listed below.
    * - AXI4-Lite responses held until taken, and never without a request
      - 9.1
    * - Decision to TTL edge at most 16 cycles, decision to the first strobe
-       of the branch-selected primitive at most 64 cycles, where asked
+       of the armed or branch-selected primitive at most 64 cycles, where
+       asked. The range of the armed latency is printed, and by the phase of
+       the decision when the run has decisions in several phases
      - 12
    * - With ``branch_lanes``, every decision followed by a start of a lane
        in the mask and decisions in all 16 phases of a frame, with the
-       decision to first strobe printed by phase, at most 84 cycles, or 148
+       decision to first strobe printed by phase, at most 89 cycles, or 153
        with ``branch_rate`` above 1
      - 12
    * - With a rate above 1 in the plan, the accuracy figures of each rate,
@@ -1098,6 +1113,31 @@ its ``cover:`` line at the end of every test.
    * - ``SHORT_SEGMENT``
      - ``cg_record``, hit counter
      - Fault 19 popped
+   * - Neighbor kinds
+     - ``cg_couple``, hit counters
+     - Every term with a nonzero coefficient of an electrode that the model
+       evaluates or rests, by the value its neighbor offers: the neighbor's
+       own Horner value (evaluated in the frame), its last Horner value
+       (history not empty), its rest value (history empty since reset or an
+       abort), or no value (outside 0 to 191)
+   * - Offset classes
+     - ``cg_couple``
+     - Offset of the same terms: 1, 2 to 11, 12 and 13 to 16, either sign
+   * - Slot edge crossing
+     - ``cg_couple``, hit counters
+     - The same terms whose neighbor lies in the next slot of 16 electrodes
+       (forward) or in the previous one (backward)
+   * - Resting electrode
+     - Hit counter
+     - An electrode that the model post-processes as resting
+   * - Rest value beside a restarted lane
+     - Hit counter
+     - An evaluated electrode reading a neighbor's rest value after an abort
+       or after a reset in mid-traffic
+   * - Swap while resting
+     - Hit counter
+     - An electrode resting in two frames running, with the calibration bank
+       of the second other than that of the first
 
 Every corner case above is hit by at least one test: the locate corners
 by ``knots``, the junction points by ``junction_tie`` and
