@@ -94,7 +94,7 @@ module tb_scoreboard
   int                                             latency_lane = -1;
 
   // Decision to the first strobe of an armed start
-  localparam int ARM_START_LIMIT = 64;
+  localparam longint ARM_START_LIMIT = 64;
 
   // Lanes started by a LANE_START straight after a BRANCH, whose
   // decision-to-strobe latency is measured at every phase of the decision,
