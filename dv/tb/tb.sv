@@ -1200,6 +1200,8 @@ module tb;
     if (line_check) begin
       report_line();
       u_board.report();
+    end else begin
+      $display("board: the case plans no filtered voltage, so no board sample compared");
     end
 
     reg_read(REG_STATUS, data);
