@@ -247,6 +247,7 @@ module tb;
   int unsigned                                              stall_max       [N_STREAMS];
   longint unsigned                                          line_compared   [N_STREAMS];
   longint unsigned                                          line_over       [N_STREAMS];
+  longint unsigned                                          line_coupled    [N_STREAMS];
   real                                                      line_worst      [N_STREAMS];
 
   for (genvar t = 0; t < N_STREAMS; t++) begin : g_dac
@@ -286,6 +287,7 @@ module tb;
       stall_max[t]      = u_dac.stall_max;
       line_compared[t]  = u_dac.line_compared;
       line_over[t]      = u_dac.line_over;
+      line_coupled[t]   = u_dac.line_coupled;
       line_worst[t]     = u_dac.line_worst;
     end
   end
@@ -838,20 +840,26 @@ module tb;
   function automatic void report_line();
     longint unsigned compared;
     longint unsigned over;
+    longint unsigned coupled;
     real             worst;
     compared = 0;
     over     = 0;
+    coupled  = 0;
     worst    = 0.0;
     for (int t = 0; t < N_STREAMS; t++) begin
       compared += line_compared[t];
       over += line_over[t];
+      coupled += line_coupled[t];
       if (line_worst[t] > worst) begin
         worst = line_worst[t];
       end
     end
     $display("line filter: %0d samples compared, %0d beyond %0.2f LSB, worst %0.4f LSB", compared,
              over, LINE_TOLERANCE_LSB, worst);
-    check(compared > 0, "line check asked for and no sample compared");
+    if (coupled > 0) begin
+      $display("line filter: %0d samples of coupled electrodes left to the board check", coupled);
+    end
+    check(compared > 0 || u_board.compared > 0, "line check asked for and no sample compared");
     check(over == 0, $sformatf(
           "%0d filtered samples more than %0.2f LSB from the plan", over, LINE_TOLERANCE_LSB));
   endfunction

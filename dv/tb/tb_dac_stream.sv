@@ -61,6 +61,7 @@ module tb_dac_stream
   longint unsigned                               line_compared;
   longint unsigned                               line_over;
   real                                           line_worst;
+  longint unsigned                               line_coupled;
 
   // ==========================================================================
   // State
@@ -90,6 +91,7 @@ module tb_dac_stream
     o_line         = '0;
     o_line_settled = '0;
     line_compared  = 0;
+    line_coupled   = 0;
     line_over      = 0;
     line_worst     = 0.0;
     input_reg      = '0;
@@ -133,6 +135,20 @@ module tb_dac_stream
     line_out[c] = pole2 * line_out[c] + (1.0 - pole2) * line_mid[c];
   endfunction
 
+  // An electrode with a coupling term in play is compared only through the
+  // board's coupling, by the board check
+  function automatic bit coupled(input int frame, input int elec);
+    for (int t = 0; t < int'(N_TERMS); t++) begin
+      int offset;
+      int coef;
+      void'(bcy_model_term(frame, elec, t, offset, coef));
+      if (coef != 0 && elec + offset >= 0 && elec + offset < int'(N_ELEC)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Compare the filtered voltage of frame F with the plan. A clamped code,
   // and a code evaluated with fewer than two previous Horner values, is not
   // shaped by the pre-emphasis, so its electrode is left out until the
@@ -150,6 +166,10 @@ module tb_dac_stream
     o_line_settled[c] = frame >= line_quiet[c];
     planned = bcy_model_line(int'(frame), elec);
     if (planned != planned || frame < line_quiet[c]) begin
+      return;
+    end
+    if (coupled(int'(frame), elec)) begin
+      line_coupled++;
       return;
     end
     if (!i_poles_known[bank][c]) begin
