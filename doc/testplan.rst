@@ -667,10 +667,10 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - Aborts with every electrode on its safe code, most of them starting
        at the first sample point after the clear of the one before. A
        ``CTRL.ABORT_CLEAR`` performed in each of the first 20 ticks after
-       the sample point, in tick ``16F + 32`` and from ``16F + 33`` on
+       the sample point, in tick ``16F + 37`` and from ``16F + 38`` on
      - ``STATUS.ABORT`` and ``LANE_STATE`` still in the abort after each
        early clear, ``ABORT_DONE`` first read set by a read accepted in
-       tick ``16F + 33``, the clear from tick ``16F + 33`` ending the abort
+       tick ``16F + 38``, the clear from tick ``16F + 38`` ending the abort
        with every lane IDLE, one ABORTED result per abort and the TTL safe
        levels
      - 3.1, 11
