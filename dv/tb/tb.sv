@@ -231,6 +231,10 @@ module tb;
   logic        [N_STREAMS-1:0][            1:0][N_STREAM_CH-1:0]       stream_poles_known;
   logic                                                                playing_bank;
   logic                                                     line_check;
+  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0][          63:0]       stream_line;
+  logic        [N_STREAMS-1:0][N_STREAM_CH-1:0]                       stream_settled;
+  logic        [   N_ELEC-1:0][          63:0]                        line_value;
+  logic        [   N_ELEC-1:0]                                        line_settled;
 
   int unsigned                                              dac_mode;
   int unsigned                                              dac_stall_pct;
@@ -243,6 +247,7 @@ module tb;
   int unsigned                                              stall_max       [N_STREAMS];
   longint unsigned                                          line_compared   [N_STREAMS];
   longint unsigned                                          line_over       [N_STREAMS];
+  longint unsigned                                          line_coupled    [N_STREAMS];
   real                                                      line_worst      [N_STREAMS];
 
   for (genvar t = 0; t < N_STREAMS; t++) begin : g_dac
@@ -267,7 +272,9 @@ module tb;
         .i_poles_known   (stream_poles_known[t]),
         .i_bank          (playing_bank),
         .i_ready_tick    (dac_ready_tick),
-        .i_line_check    (line_check)
+        .i_line_check    (line_check),
+        .o_line          (stream_line[t]),
+        .o_line_settled  (stream_settled[t])
     );
 
     always @(u_sb.withheld_event) begin
@@ -280,6 +287,7 @@ module tb;
       stall_max[t]      = u_dac.stall_max;
       line_compared[t]  = u_dac.line_compared;
       line_over[t]      = u_dac.line_over;
+      line_coupled[t]   = u_dac.line_coupled;
       line_worst[t]     = u_dac.line_worst;
     end
   end
@@ -287,6 +295,8 @@ module tb;
   // Electrode e is channel e / 12 of stream e % 12
   for (genvar e = 0; e < N_ELEC; e++) begin : g_applied
     assign applied[e]                            = dac_code[e%N_STREAMS][e/N_STREAMS];
+    assign line_value[e]                         = stream_line[e%N_STREAMS][e/N_STREAMS];
+    assign line_settled[e]                       = stream_settled[e%N_STREAMS][e/N_STREAMS];
     for (genvar b = 0; b < 2; b++) begin : g_bank
       assign stream_pole1[e%N_STREAMS][b][e/N_STREAMS]       = pole1[b][e];
       assign stream_pole2[e%N_STREAMS][b][e/N_STREAMS]       = pole2[b][e];
@@ -391,6 +401,20 @@ module tb;
       .o_pole2      (pole2),
       .o_poles_known(poles_known),
       .o_bank       (playing_bank)
+  );
+
+  // Filtered outputs coupled through the board
+  tb_board u_board (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_tick   (tick),
+      .i_update (dac_update),
+      .i_line   (line_value),
+      .i_settled(line_settled),
+      .i_bank   (probe_bank),
+      .i_tbl_wr (probe_tbl_wr),
+      .i_enable (line_check),
+      .i_stop   (u_sb.withheld_seen)
   );
 
   tb_cover u_cover (
@@ -816,20 +840,26 @@ module tb;
   function automatic void report_line();
     longint unsigned compared;
     longint unsigned over;
+    longint unsigned coupled;
     real             worst;
     compared = 0;
     over     = 0;
+    coupled  = 0;
     worst    = 0.0;
     for (int t = 0; t < N_STREAMS; t++) begin
       compared += line_compared[t];
       over += line_over[t];
+      coupled += line_coupled[t];
       if (line_worst[t] > worst) begin
         worst = line_worst[t];
       end
     end
     $display("line filter: %0d samples compared, %0d beyond %0.2f LSB, worst %0.4f LSB", compared,
              over, LINE_TOLERANCE_LSB, worst);
-    check(compared > 0, "line check asked for and no sample compared");
+    if (coupled > 0) begin
+      $display("line filter: %0d samples of coupled electrodes left to the board check", coupled);
+    end
+    check(compared > 0 || u_board.compared > 0, "line check asked for and no sample compared");
     check(over == 0, $sformatf(
           "%0d filtered samples more than %0.2f LSB from the plan", over, LINE_TOLERANCE_LSB));
   endfunction
@@ -1177,6 +1207,9 @@ module tb;
     u_sb.report_frames();
     if (line_check) begin
       report_line();
+      u_board.report();
+    end else begin
+      $display("board: the case plans no filtered voltage, so no board sample compared");
     end
 
     reg_read(REG_STATUS, data);

@@ -30,7 +30,12 @@ module tb_dac_stream
     input logic        [1:0][N_STREAM_CH-1:0]       i_poles_known,
     input logic                                     i_bank,
     input longint                                   i_ready_tick,
-    input logic                                     i_line_check
+    input logic                                     i_line_check,
+
+    // Filter outputs as $realtobits and the skip rule of the last strobe,
+    // for the board check
+    output logic [N_STREAM_CH-1:0][63:0] o_line,
+    output logic [N_STREAM_CH-1:0]       o_line_settled
 );
 
   // ==========================================================================
@@ -38,6 +43,9 @@ module tb_dac_stream
   // ==========================================================================
 
   localparam int unsigned FRAME_START = int'(STROBE_PHASE) + 1;
+
+  // Cycles of an overrun frame's window with ready high
+  localparam longint OVERRUN_OPEN = 4;
 
   // Line filter of the board, two real poles per channel in cascade, each
   // section with unit gain at DC: s = p * s + (1 - p) * input. The poles
@@ -53,6 +61,7 @@ module tb_dac_stream
   longint unsigned                               line_compared;
   longint unsigned                               line_over;
   real                                           line_worst;
+  longint unsigned                               line_coupled;
 
   // ==========================================================================
   // State
@@ -79,7 +88,10 @@ module tb_dac_stream
       line_quiet[c] = 0;
     end
     line_unknown   = 1'b0;
+    o_line         = '0;
+    o_line_settled = '0;
     line_compared  = 0;
+    line_coupled   = 0;
     line_over      = 0;
     line_worst     = 0.0;
     input_reg      = '0;
@@ -123,6 +135,20 @@ module tb_dac_stream
     line_out[c] = pole2 * line_out[c] + (1.0 - pole2) * line_mid[c];
   endfunction
 
+  // An electrode with a coupling term in play is compared only through the
+  // board's coupling, by the board check
+  function automatic bit coupled(input int frame, input int elec);
+    for (int t = 0; t < int'(N_TERMS); t++) begin
+      int offset;
+      int coef;
+      void'(bcy_model_term(frame, elec, t, offset, coef));
+      if (coef != 0 && elec + offset >= 0 && elec + offset < int'(N_ELEC)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Compare the filtered voltage of frame F with the plan. A clamped code,
   // and a code evaluated with fewer than two previous Horner values, is not
   // shaped by the pre-emphasis, so its electrode is left out until the
@@ -137,8 +163,13 @@ module tb_dac_stream
     if (shallow || bcy_model_clamped(int'(frame), elec) != 0) begin
       line_quiet[c] = frame + LINE_SETTLE_FRAMES;
     end
+    o_line_settled[c] = frame >= line_quiet[c];
     planned = bcy_model_line(int'(frame), elec);
     if (planned != planned || frame < line_quiet[c]) begin
+      return;
+    end
+    if (coupled(int'(frame), elec)) begin
+      line_coupled++;
       return;
     end
     if (!i_poles_known[bank][c]) begin
@@ -205,9 +236,10 @@ module tb_dac_stream
         return 1'b1;
       end
       2: begin
-        // Stall the tail of one frame's window, so its last beats miss
+        // Stall the tail of one frame's window, which opens one cycle
+        // after the previous strobe, so its last beats miss
         if (i_overrun_enable && i_overrun_frame >= 0 &&
-            next >= 16 * longint'(i_overrun_frame) + 30 &&
+            next >= 16 * (longint'(i_overrun_frame) - 1) + STROBE_TICK + 1 + OVERRUN_OPEN &&
             next <= 16 * longint'(i_overrun_frame) + STROBE_TICK - 1) begin
           return 1'b0;
         end
@@ -233,6 +265,8 @@ module tb_dac_stream
         line_out[c]   = 0.0;
         line_quiet[c] = 0;
       end
+      o_line         = '0;
+      o_line_settled = '0;
       input_reg = '0;
       o_code <= '0;
     end else begin
@@ -279,6 +313,8 @@ module tb_dac_stream
           frame = (longint'(i_tick) - STROBE_TICK) / 16;
           bank  = i_tick >= STROBE_TICK ? line_bank(c, frame) : int'(i_bank);
           line_filter(c, bank);
+          o_line[c]         = $realtobits(line_out[c]);
+          o_line_settled[c] = 1'b0;
           if (i_line_check && i_tick >= STROBE_TICK) begin
             line_compare(c, frame, bank);
           end
