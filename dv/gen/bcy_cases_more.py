@@ -1835,14 +1835,19 @@ def build_run_renumber(case):
     result, old_end = case.window(held, 1, a, 60)
     assert result == G.RES_DARK and old_end == 16 * (a + 39) + G.END_TICK
     for number, frame, length in ((1, a + 2, 20), (2, a + 10, 1),
-                                  (3, a + 12, 1), (4, a + 14, 1)):
+                                  (3, a + 12, 1), (4, a + 15, 1)):
         case.action(16 * frame, 16 * frame - 100, "WINDOW", a=late,
                     imm=length)
         if number == 1:
             for f in (frame + 1, frame + 2, frame + 3):
                 case.photon(late, 16 * f + G.STROBE_TICK + 7)
-        result, _ = case.window(late, number, frame, length)
+        result, end = case.window(late, number, frame, length)
         assert result == (G.RES_BRIGHT if number == 1 else G.RES_UNDECIDED)
+        if number == 2:
+            second_post = end + RESULT_POST_TICKS
+
+    # window 4 takes the place of window 2
+    assert second_post < 16 * (a + 15)
     case.emit_issued()
     prog.emit("HALT")
 
@@ -2687,18 +2692,24 @@ def build_window_drops(case):
     prog.wait_time(16 * open1 - 30)
     prog.emit("DELAY", imm=16 * open1 - prog.cursor)
     prog.cursor = 16 * open1
+    # the third leaves with the first one's result, in the frame before
+    # its own stamp
+    third = open1 + 5
     for number, frame in ((numbers + 1, open1), (numbers + 2, open1 + 1),
-                          (numbers + 3, open1 + 4)):
+                          (numbers + 3, third)):
         prog.emit("DELAY", imm=16 * frame - prog.cursor)
         prog.cursor = 16 * frame
         prog.emit("WINDOW", a=full, imm=1)
-        result, _ = case.window(full, number & 0xFF, frame, 1)
+        result, end = case.window(full, number & 0xFF, frame, 1)
         assert result == G.RES_UNDECIDED
+        if frame == open1:
+            first_post = end + RESULT_POST_TICKS
+    assert 16 * (third - 1) < first_post < 16 * third
     prog.emit("WINDOW", a=drop, imm=1)
     fresh = 5 + drops
     for tick in (1, 8, 15):
-        case.photon(drop, 16 * (open1 + 4) + G.STROBE_TICK + tick)
-    result, tick = case.window(drop, fresh & 0xFF, open1 + 4, 1)
+        case.photon(drop, 16 * third + G.STROBE_TICK + tick)
+    result, tick = case.window(drop, fresh & 0xFF, third, 1)
     assert result == G.RES_BRIGHT
     prog.emit_jump("BRANCH", "fresh_bright", a=drop, c=0,
                    d=1 << G.RES_BRIGHT)
@@ -2790,8 +2801,10 @@ def build_gate_blind(case):
     # On channel 9 a 4-frame window B is blind throughout and ends
     # TIMEOUT. It does not move the channel's previous interval, so window
     # C, which leaves when B's result is posted, is blind up to A's end.
+    # B posts one tick after the sample point of frame last + 8, so C is
+    # stamped for the frame after it and still ends in frame last + 19.
     case.action(16 * (last + 1), 16 * a - 80, "WINDOW", a=9, imm=4)
-    case.action(16 * (last + 8), 16 * a - 70, "WINDOW", a=9, imm=12)
+    case.action(16 * (last + 9), 16 * a - 70, "WINDOW", a=9, imm=11)
     interval_photons(case, 9, after, 3, ((7, 15), (6, 14)))
     case.photon(9, 16 * (last + 10) + G.STROBE_TICK + 4)
     result, tick = case.window(9, 1, a, 20, gate_delay=wide)
@@ -2800,7 +2813,8 @@ def build_gate_blind(case):
     assert result == G.RES_TIMEOUT and tick == 16 * (last + 4) + G.END_TICK
     case.expect_fault(G.FLT_READOUT_TIMEOUT, 9, tick // 16,
                       (tick + 6) // 16)
-    result, tick = case.window(9, 3, last + 8, 12, gate_delay=0)
+    assert tick + RESULT_POST_TICKS < 16 * (last + 9)
+    result, tick = case.window(9, 3, last + 9, 11, gate_delay=0)
     assert result == G.RES_UNDECIDED, result
 
     # Channel 10 sees a bright ion's Poisson photons across both windows
