@@ -2944,8 +2944,8 @@ def build_abort_clear_early(case):
 
     # Nothing is ever evaluated, so every code rests on its safe code of
     # zero, and each abort's first ramp frame is already done. ABORT_DONE
-    # then rises in tick 34 of the abort's frame, and a clear is accepted
-    # when performed in tick 33 or later.
+    # then rises in tick 39 of the abort's frame, and a clear is accepted
+    # when performed in tick 38 or later.
     for c in case.cal:
         c["safe"] = 0
     ch = 3
@@ -2972,38 +2972,44 @@ def build_abort_clear_early(case):
     case.expect.append("ttl 20 0 %d %d" % (16 * abort, 16 * abort + 4))
     case.expect.append("ttl 21 1 %d %d" % (16 * abort, 16 * abort + 4))
 
-    # Each abort is a list of (tick in the abort's frame, operation). The
-    # first three read STATUS on both sides of tick 33, clear in tick 32
-    # and later, and start the next abort four frames on. The fourth is
-    # cleared in tick 33, the earliest, and the next abort starts at the
-    # first sample point after the clear, while the last ramp still shows
-    # done. Each of the 20 aborts after it is cleared in tick k, which is
-    # ignored, and again in tick 33, and starts the next in the same way.
-    # Operations are spaced by the ticks that each takes.
+    # Each abort is a list of (tick in the abort's frame, operation), and e
+    # is the earliest tick of an accepted clear. The first three read
+    # STATUS on both sides of e, clear in tick e - 1 and later, and start
+    # the next abort four frames on. The fourth is cleared in tick e, reads
+    # STATUS after it and keeps its ABORT write off the next sample point.
+    # Each of the 20 aborts after it is cleared in tick k, which is
+    # ignored, and again in tick e. The next abort then starts at the first
+    # sample point after the clear, while the last ramp still shows done,
+    # which leaves no room for a read between the clear and the RUN and
+    # ABORT writes. The last abort reads STATUS and every LANE_STATE after
+    # its clear instead. Operations are spaced by the ticks that each
+    # takes.
+    e = 33 + G.MIX_TICKS
     lanes = [(lane_state(lane), 0xF) for lane in range(G.N_LANES)]
     plans = [
-        [(28, "Y", lanes[0]), (32, "Y", status), (37, "X", clear),
-         (39, "Y", status), (43, "Y", lanes[0]), (48, "X", run),
-         (51, "X", stop)],
-        [(27, "Y", status), (32, "X", clear), (34, "Y", status),
-         (39, "X", clear), (41, "Y", status), (45, "Y", lanes[1]),
-         (50, "X", run), (53, "X", stop)],
-        [(29, "Y", status), (33, "Y", status), (38, "X", clear),
-         (40, "Y", status), (44, "Y", lanes[2]), (49, "X", run),
-         (52, "X", stop)],
-        [(28, "Y", lanes[3]), (33, "X", clear), (35, "Y", status),
-         (40, "X", run), (43, "X", stop)]]
+        [(e - 5, "Y", lanes[0]), (e - 1, "Y", status), (e + 4, "X", clear),
+         (e + 6, "Y", status), (e + 10, "Y", lanes[0]), (e + 15, "X", run),
+         (e + 18, "X", stop)],
+        [(e - 6, "Y", status), (e - 1, "X", clear), (e + 1, "Y", status),
+         (e + 6, "X", clear), (e + 8, "Y", status), (e + 12, "Y", lanes[1]),
+         (e + 17, "X", run), (e + 20, "X", stop)],
+        [(e - 4, "Y", status), (e, "Y", status), (e + 5, "X", clear),
+         (e + 7, "Y", status), (e + 11, "Y", lanes[2]), (e + 16, "X", run),
+         (e + 19, "X", stop)],
+        [(e - 5, "Y", lanes[3]), (e, "X", clear), (e + 2, "Y", status),
+         (e + 7, "X", run), (e + 11, "X", stop)]]
     sweep = 20
     for k in range(sweep):
-        after = status if k % 2 == 0 else lanes[k % G.N_LANES]
         plan = [(k, "X", clear), (k + 3, "Y", status),
-                (k + 7, "Y", lanes[k % G.N_LANES]), (33, "X", clear),
-                (35, "Y", after)]
+                (k + 7, "Y", lanes[k % G.N_LANES]), (e, "X", clear)]
         if k < sweep - 1:
-            plan += [(40, "X", run), (43, "X", stop)]
+            plan += [(e + 3, "X", run), (e + 6, "X", stop)]
         else:
-            plan += [(39, "Y", lanes[0])]
+            plan += [(e + 2, "Y", status)]
+            plan += [(e + 6 + 4 * lane, "Y", lanes[lane])
+                     for lane in range(G.N_LANES)]
         plans.append(plan)
+    assert (e + 6) // 16 == e // 16 and (e + 6) % 16 <= 12
 
     ops = []
     for number, plan in enumerate(plans):
