@@ -237,10 +237,11 @@ def build_offsets_couple(case):
 # Split and merge, clamps from the compensation
 # ============================================================================
 
-def clamp_limits(case, frames, lanes, after):
+def clamp_limits(case, frames, lanes, after, moving):
     """Window and step limits that the codes of two electrodes reach only
     through their coupling terms: the limit lies halfway between the
-    uncoupled and the coupled extreme, at least 1.5 codes from each."""
+    uncoupled and the coupled extreme, at least 1.5 codes from each. The
+    window limit is crossed first in frame moving or later."""
     wave = case.waveforms(frames)
     coupled = case.cal
     case.cal = uncoupled(coupled)
@@ -254,12 +255,14 @@ def clamp_limits(case, frames, lanes, after):
         if np.isnan(w).all():
             continue
         top_w, top_p = np.nanmax(w), np.nanmax(p)
-        tops.append((top_w - top_p, e, int(np.floor((top_w + top_p) / 2))))
-        dw = np.nanmax(np.abs(np.diff(w)))
-        dp = np.nanmax(np.abs(np.diff(p)))
+        limit = int(np.floor((top_w + top_p) / 2))
+        if np.nanmax(wave[after:moving, e]) < limit - 1:
+            tops.append((top_w - top_p, e, limit))
+        dw = np.nanmax(np.abs(np.diff(w, prepend=0.0)))
+        dp = np.nanmax(np.abs(np.diff(p, prepend=0.0)))
         steps.append((dw - dp, e, int(np.floor((dw + dp) / 2))))
     step = max(steps)
-    window = max(t for t in tops if t[1] != step[1])
+    window = max((t for t in tops if t[1] != step[1]), default=(0, 0, 0))
     if step[0] < 3 or window[0] < 3:
         raise ValueError("no electrode clamps through its coupling alone")
     return window[1:], step[1:]
@@ -305,7 +308,7 @@ def build_split_merge_couple(case):
         c["offset"] -= int(round(wave[g, e]))
         c["rest"] = rest_code(c)
     (window_e, window_max), (step_e, step_max) = clamp_limits(
-        case, frames, range(96, 120), g)
+        case, frames, range(96, 120), g, move)
     case.cal[window_e]["max"] = window_max
     case.cal[step_e]["step"] = step_max
     _, first = more.planned_codes(case, frames)
