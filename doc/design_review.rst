@@ -191,8 +191,8 @@ frozen. The findings are listed below.
    * - 30
      - An abort starts at the first sample point after the previous abort's clear, with every electrode already at its safe code. ``ABORT_DONE`` shows 17 ticks after the sample point, and a clear accepted then ends the abort before its own ramp has run.
      - medium
-     - ``ABORT_DONE`` is set no earlier than tick ``16F + 34`` of an abort at ``16F``, after the first ramp frame has been computed, and a clear is ignored until then (interface specification, section 11).
-     - top-level ``abort_clear_early`` case (a clear in each of the first 20 ticks and at ``16F + 32`` ignored, at ``16F + 33`` accepted); abort-length checks of the bcy_fb proof
+     - ``ABORT_DONE`` is set no earlier than tick ``16F + 39`` of an abort at ``16F`` (``16F + 34`` before the mixing stage of release 1.3), after the first ramp frame has been computed, and a clear is ignored until then (interface specification, section 11).
+     - top-level ``abort_clear_early`` case (a clear in each of the first 20 ticks and at ``16F + 37`` ignored, at ``16F + 38`` accepted); abort-length checks of the bcy_fb proof
    * - 31
      - Section 8.4 did not say whether a window that decides in one of its last three frames stays open past its last frame, nor whether the interval cut short by an early decision counts as the channel's previous interval.
      - low
