@@ -880,6 +880,57 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        planned frame and no earlier or later, ``ILLEGAL_LANE``
      - 8.1
      - Passes
+   * - ``accuracy_couple``, ``throughput_couple``
+     - Random trajectories on all 8 lanes, and ``throughput``, with four
+       coupling terms on every two-pole record
+     - Codes against the model, the board check in every frame with every
+       electrode owned (worst 0.537 and 0.548 LSB seen)
+     - 4.5, 4.6
+     - Passes with the mixing stage
+   * - ``rest_couple``
+     - Every lane holds its electrodes, coupled, with a bank swap while
+       they rest
+     - Resting codes against the model, the board check, swap while
+       resting
+     - 4.5, 5.5, 13
+     - Passes with the mixing stage
+   * - ``restart_couple``
+     - A lane ends, rests eight frames beside a moving lane and starts
+       again on the same electrodes
+     - Codes against the model, last Horner values offered by the resting
+       lane
+     - 4.5, 13
+     - Passes with the mixing stage
+   * - ``abort_couple``
+     - ``abort_pass`` with coupling and rest values of the new safe codes
+     - Ramp frames unmixed, rest values offered after the ramp
+     - 11, 13
+     - Passes with the mixing stage
+   * - ``offsets_couple``
+     - Terms at offsets 12 and 16 only, crossing slot edges and the ends of
+       the array
+     - Codes against the model, the board check
+     - 4.5
+     - Passes with the mixing stage
+   * - ``split_merge_couple``
+     - A split and a merge handing over coupled electrodes, and a lane
+       starting beside a resting lane on electrodes that offered rest values
+     - Codes against the model, no jump at the handover
+     - 4.5, 13
+     - ``CLAMP_COUNT`` reads 100, the model 96
+   * - ``reset_couple``
+     - ``smoke`` with coupling under ``+reset_mid=1``
+     - Reset checks, with a register access in the first cycle after each
+       reset, and the whole case after the resets
+     - 2.2, 4.5
+     - Passes with the mixing stage
+   * - ``arm_phases``
+     - Armed starts at rate 1 and 64 whose decisions fall in every phase of
+       a frame
+     - Decision to the armed strobe at most 64 cycles, printed by phase
+       (48 to 63 cycles measured)
+     - 8.1, 12
+     - Passes
    * - Sequencer timing
      - Late commands and late TTL events, a shadow write in the cycle of a
        commit, ``ACQUIRE_TIMEOUT``
@@ -1152,4 +1203,8 @@ with a nonzero ``f2`` by ``clamp_two_pole``, the second settle frame by
 ``swap_poles``, the rates, crossings and landings by ``rate_endpoints``,
 short frames and ``SHORT_SEGMENT`` by ``rate_short``, the armed start at a
 rate by ``rate_arm``, split and merge at a rate by ``rate_split_merge``, and
-the rate change by ``rate_change``.
+the rate change by ``rate_change``. The neighbor kinds, offset classes,
+slot crossings and resting electrodes are hit by ``accuracy_couple``, the
+rest value beside a restarted lane by
+``abort_couple`` and ``reset_couple``, and the swap while resting by
+``rest_couple``.
