@@ -917,7 +917,7 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        starting beside a resting lane on electrodes that offered rest values
      - Codes against the model, no jump at the handover
      - 4.5, 13
-     - ``CLAMP_COUNT`` reads 100, the model 96
+     - Passes with the mixing stage
    * - ``reset_couple``
      - ``smoke`` with coupling under ``+reset_mid=1``
      - Reset checks, with a register access in the first cycle after each
