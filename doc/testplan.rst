@@ -896,9 +896,10 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - Passes with the mixing stage
    * - ``restart_couple``
      - A lane ends, rests eight frames beside a moving lane and starts
-       again on the same electrodes
+       again on the same electrodes, while every other lane rests on its
+       own 24 electrodes, so all 192 are owned throughout
      - Codes against the model, last Horner values offered by the resting
-       lane
+       lane, and the board check on every electrode in every frame
      - 4.5, 13
      - Passes with the mixing stage
    * - ``abort_couple``

@@ -177,8 +177,9 @@ def build_rest_couple(case):
 def build_restart_couple(case):
     g = case.f0 + 10
     x = G.elec_x
+    case.keys["line_check"] = 1
     case.cal = coupled_two_pole(case)
-    rest_all(case, g, skip=(0, 1, 6, 7))
+    rest_all(case, g)
     lane3 = G.span_shape(case, "move3", 72, 95, 72, 95)
     lane4 = G.span_shape(case, "move4", 96, 119, 96, 119)
     long3 = G.prim(case, lane3, "linear", G.glide(x(83), x(76), 240))
@@ -197,7 +198,7 @@ def build_restart_couple(case):
     assert end4 < done
     case.emit_issued()
     case.prog.emit("HALT")
-    case.end_state.update({lane: G.LANE_HOLD for lane in range(2, 6)})
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(G.N_LANES)})
     return done + 40
 
 
