@@ -308,7 +308,7 @@ reviewed in the same way before design work. The findings are listed below.
      - After an abort and a clear, electrodes 48 and 49 rest at safe code 5,000 with empty history. A lane restarted over 40 to 47 sees them as zero, 500 codes off at electrode 47 for as long as they stay idle, and a step of 2,000 codes after the taps when they are next evaluated.
      - medium
      - Each electrode has a 16-bit rest value in its calibration word, which software sets to the planned value of its safe code. It is the neighbor value of an electrode with empty history. The reset case is stated (interface specification, sections 4.5 and 5.5).
-     - top-level ``abort_couple`` run (an abort during a junction pass, a clear and a restart of one lane with its neighbors left idle, against the model and the board check); bcy_post unit test (rest values after reset and after an abort)
+     - top-level ``abort_couple`` run (an abort during a junction pass, a clear and a restart of one lane with its neighbors left idle, codes and rest values against the model; the idle neighbors are unowned, so the board bound does not apply in those frames); bcy_post unit test (rest values after reset and after an abort)
    * - 43
      - Lane A rests in HOLD over 40 to 47 while lane B shuttles away from 48. The compensation needed at 47 changes by 500 codes and none is applied, so the resting ion's potential drifts. The lane still owns its window, so the rule that unowned electrodes hold does not forbid an update.
      - medium
