@@ -80,3 +80,9 @@ gl_tb_cmd = $(SIM) sim --top $(2) --seed $(3) -nospecify --threads 2 \
 
 # Start every register of bcy_top from a random value
 sim_random_init = --two-state=random:$(1) --two-state-module bcy_top
+
+# Prove the reference in synthesis folder $(2) of module $(1) against the
+# netlist of an earlier RTL in synthesis folder $(3), working in folder $(4)
+equiv_base_cmd = EQUIV=$(EQUIV) SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_BUDGET=$(EQUIV_BUDGET) \
+                 EQCHECK_GOLDEN_X=$(if $(filter $(1),$(EQUIV_X_FREE)),free) \
+                 tools/eqcheck_base.sh $(1) $(2) $(3) $(4)
