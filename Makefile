@@ -274,7 +274,8 @@ RTL_FILES      := $(shell cat $(RTL_LIST))
 PNR_UNITS      ?= fb dacout seq traj regs ttl horner locate junction readout post
 
 .PHONY: synth pnr equiv gl
-.PRECIOUS: $(IMPL)/synth/%/done $(IMPL)/pnr/%/done $(IMPL)/equiv/%/status
+.PRECIOUS: $(IMPL)/synth/%/done $(IMPL)/pnr/%/done $(IMPL)/equiv/%/status \
+            $(BASE_DIR)/synth/%/done $(BASE_DIR)/current/%/done
 .SECONDEXPANSION:
 
 # Unit outputs that reach another unit through logic, timed by the
@@ -318,6 +319,29 @@ pnr: $(foreach u,$(PNR_UNITS),$(IMPL)/pnr/$(u)/done)
 equiv: $(foreach u,$(PNR_UNITS),$(IMPL)/equiv/$(u)/status)
 	$(PYTHON) syn/pnr_summary.py --pnr $(IMPL)/pnr --equiv $(IMPL)/equiv \
 	  --require-equiv --out $(IMPL)/equiv/summary.txt $(PNR_UNITS)
+
+# A change meant to keep behavior is proved by the reference of the current
+# RTL of one module against the netlist of the same module synthesized from
+# revision EQUIV_BASE (make build/impl/base/ad871ad/equiv/bcy_junction/status)
+EQUIV_BASE     ?= ad871ad
+BASE_DIR       := $(IMPL)/base/$(EQUIV_BASE)
+
+$(BASE_DIR)/bcy.f:
+	rm -rf $(BASE_DIR)/rtl
+	mkdir -p $(BASE_DIR)
+	git archive $(EQUIV_BASE) rtl | tar -x -C $(BASE_DIR)
+	sed 's|^rtl/|$(BASE_DIR)/rtl/|' $(BASE_DIR)/rtl/bcy.f > $@
+
+$(BASE_DIR)/synth/%/done: $(BASE_DIR)/bcy.f syn/constraints.sdc tools/synth.tcl
+	$(call synth_cmd,$*,$(BASE_DIR)/bcy.f,$(BASE_DIR)/synth/$*,proof)
+	@touch $@
+
+$(BASE_DIR)/current/%/done: $(RTL_FILES) syn/constraints.sdc tools/synth.tcl
+	$(call synth_cmd,$*,$(RTL_LIST),$(BASE_DIR)/current/$*,proof)
+	@touch $@
+
+$(BASE_DIR)/equiv/%/status: $(BASE_DIR)/current/%/done $(BASE_DIR)/synth/%/done
+	-@$(call equiv_base_cmd,$*,$(BASE_DIR)/current/$*,$(BASE_DIR)/synth/$*,$(BASE_DIR)/equiv/$*)
 
 # Synthesized top from unknown state through reset, then the smoke case on
 # it with the testbench checking at the ports only
