@@ -95,7 +95,7 @@ with the number of instances where there is more than one.
      - Late-command checks and fault port
    * - bcy_junction_lane
      - bcy_junction (8)
-     - Staging, legality checks, start control and frame context of one lane
+     - Staging, legality checks and start control of one lane
    * - bcy_junction_queue
      - bcy_junction_lane
      - Two-entry command queue of one lane
@@ -105,6 +105,9 @@ with the number of instances where there is more than one.
    * - bcy_junction_arm
      - bcy_junction_lane
      - Arm decision from the named window
+   * - bcy_junction_play
+     - bcy_junction_lane
+     - Play and settle states, playing primitive and frame context
    * - bcy_junction_fetch
      - bcy_junction
      - Descriptor table, descriptor reads and stage requests
@@ -577,8 +580,9 @@ frames F + 1 and F + 2 are the two settle frames, and the lane evaluates
 nothing from frame F + 3 on. bcy_traj counts no settle frame. It stops
 stepping after the last step, so ``pos`` stays at the endpoint and ``vel`` is
 zero from frame F on. The settle frames are counted by the play state of
-bcy_junction_lane, whose states are listed in the table below. Each change is made at a sample point,
-except the change to ``PLAY_DONE``, which is made by ``done[l]``.
+the lane, held in bcy_junction_play, whose states are listed in the table
+below. Each change is made at a sample point, except the change to
+``PLAY_DONE``, which is made by ``done[l]``.
 
 .. list-table:: Play states of a lane
    :header-rows: 1

@@ -86,14 +86,6 @@ module bcy_junction_lane
     CMD_RELEASE
   } cmd_state_e;
 
-  typedef enum logic [2:0] {
-    PLAY_IDLE,
-    PLAY_RUN,
-    PLAY_DONE,
-    PLAY_SETTLE,
-    PLAY_SETTLE_LAST
-  } play_e;
-
   logic sample;
   logic prep;
 
@@ -152,33 +144,29 @@ module bcy_junction_lane
   span_t                                            part_r;
   pos_t                                             part_end_r;
 
-  play_e                                            play_r;
-  prim_kind_e                                       act_kind_r;
-  span_t                                            act_part_r;
-  pos_t                                             act_part_end_r;
-  lane_t                                            act_partner_r;
-  logic                                             last_pass_r;
-  logic                                             idle_r;
-  logic                                             eval_r;
-  logic                                             ctx_bank_r;
-  elec_t                                            ctx_win_lo_r;
-  logic       [    ROW_W:0]                         ctx_stride_r;
-  logic       [N_PIPES-1:0][  ROW_W-1:0]            ctx_rows_r;
   logic                                             fault_valid_r;
   fault_t                                           fault_r;
 
   logic                                             armed;
-  logic                                             settled;
   logic                                             staged;
   logic                                             jump_wait_r;
   logic                                             jump_busy_r;
+
+  logic                                             playing;
+  logic                                             settled;
+  logic                                             settle_last;
+  prim_kind_e                                       play_kind;
+  logic                                             idle;
+  logic                                             last_pass;
+  span_t                                            play_part;
+  pos_t                                             play_part_end;
+  lane_t                                            play_partner;
 
   // The lane field of a command only steers it to this queue
   logic                                             unused_cmd_lane;
   assign unused_cmd_lane = ^cmd_r.lane;
 
   assign armed = (cmd_r.op == LCMD_ARM);
-  assign settled = (play_r == PLAY_IDLE) || (play_r == PLAY_SETTLE_LAST);
   assign staged = (traj_out_r == '0) && (loc_out_r == '0);
 
   // ==========================================================================
@@ -242,11 +230,11 @@ module bcy_junction_lane
   assign refuse_pop = i_reserved || (queue_op > LCMD_MERGE);
 
   function automatic logic move_legal(prim_kind_e kind, junc_mask_t junc, junc_mask_t own,
-                                      logic last_pass);
+                                      logic after_pass);
     case (kind)
       KIND_LINEAR, KIND_APPROACH: move_legal = 1'b1;
       KIND_PASS: move_legal = ((junc & ~own) == '0);
-      KIND_EXIT: move_legal = last_pass;
+      KIND_EXIT: move_legal = after_pass;
       default: move_legal = 1'b0;
     endcase
   endfunction
@@ -254,11 +242,11 @@ module bcy_junction_lane
   always_comb begin
     case (cmd_r.op)
       LCMD_START: begin
-        legal = move_legal(cand_kind_r[0], cand_junc_r[0], i_own_junc, last_pass_r);
+        legal = move_legal(cand_kind_r[0], cand_junc_r[0], i_own_junc, last_pass);
       end
       LCMD_ARM: begin
-        legal = move_legal(cand_kind_r[0], cand_junc_r[0], i_own_junc, last_pass_r) &&
-            move_legal(cand_kind_r[1], cand_junc_r[1], i_own_junc, last_pass_r);
+        legal = move_legal(cand_kind_r[0], cand_junc_r[0], i_own_junc, last_pass) &&
+            move_legal(cand_kind_r[1], cand_junc_r[1], i_own_junc, last_pass);
       end
       LCMD_SPLIT: begin
         legal = (cand_kind_r[0] == KIND_SPLIT) && (cmd_r.partner != SELF)
@@ -527,81 +515,37 @@ module bcy_junction_lane
   // Playing primitive and frame context
   // ==========================================================================
 
-  play_e play_nxt;
-
-  // Settle steps, with a default so that the equivalence reference has no x
-  always_comb begin
-    case (play_r)
-      PLAY_DONE:        play_nxt = PLAY_SETTLE;
-      PLAY_SETTLE:      play_nxt = PLAY_SETTLE_LAST;
-      PLAY_SETTLE_LAST: play_nxt = PLAY_IDLE;
-      default:          play_nxt = play_r;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort_clear) begin
-      play_r      <= PLAY_IDLE;
-      act_kind_r  <= KIND_LINEAR;
-      last_pass_r <= 1'b0;
-      idle_r      <= 1'b1;
-      eval_r      <= 1'b0;
-    end else if (i_abort) begin
-      play_r <= PLAY_IDLE;
-      if (sample) begin
-        eval_r <= 1'b0;
-      end
-    end else if (sample) begin
-      if (go) begin
-        play_r      <= PLAY_RUN;
-        act_kind_r  <= cand_kind_r[go_cand];
-        last_pass_r <= (cand_kind_r[go_cand] == KIND_PASS);
-        idle_r      <= 1'b0;
-        eval_r      <= 1'b1;
-      end else begin
-        eval_r <= (play_r == PLAY_RUN) || (play_r == PLAY_DONE) || (play_r == PLAY_SETTLE);
-        play_r <= play_nxt;
-        if (release_now || i_donor_idle) begin
-          idle_r      <= 1'b1;
-          last_pass_r <= 1'b0;
-        end
-        if (i_split_in) begin
-          idle_r      <= 1'b0;
-          last_pass_r <= 1'b0;
-        end
-      end
-    end else if (i_traj_done && (play_r == PLAY_RUN)) begin
-      play_r <= PLAY_DONE;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctx_bank_r     <= 1'b0;
-      ctx_win_lo_r   <= '0;
-      ctx_stride_r   <= '0;
-      ctx_rows_r     <= '0;
-      act_part_r     <= '0;
-      act_part_end_r <= '0;
-      act_partner_r  <= '0;
-    end else if (go) begin
-      ctx_bank_r     <= bank_r;
-      ctx_win_lo_r   <= cand_win_r[go_cand].lo;
-      ctx_stride_r   <= cand_stride_r[go_cand];
-      ctx_rows_r     <= cand_rows_r[go_cand];
-      act_part_r     <= part_r;
-      act_part_end_r <= part_end_r;
-      act_partner_r  <= cmd_r.partner;
-    end
-  end
-
-  always_comb begin
-    o_ctx.eval     = eval_r;
-    o_ctx.bank     = ctx_bank_r;
-    o_ctx.win_lo   = ctx_win_lo_r;
-    o_ctx.stride   = ctx_stride_r;
-    o_ctx.row_base = ctx_rows_r;
-  end
+  bcy_junction_play u_play (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sample     (sample),
+      .i_abort      (i_abort),
+      .i_abort_clear(i_abort_clear),
+      .i_go         (go),
+      .i_release    (release_now),
+      .i_go_kind    (cand_kind_r[go_cand]),
+      .i_go_win_lo  (cand_win_r[go_cand].lo),
+      .i_go_stride  (cand_stride_r[go_cand]),
+      .i_go_rows    (cand_rows_r[go_cand]),
+      .i_go_bank    (bank_r),
+      .i_go_part    (part_r),
+      .i_go_part_end(part_end_r),
+      .i_go_partner (cmd_r.partner),
+      .i_traj_done  (i_traj_done),
+      .i_donor_idle (i_donor_idle),
+      .i_split_in   (i_split_in),
+      .o_playing    (playing),
+      .o_settled    (settled),
+      .o_settle_last(settle_last),
+      .o_kind       (play_kind),
+      .o_idle       (idle),
+      .o_last_pass  (last_pass),
+      .o_part       (play_part),
+      .o_part_end   (play_part_end),
+      .o_partner    (play_partner),
+      .o_ctx        (o_ctx),
+      .o_state      (o_state)
+  );
 
   assign o_go_cand = go_cand;
 
@@ -614,12 +558,12 @@ module bcy_junction_lane
     o_act.go_win      = cand_win_r[go_cand];
     o_act.go_jdrop    = jdrop_r[go_cand];
     o_act.drop_all    = release_now;
-    o_act.settle      = (play_r == PLAY_SETTLE_LAST);
-    o_act.split       = (act_kind_r == KIND_SPLIT);
-    o_act.exit        = (act_kind_r == KIND_EXIT);
-    o_act.part        = act_part_r;
-    o_act.partner     = act_partner_r;
-    o_act.part_end    = act_part_end_r;
+    o_act.settle      = settle_last;
+    o_act.split       = (play_kind == KIND_SPLIT);
+    o_act.exit        = (play_kind == KIND_EXIT);
+    o_act.part        = play_part;
+    o_act.partner     = play_partner;
+    o_act.part_end    = play_part_end;
     o_act.land        = land_r;
     o_act.donor_valid = (state_r == CMD_STAGE) && (cmd_r.op == LCMD_MERGE);
     o_act.donor       = cmd_r.partner;
@@ -655,15 +599,14 @@ module bcy_junction_lane
     if ((state_r == CMD_STAGE) && (cmd_r.op == LCMD_MERGE) && !landed_r) begin
       o_reserve[cmd_r.partner] = 1'b1;
     end
-    if ((play_r != PLAY_IDLE) && (act_kind_r == KIND_SPLIT)) begin
-      o_reserve[act_partner_r] = 1'b1;
+    if (playing && (play_kind == KIND_SPLIT)) begin
+      o_reserve[play_partner] = 1'b1;
     end
   end
 
-  assign quiet = (state_r == CMD_EMPTY) && queue_empty && (play_r == PLAY_IDLE)
-              && !i_reserved && !i_abort;
-  assign o_free_idle = quiet && idle_r;
-  assign o_free_hold = quiet && !idle_r;
+  assign quiet = (state_r == CMD_EMPTY) && queue_empty && !playing && !i_reserved && !i_abort;
+  assign o_free_idle = quiet && idle;
+  assign o_free_hold = quiet && !idle;
 
   // Frozen lanes give up their references in the fan-out cycle of the abort,
   // so a swap that waits for them applies at the abort's own sample point
@@ -672,30 +615,11 @@ module bcy_junction_lane
     if ((state_r == CMD_FETCH) || (state_r == CMD_CHECK) || (state_r == CMD_STAGE)) begin
       o_bank_ref[bank_r] = 1'b1;
     end
-    if (play_r != PLAY_IDLE) begin
-      o_bank_ref[ctx_bank_r] = 1'b1;
+    if (playing) begin
+      o_bank_ref[o_ctx.bank] = 1'b1;
     end
     if (i_abort) begin
       o_bank_ref = '0;
-    end
-  end
-
-  always_comb begin
-    if (i_abort) begin
-      o_state = LANE_ABORT;
-    end else if (play_r != PLAY_IDLE) begin
-      case (act_kind_r)
-        KIND_APPROACH: o_state = LANE_APPROACH;
-        KIND_PASS:     o_state = LANE_PASS;
-        KIND_EXIT:     o_state = LANE_EXIT;
-        KIND_SPLIT:    o_state = LANE_SPLIT;
-        KIND_MERGE:    o_state = LANE_MERGE;
-        default:       o_state = LANE_MOVE;
-      endcase
-    end else if (idle_r) begin
-      o_state = LANE_IDLE;
-    end else begin
-      o_state = LANE_HOLD;
     end
   end
 
@@ -821,39 +745,6 @@ module bcy_junction_lane
   a_check_entry_current :
   assert property (p_check_entry_current);
 
-  // Frames since the endpoint frame of the playing primitive, counted at
-  // each sample point
-  localparam int unsigned AFTER_W = $clog2(SETTLE_FRAMES + 2);
-
-  logic               after_valid_r;
-  logic [AFTER_W-1:0] after_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort || i_abort_clear || go) begin
-      after_valid_r <= 1'b0;
-      after_r       <= '0;
-    end else if (i_traj_done && (play_r == PLAY_RUN)) begin
-      after_valid_r <= 1'b1;
-      after_r       <= '0;
-    end else if (sample && after_valid_r && (after_r != '1)) begin
-      after_r <= after_r + AFTER_W'(1);
-    end
-  end
-
-  // The window is evaluated in the endpoint frame and SETTLE_FRAMES more,
-  // and the boundary actions, eligibility and the next start come with the
-  // last of them
-  property p_settle_frames;
-    @(posedge i_clk) disable iff (!i_rst_n || i_abort || i_abort_clear)
-      after_valid_r |->
-        (eval_r == (32'(after_r) <= SETTLE_FRAMES))
-        && (o_act.settle == (32'(after_r) == SETTLE_FRAMES))
-        && (settled == (32'(after_r) >= SETTLE_FRAMES))
-        && (o_bank_ref[ctx_bank_r] || (32'(after_r) > SETTLE_FRAMES));
-  endproperty
-  a_settle_frames :
-  assert property (p_settle_frames);
-
   // Ticks since the last descriptor word of the latest fetched command
   // reached the lane, and how that command plays
   localparam int unsigned SINCE_W = 8;
@@ -920,18 +811,6 @@ module bcy_junction_lane
   endproperty
   a_jump_wait_count :
   assert property (p_jump_wait_count);
-
-  property p_ctx_at_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) !$past(
-        sample
-    ) && !$past(
-        i_abort_clear
-    ) |-> $stable(
-        o_ctx
-    );
-  endproperty
-  a_ctx_at_sample :
-  assert property (p_ctx_at_sample);
 `endif
 
 endmodule

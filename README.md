@@ -280,9 +280,8 @@ below with the other known limitations, each with its reason.
 - The scoreboard matches the `OUTSIDE_GRID` faults of one frame, like the
   clamp faults of a frame and the late starts of a sample point, as a set,
   because the model does not order them.
-- bcy_traj_lane holds 663 lines of logic and bcy_junction_lane 644, past
-  the team's guide of about 600 lines a module. Neither was split in this
-  release.
+- bcy_traj_lane holds 663 lines of logic, past the team's guide of about
+  600 lines a module. It was not split in this release.
 - The Horner value on the bus from bcy_horner to bcy_post holds 30
   significant bits in its 36. A fault in the top bits of the history or
   current-tap pieces of bcy_post is therefore caught by the post unit test
