@@ -274,8 +274,7 @@ RTL_FILES      := $(shell cat $(RTL_LIST))
 PNR_UNITS      ?= fb dacout seq traj regs ttl horner locate junction readout post
 
 .PHONY: synth pnr equiv gl
-.PRECIOUS: $(IMPL)/synth/%/done $(IMPL)/pnr/%/done $(IMPL)/equiv/%/status \
-            $(BASE_DIR)/synth/%/done $(BASE_DIR)/current/%/done
+.PRECIOUS: $(IMPL)/synth/%/done $(IMPL)/pnr/%/done $(IMPL)/equiv/%/status
 .SECONDEXPANSION:
 
 # Unit outputs that reach another unit through logic, timed by the
@@ -325,6 +324,8 @@ equiv: $(foreach u,$(PNR_UNITS),$(IMPL)/equiv/$(u)/status)
 # revision EQUIV_BASE (make build/impl/base/ad871ad/equiv/bcy_junction/status)
 EQUIV_BASE     ?= ad871ad
 BASE_DIR       := $(IMPL)/base/$(EQUIV_BASE)
+
+.PRECIOUS: $(BASE_DIR)/synth/%/done $(BASE_DIR)/current/%/done
 
 $(BASE_DIR)/bcy.f:
 	rm -rf $(BASE_DIR)/rtl
