@@ -118,8 +118,8 @@ with the number of instances where there is more than one.
      - bcy_junction
      - Electrode and junction owner maps
    * - bcy_lane_fault
-     - bcy_junction, bcy_locate
-     - Per-lane fault counts onto one fault port
+     - bcy_junction, bcy_locate, bcy_traj_fault
+     - Per-lane fault counts of one or more kinds onto one fault port
    * - bcy_traj_lane
      - bcy_traj (8)
      - Stepping and segment prefetch of one lane
@@ -566,7 +566,9 @@ the fan-out cycle of the first short frame of the primitive that becomes its
 current frame, unless ``abort`` is high in that cycle. bcy_traj_fault offers
 the waiting ``ENDPOINT`` faults before the waiting ``SHORT_SEGMENT`` faults,
 each kind in round-robin lane order, with three waiting faults per lane and
-kind.
+kind, through one bcy_lane_fault of two kinds. The order applies when the
+output register is loaded. A ``SHORT_SEGMENT`` fault already on offer stays
+until it is accepted, even when an ``ENDPOINT`` fault arrives behind it.
 
 An abort freezes a lane at every rate. The lane keeps the position of the
 frame in which ``abort`` rose, takes no step, shows zero velocity, and drops

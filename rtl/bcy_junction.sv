@@ -393,7 +393,7 @@ module bcy_junction
   // Late-start faults wait apart from the lane's own fault slot, so they
   // never hold up the lane's next command
   bcy_lane_fault #(
-      .CODE(FLT_LATE_START)
+      .CODES(FLT_LATE_START)
   ) u_late_fault (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

@@ -5,90 +5,144 @@
 module bcy_lane_fault
   import bcy_pkg::*;
 #(
-    parameter fault_e CODE = FLT_ENDPOINT
+    parameter int unsigned N_KINDS = 1,
+    // Code of each kind, kind 0 offered first
+    parameter logic [N_KINDS-1:0][$bits(fault_e)-1:0] CODES = FLT_ENDPOINT
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic   [N_LANES-1:0] i_post,
-    output logic                 o_fault_valid,
-    output fault_t               o_fault,
-    input  logic                 i_fault_ready
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic   [N_KINDS-1:0][N_LANES-1:0] i_post,
+    output logic                              o_fault_valid,
+    output fault_t                            o_fault,
+    input  logic                              i_fault_ready
 );
 
-  // A lane posts at most once per primitive, three frames apart, so three
-  // waiting faults per lane cover the slowest round-robin service
+  // A lane posts each kind at most once per primitive, three frames apart,
+  // so three waiting faults per lane and kind cover the slowest round-robin
+  // service
   localparam int unsigned WAIT_W = 2;
 
   typedef logic [WAIT_W-1:0] wait_t;
 
-  wait_t [N_LANES-1:0] count_r;
-  wait_t [N_LANES-1:0] count_nxt;
-  logic  [N_LANES-1:0] pend;
-  logic                valid_r;
-  logic                valid_nxt;
-  lane_t               lane_r;
-  lane_t               lane_nxt;
-  logic                load;
-  logic  [N_LANES-1:0] pick;
-  lane_t               pick_lane;
+  wait_t [N_KINDS-1:0][N_LANES-1:0] count_r;
+  wait_t [N_KINDS-1:0][N_LANES-1:0] count_nxt;
+  logic  [N_KINDS-1:0][N_LANES-1:0] pend;
+  logic  [N_KINDS-1:0]              waiting;
+  lane_t [N_KINDS-1:0]              last_r;
+  lane_t [N_KINDS-1:0]              last_nxt;
+  logic  [N_KINDS-1:0][N_LANES-1:0] pick;
+  lane_t [N_KINDS-1:0]              pick_lane;
+  logic  [N_KINDS-1:0]              take;
+  logic                             valid_r;
+  logic                             valid_nxt;
+  logic                             load;
 
   // ==========================================================================
-  // Round robin from the lane after the last one sent
+  // Round robin per kind from the lane after the last one sent
   // ==========================================================================
-
-  always_comb begin
-    for (int l = 0; l < N_LANES; l++) begin
-      pend[l] = count_r[l] != '0;
-    end
-  end
 
   always_comb begin
     lane_t idx;
-    pick      = '0;
-    pick_lane = '0;
-    for (int i = N_LANES; i >= 1; i--) begin
-      idx = lane_r + lane_t'(i);
-      if (pend[idx]) begin
-        pick      = '0;
-        pick[idx] = 1'b1;
-        pick_lane = idx;
+    for (int k = 0; k < N_KINDS; k++) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        pend[k][l] = count_r[k][l] != '0;
+      end
+      waiting[k]   = pend[k] != '0;
+      pick[k]      = '0;
+      pick_lane[k] = '0;
+      for (int i = N_LANES; i >= 1; i--) begin
+        idx = last_r[k] + lane_t'(i);
+        if (pend[k][idx]) begin
+          pick[k]      = '0;
+          pick[k][idx] = 1'b1;
+          pick_lane[k] = idx;
+        end
       end
     end
   end
 
-  assign load = (!valid_r || i_fault_ready) && (pend != '0);
+  // ==========================================================================
+  // Kind order
+  // ==========================================================================
+
+  // The first kind with a waiting fault is loaded. A fault already in the
+  // output register is never replaced before it is accepted, even by a kind
+  // ahead of it.
+  always_comb begin
+    logic ahead;
+    ahead = 1'b0;
+    for (int k = 0; k < N_KINDS; k++) begin
+      take[k] = waiting[k] && !ahead;
+      ahead   = ahead || waiting[k];
+    end
+  end
+
+  assign load = (!valid_r || i_fault_ready) && (waiting != '0);
 
   // ==========================================================================
-  // Counts and output register
+  // Counts and round-robin state
   // ==========================================================================
 
   always_comb begin
-    for (int l = 0; l < N_LANES; l++) begin
-      count_nxt[l] = count_r[l] + wait_t'(i_post[l]) - wait_t'(load && pick[l]);
+    for (int k = 0; k < N_KINDS; k++) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        count_nxt[k][l] = count_r[k][l] + wait_t'(i_post[k][l])
+                        - wait_t'(load && take[k] && pick[k][l]);
+      end
+      last_nxt[k] = (load && take[k]) ? pick_lane[k] : last_r[k];
     end
-    valid_nxt = valid_r && !i_fault_ready;
-    lane_nxt  = lane_r;
-    if (load) begin
-      valid_nxt = 1'b1;
-      lane_nxt  = pick_lane;
-    end
+    valid_nxt = load || (valid_r && !i_fault_ready);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
       valid_r <= 1'b0;
-      lane_r  <= '0;
+      last_r  <= '0;
     end else begin
       count_r <= count_nxt;
       valid_r <= valid_nxt;
-      lane_r  <= lane_nxt;
+      last_r  <= last_nxt;
     end
   end
 
   assign o_fault_valid = valid_r;
-  assign o_fault.code  = CODE;
-  assign o_fault.index = FAULT_INDEX_W'(lane_r);
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+
+  if (N_KINDS == 1) begin : g_one_kind
+
+    // The last lane sent is the lane on offer
+    assign o_fault.code  = fault_e'(CODES[0]);
+    assign o_fault.index = FAULT_INDEX_W'(last_r[0]);
+
+  end else begin : g_kinds
+
+    fault_t fault_r;
+    fault_t fault_nxt;
+
+    always_comb begin
+      fault_nxt = fault_r;
+      for (int k = 0; k < N_KINDS; k++) begin
+        if (load && take[k]) begin
+          fault_nxt = '{code: fault_e'(CODES[k]), index: FAULT_INDEX_W'(pick_lane[k])};
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        fault_r <= '{code: fault_e'(CODES[0]), index: '0};
+      end else begin
+        fault_r <= fault_nxt;
+      end
+    end
+
+    assign o_fault = fault_r;
+
+  end
 
   // ==========================================================================
   // Assertions
@@ -104,12 +158,15 @@ module bcy_lane_fault
   a_fault_held :
   assert property (p_fault_held);
 
-  for (genvar l = 0; l < N_LANES; l++) begin : g_check
-    property p_no_fault_lost;
-      @(posedge i_clk) disable iff (!i_rst_n) i_post[l] |-> count_r[l] != '1 || (load && pick[l]);
-    endproperty
-    a_no_fault_lost :
-    assert property (p_no_fault_lost);
+  for (genvar k = 0; k < N_KINDS; k++) begin : g_kind_check
+    for (genvar l = 0; l < N_LANES; l++) begin : g_lane_check
+      property p_no_fault_lost;
+        @(posedge i_clk) disable iff (!i_rst_n)
+          i_post[k][l] |-> count_r[k][l] != '1 || (load && take[k] && pick[k][l]);
+      endproperty
+      a_no_fault_lost :
+      assert property (p_no_fault_lost);
+    end
   end
 `endif
 

@@ -55,7 +55,7 @@ module bcy_locate
   // ==========================================================================
 
   bcy_lane_fault #(
-      .CODE(FLT_OUTSIDE_GRID)
+      .CODES(FLT_OUTSIDE_GRID)
   ) u_fault (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
