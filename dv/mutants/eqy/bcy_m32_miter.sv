@@ -191,10 +191,13 @@ module bcy_m32_miter
       lane.go_base_r, lane.rel_base_r, lane.late_base_r, lane.traj_out_r, \
       lane.loc_out_r, lane.cand_kind_r, lane.cand_win_r, lane.cand_junc_r, \
       lane.cand_stride_r, lane.cand_rows_r, lane.jdrop_r, lane.part_r, \
-      lane.part_end_r, lane.play_r, lane.act_kind_r, lane.act_part_r, \
-      lane.act_part_end_r, lane.act_partner_r, lane.last_pass_r, lane.idle_r, \
-      lane.eval_r, lane.ctx_bank_r, lane.ctx_win_lo_r, lane.ctx_stride_r, \
-      lane.ctx_rows_r, lane.fault_valid_r, lane.fault_r, \
+      lane.part_end_r, lane.fault_valid_r, lane.fault_r, lane.jump_count_r, \
+      lane.jump_wait_r, lane.jump_busy_r, \
+      lane.u_play.play_r, lane.u_play.act_kind_r, lane.u_play.act_part_r, \
+      lane.u_play.act_part_end_r, lane.u_play.act_partner_r, \
+      lane.u_play.last_pass_r, lane.u_play.idle_r, lane.u_play.eval_r, \
+      lane.u_play.ctx_bank_r, lane.u_play.ctx_win_lo_r, lane.u_play.ctx_stride_r, \
+      lane.u_play.ctx_rows_r, \
       lane.u_queue.queue_r, lane.u_queue.count_r, \
       lane.u_stamp.ts_hi_lt_r, lane.u_stamp.ts_hi_eq_r, lane.u_stamp.ts_lo_le_r, \
       lane.u_stamp.ts_ok_r, lane.u_stamp.ts_age_r, lane.u_stamp.late_lo_r, \
