@@ -51,7 +51,8 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   rate_accuracy.160 rate_endpoints.161 rate_lanes8.162 \
                   rate_reversal.163 rate_arm.164 rate_stage8.165 rate_branch.166 \
                   rate_split_merge.167 rate_abort_pass.168 rate_abort_short.169 \
-                  rate_short.170 rate_gate.171 rate_change.172 rate_refuse.173
+                  rate_short.170 rate_gate.171 rate_change.172 rate_refuse.173 \
+                  rate_refill.174
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs

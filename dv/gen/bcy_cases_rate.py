@@ -707,6 +707,48 @@ def build_rate_short(case):
     return max(frame, done) + 30
 
 
+REFILL_RATE = 64
+REFILL_LEAD = 20
+REFILL_RUN = 24
+
+
+def build_rate_refill(case):
+    """All eight lanes play one-step segments in a row at rate 64, from
+    bank 1 alone. Each lead segment ends on a frame end in the same frame
+    for every lane, so from then on every lane loads one segment and would
+    cross into another in every frame, and all eight ask the bank for their
+    refills in the same cycles. The one-step segments differ from each
+    other, so a segment read late moves the lane elsewhere."""
+    g = case.f0 + 10
+    x = G.elec_x
+    rate = REFILL_RATE
+    last = 0
+    for lane in range(G.N_LANES):
+        lo = 24 * lane
+        shp = G.span_shape(case, "refill%d" % lane, lo, lo + 23, lo + 2,
+                           lo + 21)
+        home = x(lo + 6)
+        frame = g + 2 * lane
+        lead = (REFILL_LEAD - 2 * lane) * rate
+        there = home + um(20)
+        points = [(lead, there, um(1) // 64)]
+        for step in range(REFILL_RUN):
+            there += (1 + step % 3) * (um(1) // 64)
+            points.append((1, there, (1 + step % 5) * (um(1) // 64)))
+        points.append((30 * rate, home + um(300), 0))
+        traj = path(home, points)
+        desc = G.prim(case, shp, "linear", traj)
+        last = max(last, case.start(lane, desc, frame, rate=rate))
+        expect_short(case, case.starts[-1])
+    case.faults.sort(key=lambda f: f[2])
+    check_swing(case)
+    note_rates(case)
+    case.emit_actions()
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(G.N_LANES)})
+    return last + 30
+
+
 # ============================================================================
 # Gate closed by a faster playback
 # ============================================================================
@@ -859,6 +901,7 @@ CASES = {
     "rate_abort_pass": build_rate_abort_pass,
     "rate_abort_short": build_rate_abort_short,
     "rate_short": build_rate_short,
+    "rate_refill": build_rate_refill,
     "rate_gate": build_rate_gate,
     "rate_change": build_rate_change,
 }
