@@ -350,8 +350,14 @@ crosses at most one boundary and every frame but the last takes exactly
 ``T`` fine steps has ``S = ceil(T / r)`` frames that take steps. A frame that
 takes fewer than ``r`` steps and does not complete the trajectory is a short
 frame. Short frames occur only when a segment other than the last is shorter
-than ``r``. Positions stay exact and the endpoint is still reached, later,
-and ``S`` counts the frames actually taken. The lane posts ``SHORT_SEGMENT``
+than ``r``. A frame also never crosses into a segment the lane has not yet
+read. A lane reads the segments its first two frames need while the
+primitive is staged, and after that one segment per frame, at most two ahead
+of the segment in use. A frame whose crossing would need a segment beyond
+these stops at the end of its current segment as in rule 4, so that short
+segments in consecutive frames are played one per frame. Positions stay
+exact and the endpoint is still reached, later, and ``S`` counts the frames
+actually taken. The lane posts ``SHORT_SEGMENT``
 (section 10) once per primitive, in the fan-out cycle of the first short
 frame that becomes the lane's current frame. A frame in which an abort takes
 effect takes no steps, and a short frame computed ahead that never plays (the

@@ -552,10 +552,16 @@ the one-entry buffer does at ``r = 1``, so the bank ports carry the same load
 at every rate. When the plan shows that the next
 frame must load or cross into segments the buffer does not yet hold, which
 only a segment shorter than ``r`` can cause, the lane asks for them at once.
-``a_ahead_in_time`` checks that no jump starts without its segments. Such a
-refill can still be late when frames that load two short segments follow
-each other while every lane refills from the same bank, and the assertion
-then fires.
+The plan uses only the entries of an allowance that bcy_traj_ahead keeps:
+the go sets it to the entries that staging left, and each play job lowers it
+by the entries the jump takes and raises it by one, up to two. A frame that
+would cross beyond the allowance stops at the end of its segment instead
+(interface specification, section 4.2). One refill a frame is always served
+in time, because the prefetches of the eight lanes take a bank in
+round-robin order ahead of staging reads, so the frames a lane takes never
+depend on when its refills come. ``a_ahead_in_time`` checks that no jump
+starts without its segments, and ``a_pop_allowed`` that no jump takes more
+than the allowance.
 
 A frame that takes fewer than ``r`` steps and does not complete the
 trajectory is marked short by the plan. The lane raises ``SHORT_SEGMENT`` in

@@ -857,6 +857,14 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        endpoint bit-exact in the frame of the ``S`` that was played
      - 4.2, 10
      - Passes
+   * - ``rate_refill``
+     - All eight lanes at rate 64 on one bank, each with 24 one-step
+       segments in a row that start in the same frame for every lane
+     - Positions and codes against the model while every lane refills in
+       the same cycles, one ``SHORT_SEGMENT`` per lane, no
+       ``a_ahead_in_time`` failure
+     - 4.2, 10
+     - Passes
    * - ``rate_gate``
      - One glide through a zone at rate 4 and back at rate 16, with the
        speed limit between the two frame speeds

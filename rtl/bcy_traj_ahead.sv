@@ -32,6 +32,7 @@ module bcy_traj_ahead
     input  logic                   i_fetch_load,
     input  seg_row_t               i_rdata,
     output logic     [        1:0] o_count,
+    output logic     [        1:0] o_allow,
     output seg_row_t [  N_BUF-1:0] o_rows
 );
 
@@ -136,6 +137,29 @@ module bcy_traj_ahead
   end
 
   // ==========================================================================
+  // Allowance of the next plan
+  // ==========================================================================
+
+  // A plan may use only the entries that one refill a frame is sure to have
+  // brought, so the frames a lane takes do not depend on when the bank
+  // serves it. The go sets the entries the staging left, which always cover
+  // the first plan.
+  logic [1:0] allow_r;
+  logic [2:0] allow_sum;
+
+  assign allow_sum = 3'(allow_r) - 3'(i_pop) + 3'd1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      allow_r <= '0;
+    end else if (i_go) begin
+      allow_r <= i_go_count;
+    end else if (i_pop_valid) begin
+      allow_r <= allow_sum > 3'(N_BUF) ? 2'(N_BUF) : allow_sum[1:0];
+    end
+  end
+
+  // ==========================================================================
   // Entries
   // ==========================================================================
 
@@ -161,6 +185,7 @@ module bcy_traj_ahead
   assign o_fetch_reading = fetch_r == FETCH_READ;
   assign o_fetch_addr    = addr_r;
   assign o_count         = count_r;
+  assign o_allow         = allow_r;
   assign o_rows          = rows_r;
 
   // ==========================================================================
@@ -185,6 +210,12 @@ module bcy_traj_ahead
   endproperty
   a_no_overflow :
   assert property (p_no_overflow);
+
+  property p_pop_allowed;
+    @(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> i_pop <= allow_r;
+  endproperty
+  a_pop_allowed :
+  assert property (p_pop_allowed);
 
   property p_go_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_go |-> fetch_r != FETCH_READ;

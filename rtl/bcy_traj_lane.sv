@@ -256,6 +256,7 @@ module bcy_traj_lane
   logic                                   job_run_r;
   seg_row_t   [   N_BUF-1:0]              ahead_rows;
   logic       [         1:0]              ahead_count;
+  logic       [         1:0]              ahead_allow;
 
   logic                                   plan_go;
   logic                                   job_go;
@@ -479,6 +480,7 @@ module bcy_traj_lane
       .i_left     (next_left_r),
       .i_segs     (next_segs_r),
       .i_buf_count(ahead_count),
+      .i_allow    (ahead_allow),
       .i_buf_steps(ahead_steps),
       .o_load     (plan_load),
       .o_crossing (plan_crossing),
@@ -609,6 +611,7 @@ module bcy_traj_lane
       .i_fetch_load   (i_fetch_load),
       .i_rdata        (i_rdata[bank_r]),
       .o_count        (ahead_count),
+      .o_allow        (ahead_allow),
       .o_rows         (ahead_rows)
   );
 

@@ -16,6 +16,7 @@ module bcy_traj_plan
     input  logic [STEPS_W-1:0]              i_left,
     input  logic [  SEG_W-1:0]              i_segs,
     input  logic [        1:0]              i_buf_count,
+    input  logic [        1:0]              i_allow,
     input  logic [  N_BUF-1:0][STEPS_W-1:0] i_buf_steps,
     output logic                            o_load,
     output logic                            o_crossing,
@@ -57,7 +58,7 @@ module bcy_traj_plan
   assign first_segs  = load ? i_segs - SEG_W'(1) : i_segs;
   assign under       = below(first_left, rate);
   assign first_steps = under ? first_left[JUMP_W-1:0] : rate;
-  assign crossing    = under && first_segs != '0;
+  assign crossing    = under && first_segs != '0 && i_allow > 2'(load);
   assign next_left   = load ? i_buf_steps[1] : i_buf_steps[0];
   assign rest        = rate - first_steps;
   assign next_steps  = below(next_left, rest) ? next_left[JUMP_W-1:0] : rest;

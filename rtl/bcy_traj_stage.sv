@@ -364,6 +364,7 @@ module bcy_traj_stage
       .i_left     (cand_seg_r[owner].steps),
       .i_segs     (cand_r[owner].seg_count - SEG_W'(1)),
       .i_buf_count(buf_count_r[owner]),
+      .i_allow    (2'(N_BUF)),
       .i_buf_steps(owner_buf_steps),
       .o_load     (plan_load),
       .o_crossing (plan_crossing),

@@ -723,6 +723,7 @@ def build_rate_refill(case):
     x = G.elec_x
     rate = REFILL_RATE
     last = 0
+    shorts = {}
     for lane in range(G.N_LANES):
         lo = 24 * lane
         shp = G.span_shape(case, "refill%d" % lane, lo, lo + 23, lo + 2,
@@ -739,8 +740,14 @@ def build_rate_refill(case):
         traj = path(home, points)
         desc = G.prim(case, shp, "linear", traj)
         last = max(last, case.start(lane, desc, frame, rate=rate))
-        expect_short(case, case.starts[-1])
-    case.faults.sort(key=lambda f: f[2])
+        shorts[lane] = frame + case.played(case.starts[-1]).short[0]
+
+    # The eight faults of one frame are posted in round-robin order from
+    # lane 1, and the last four can be counted a frame later
+    for i in range(G.N_LANES):
+        lane = (i + 1) % G.N_LANES
+        case.expect_fault(FLT_SHORT_SEGMENT, lane, shorts[lane],
+                          shorts[lane] + 1 + i // 4)
     check_swing(case)
     note_rates(case)
     case.emit_actions()

@@ -384,24 +384,38 @@ class Play:
         left = counts[0]
         done = 0
         index = [0]
+
+        # Segments read ahead of the one in use. The two staged frames find
+        # what they need, later frames gain one a frame up to two.
+        ahead = min(last, 1)
+        staged = 2
         while done < traj.steps:
+            entered = 0
 
             # rule 1: a spent segment is left without a crossing
             while left == 0 and seg < last:
                 seg += 1
                 left = counts[seg]
+                entered += 1
             taken = min(r, left)
             left -= taken
             crossed = False
 
-            # rule 3: one crossing, rule 4: never past a second segment
-            if taken < r and left == 0 and seg < last:
+            # rule 3: one crossing, rule 4: never past a second segment,
+            # and never into a segment not yet read
+            if taken < r and left == 0 and seg < last and \
+                    (staged or entered < ahead):
                 seg += 1
                 left = counts[seg]
                 more = min(r - taken, left)
                 left -= more
                 taken += more
                 crossed = True
+                entered += 1
+            ahead = (max(ahead, entered) if staged else ahead) - entered
+            if staged < 2:
+                ahead = min(ahead + 1, 2)
+            staged = max(staged - 1, 0)
             done += taken
             frame = len(self.jumps)
             self.jumps.append(taken)

@@ -372,6 +372,8 @@ typedef struct {
   int     seg_index;        /* next segment to load */
   int     segs_left;        /* segments not loaded yet */
   int64_t steps_left;       /* in the loaded segment */
+  int     ahead;            /* segments a frame may enter */
+  int     staged;           /* frames left whose segments staging reads */
 } traj_t;
 
 typedef struct {
@@ -492,6 +494,8 @@ typedef struct {
   int       seg_index;
   int       segs_left;
   int64_t   seg_steps_left;
+  int       seg_ahead;
+  int       seg_staged;
   int       last_kind;
   int       has_primitive;
   int       outside_reported;
@@ -3113,24 +3117,54 @@ static int traj_steps(traj_t *t, int count)
   return taken;
 }
 
+/* Segments read ahead at a start: the first two, of which the first frame
+ * loads one. Staging reads whatever the first two frames enter. */
+static void traj_begin(traj_t *t, int count)
+{
+  t->segs_left = count;
+  t->steps_left = 0;
+  t->ahead = count < 2 ? count : 2;
+  t->staged = 2;
+}
+
+/* Read allowance after a frame that entered `entered` segments. Staged
+ * frames find what they need, later ones gain one segment a frame up to
+ * the two-entry buffer. */
+static void traj_allow(traj_t *t, int entered)
+{
+  t->ahead = (t->staged > 0 && t->ahead < entered ? entered : t->ahead) -
+             entered;
+  if (t->staged < 2) {
+    t->ahead = t->ahead < 1 ? t->ahead + 1 : 2;
+  }
+  if (t->staged > 0) {
+    t->staged--;
+  }
+}
+
 /* One frame at rate r. Returns the steps taken, and sets done once no
  * step is left. */
 static int traj_frame(traj_t *t, const seg_t *table, int rate, int *done)
 {
   int taken;
+  int entered = 0;
 
   /* leave a finished segment, not a crossing */
   while (t->steps_left == 0 && t->segs_left > 0) {
     traj_load(t, table);
+    entered++;
   }
 
   taken = traj_steps(t, rate);
 
-  /* one crossing at most */
-  if (taken < rate && t->segs_left > 0) {
+  /* one crossing at most, into a segment already read */
+  if (taken < rate && t->segs_left > 0 &&
+      (t->staged > 0 || entered < t->ahead)) {
     traj_load(t, table);
+    entered++;
     taken += traj_steps(t, rate - taken);
   }
+  traj_allow(t, entered);
 
   *done = t->steps_left == 0 && t->segs_left == 0;
   return taken;
@@ -3140,37 +3174,46 @@ static int traj_frame(traj_t *t, const seg_t *table, int rate, int *done)
 static int64_t traj_frames(const seg_t *table, int first, int count,
                            int rate)
 {
+  traj_t t;
   int64_t frames = 0;
   int64_t left = 0;
   int next = first;
-  int more = count;
 
+  memset(&t, 0, sizeof t);
+  traj_begin(&t, count);
   for (;;) {
-    int64_t need;
-    while (left == 0 && more > 0) {
+    int entered = 0;
+    int64_t taken;
+    while (left == 0 && t.segs_left > 0) {
       left = table[next++ & (SEG_DEPTH - 1)].n;
-      more--;
+      t.segs_left--;
+      entered++;
     }
     if (left == 0) {
       return frames;
     }
 
-    /* whole frames inside the segment */
-    frames += left / rate;
-    left %= rate;
-    if (left == 0) {
+    /* whole frames inside the segment, once the allowance is settled */
+    if (t.staged == 0 && entered == 0 && left > rate) {
+      int64_t whole = (left - 1) / rate;
+      frames += whole;
+      left -= whole * rate;
+      t.ahead = t.ahead + whole < 2 ? t.ahead + (int)whole : 2;
       continue;
     }
 
-    /* the partial frame, which ends the trajectory or crosses once */
-    frames++;
-    if (more == 0) {
-      return frames;
+    /* one frame, which may end the trajectory or cross once */
+    taken = left < rate ? left : rate;
+    left -= taken;
+    if (taken < rate && t.segs_left > 0 &&
+        (t.staged > 0 || entered < t.ahead)) {
+      int64_t n = table[next++ & (SEG_DEPTH - 1)].n;
+      t.segs_left--;
+      entered++;
+      left = n > rate - taken ? n - (rate - taken) : 0;
     }
-    need = rate - left;
-    left = table[next++ & (SEG_DEPTH - 1)].n;
-    more--;
-    left = left > need ? left - need : 0;
+    traj_allow(&t, entered);
+    frames++;
   }
 }
 
@@ -3183,6 +3226,8 @@ static void traj_get(const lane_t *ln, traj_t *t)
   t->seg_index = ln->seg_index;
   t->segs_left = ln->segs_left;
   t->steps_left = ln->seg_steps_left;
+  t->ahead = ln->seg_ahead;
+  t->staged = ln->seg_staged;
 }
 
 static void traj_put(lane_t *ln, const traj_t *t)
@@ -3194,6 +3239,8 @@ static void traj_put(lane_t *ln, const traj_t *t)
   ln->seg_index = t->seg_index;
   ln->segs_left = t->segs_left;
   ln->seg_steps_left = t->steps_left;
+  ln->seg_ahead = t->ahead;
+  ln->seg_staged = t->staged;
 }
 
 /* Positions of a trajectory played alone, for the unit check */
@@ -3222,7 +3269,7 @@ int64_t bcy_model_traj(const int64_t *segs, int count, int rate,
   }
   memset(&t, 0, sizeof t);
   t.x = start;
-  t.segs_left = count;
+  traj_begin(&t, count);
   frames = traj_frames(table, 0, count, rate);
   for (m = 0; m < max_frames; m++) {
     pos[m] = t.x;
@@ -3238,6 +3285,7 @@ static void lane_go(int l, int cand, int64_t frame)
   lane_t *ln = &M->lane[l];
   staged_t *s = &ln->staged;
   desc_t *d = &s->cand[cand];
+  traj_t begin;
   int e;
   int64_t due;
   uint64_t keep[3] = {0, 0, 0};
@@ -3274,8 +3322,9 @@ static void lane_go(int l, int cand, int64_t frame)
   ln->d2 = 0;
   ln->d3 = 0;
   ln->seg_index = d->seg_first;
-  ln->segs_left = d->seg_count;
-  ln->seg_steps_left = 0;
+  traj_get(ln, &begin);
+  traj_begin(&begin, d->seg_count);
+  traj_put(ln, &begin);
   ln->rate = s->cmd.rate;
   ln->frames_total = traj_frames(M->seg[ln->bank], d->seg_first,
                                  d->seg_count, ln->rate);

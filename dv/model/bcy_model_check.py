@@ -189,11 +189,15 @@ def jump(x, d1, d2, d3, k):
 
 
 def play_spec(segs, rate, start):
-    """Positions and jumps of each frame under the four rules."""
+    """Positions and jumps of each frame under the four rules, with a
+    crossing only into a segment already read: the first two frames read
+    what they need, later ones one segment a frame up to two ahead."""
     x = start & MASK64
     d1 = d2 = d3 = 0
     index = 0
     left = 0
+    read = min(len(segs), 2)
+    frame = 0
     pos = [x]
     steps = []
     while True:
@@ -202,17 +206,24 @@ def play_spec(segs, rate, start):
             index += 1
         if left == 0:
             return pos, steps
+        if frame < 2:
+            read = max(read, index)
         a = min(rate, left)
         x, d1, d2, d3 = jump(x, d1, d2, d3, a)
         left -= a
         k = a
-        if a < rate and index < len(segs):
+        if a < rate and index < len(segs) and (frame < 2 or index < read):
             d1, d2, d3, n = segs[index]
             index += 1
             b = min(rate - a, n)
             x, d1, d2, d3 = jump(x, d1, d2, d3, b)
             left = n - b
             k += b
+        if frame < 2:
+            read = max(read, index)
+        if frame >= 1:
+            read = min(read + 1, index + 2)
+        frame += 1
         pos.append(x)
         steps.append(k)
 

@@ -1430,6 +1430,31 @@ module tb_bcy_traj;
     wait_quiet('1);
   endtask
 
+  // Eight lanes from one bank whose one-step segments follow each other from
+  // the same frame on, so that every lane would take two segments a frame
+  // and all of them refill in the same cycles
+  task automatic run_refill(input int rate);
+    traj_start_t traj  [N_LANES];
+    int          steps [      $];
+    int          sel   [N_LANES];
+    longint      frame;
+    new_bank();
+    foreach (sel[i]) sel[i] = 0;
+    for (int l = 0; l < N_LANES; l++) begin
+      steps.delete();
+      steps.push_back(4 * rate);
+      for (int i = 0; i < 30; i++) steps.push_back(1);
+      steps.push_back(2 * rate);
+      traj[l] = make_traj(bank_now, rate, steps, DIFF_MIXED, 1'b1, random_long());
+    end
+    flush_writes();
+    for (int l = 0; l < N_LANES; l++) begin
+      stage_start(l, traj[l]);
+    end
+    go_lanes('1, sel, frame);
+    wait_quiet('1);
+  endtask
+
   // Resets in the middle of a trajectory on every lane, then plays again
   task automatic run_reset();
     traj_start_t traj  [N_LANES];
@@ -1572,6 +1597,9 @@ module tb_bcy_traj;
       run_stall(2, 33, 1, 300, 1, RATE_MAX);
       begin_step("eight lanes at r = 5 and 40, n = r");
       run_stall(5, 40, 0, 300, 2, RATE_MAX);
+      begin_step("eight lanes of one-step segments at r = 64 and 2");
+      run_refill(RATE_MAX);
+      run_refill(2);
       begin_step("set at the end");
       run_set();
     end

@@ -143,6 +143,7 @@ int tb_traj_plan(int slot, int bank, int64_t start, int seg_first, int seg_count
   int          index = 0;
   int64_t      left;
   int          frame = 0;
+  int          read  = seg_count < 2 ? seg_count : 2;
 
   memset(&s, 0, sizeof(s));
   s.x               = (uint64_t)start;
@@ -178,12 +179,18 @@ int tb_traj_plan(int slot, int bank, int64_t start, int seg_first, int seg_count
     take_steps(&s, a);
     left -= a;
 
-    /* rules 3 and 4, one crossing at most */
+    /* The first two frames are staged and find every segment they need.
+     * Later ones read one segment a frame, at most two ahead. */
+    if (frame < 2 && read < index + 1) {
+      read = index + 1;
+    }
+
+    /* rules 3 and 4, one crossing at most, into a segment already read */
     complete = 0;
     if (a < rate) {
       if (index == seg_count - 1) {
         complete = 1;
-      } else {
+      } else if (frame < 2 || index + 1 < read) {
         const seg_t *next;
         plan->change[frame] = a;
         index++;
@@ -197,6 +204,12 @@ int tb_traj_plan(int slot, int bank, int64_t start, int seg_first, int seg_count
     }
     if (left == 0 && index == seg_count - 1) {
       complete = 1;
+    }
+    if (frame < 2 && read < index + 1) {
+      read = index + 1;
+    }
+    if (frame >= 1) {
+      read = read + 1 < index + 3 ? read + 1 : index + 3;
     }
 
     plan->taken[frame]   = a + b;
