@@ -123,14 +123,17 @@ with the number of instances where there is more than one.
    * - bcy_traj_stage
      - bcy_traj_lane
      - Candidate staging and the first jump at r > 1
+   * - bcy_traj_play
+     - bcy_traj_lane
+     - Frame plan, play job and frame state at r > 1
    * - bcy_traj_plan
-     - bcy_traj_lane, bcy_traj_stage
+     - bcy_traj_play, bcy_traj_stage
      - Step counts of one frame at r > 1
    * - bcy_traj_jump
      - bcy_traj_lane
      - Jump engine, one multiplier for two jobs
    * - bcy_traj_ahead
-     - bcy_traj_lane
+     - bcy_traj_play
      - Two-entry segment buffer at r > 1
    * - bcy_traj_fault
      - bcy_traj

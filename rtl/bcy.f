@@ -30,6 +30,7 @@ rtl/bcy_junction.sv
 rtl/bcy_traj_lane.sv
 rtl/bcy_traj_plan.sv
 rtl/bcy_traj_ahead.sv
+rtl/bcy_traj_play.sv
 rtl/bcy_traj_jump.sv
 rtl/bcy_traj_stage.sv
 rtl/bcy_traj_fault.sv

@@ -216,68 +216,40 @@ module bcy_traj_lane
   // Active trajectory
   // ==========================================================================
 
-  pos_t                                   x_r;
-  pos_t                                   d1_r;
-  pos_t                                   d2_r;
-  pos_t                                   d3_r;
-  logic       [FRAMES_W-1:0]              steps_r;
-  logic       [   SEG_W-1:0]              segs_left_r;
-  logic       [   SEG_W-1:0]              fetch_left_r;
-  logic       [   SEG_W-1:0]              fetch_addr_r;
-  logic                                   bank_r;
-  pos_t                                   endpoint_r;
-  logic                                   moving_r;
-  buf_state_e                             buf_r;
-  seg_t                                   buf_seg_r;
-  logic                                   switch_r;
-  logic                                   done_pend_r;
+  pos_t                      x_r;
+  pos_t                      d1_r;
+  pos_t                      d2_r;
+  pos_t                      d3_r;
+  logic       [FRAMES_W-1:0] steps_r;
+  logic       [   SEG_W-1:0] segs_left_r;
+  logic       [   SEG_W-1:0] fetch_left_r;
+  logic       [   SEG_W-1:0] fetch_addr_r;
+  logic                      bank_r;
+  pos_t                      endpoint_r;
+  logic                      moving_r;
+  buf_state_e                buf_r;
+  seg_t                      buf_seg_r;
+  logic                      switch_r;
+  logic                      done_pend_r;
 
-  logic                                   go_now;
-  seg_t                                   go_seg;
-  logic                                   go_moves;
-  logic                                   go_fast;
-  logic                                   fast_moving;
-  logic                                   set_now;
-  logic                                   switch_now;
+  logic                      go_now;
+  seg_t                      go_seg;
+  logic                      go_moves;
+  logic                      go_fast;
+  logic                      fast_moving;
+  logic                      set_now;
+  logic                      switch_now;
 
-  logic                                   fast_r;
-  logic       [  RATE_W-1:0]              rate_r;
-  pos_t                                   next_x_r;
-  pos_t                                   next_d1_r;
-  pos_t                                   next_d2_r;
-  pos_t                                   next_d3_r;
-  logic       [ STEPS_W-1:0]              next_left_r;
-  logic       [   SEG_W-1:0]              next_segs_r;
-  logic                                   frame_steps_r;
-  logic                                   frame_last_r;
-  logic                                   frame_short_r;
-  logic                                   short_posted_r;
-  logic                                   plan_issued_r;
-  logic                                   job_run_r;
-  seg_row_t   [   N_BUF-1:0]              ahead_rows;
-  logic       [         1:0]              ahead_count;
-  logic       [         1:0]              ahead_allow;
-
-  logic                                   plan_go;
-  logic                                   job_go;
-  logic                                   plan_load;
-  logic                                   plan_crossing;
-  logic       [         1:0]              plan_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   plan_lack;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [ STEPS_W-1:0]              plan_left;
-  logic       [   SEG_W-1:0]              plan_segs;
-  logic                                   plan_last;
-  logic                                   plan_short;
-  logic       [   N_BUF-1:0][STEPS_W-1:0] ahead_steps;
-  // Only the differences of the two segments go to the jump
-  /* verilator lint_off UNUSEDSIGNAL */
-  seg_row_t                               seg_old;
-  seg_row_t                               seg_new;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   fast_commit;
-  logic                                   short_post;
+  logic                      fast_r;
+  logic                      frame_steps_r;
+  logic                      frame_last_r;
+  logic                      job_run_r;
+  pos_t                      next_x_r;
+  logic                      short_post;
+  logic                      ahead_fetch_req;
+  logic                      ahead_fetch_busy;
+  logic                      ahead_fetch_reading;
+  logic       [   SEG_W-1:0] ahead_fetch_addr;
 
   assign go_now     = i_time.sample && i_go;
   assign go_seg     = seg_of(go_row);
@@ -457,152 +429,42 @@ module bcy_traj_lane
   // Play at r > 1, one frame further ahead
   // ==========================================================================
 
-  // During frame F the lane holds the state of frame F + 1 and the jump
-  // engine computes that of F + 2, so pos and vel of F + 1 are ready at its
-  // sample point. The plan is made in the fan-out cycle and the jump starts
-  // in the next, which lets it end in the sample-point cycle.
-  assign fast_moving = fast_r && frame_steps_r && !frame_last_r;
-  assign plan_go     = fast_moving && !i_abort && i_time.phase == PHASE_W'(PH_FANOUT);
-  assign job_go      = plan_issued_r && !i_abort;
-  assign fast_commit = fast_r && i_time.sample && !go_now && !set_now;
-
-  always_comb begin
-    for (int b = 0; b < N_BUF; b++) begin
-      ahead_steps[b] = ahead_rows[b].steps;
-    end
-  end
-
-  bcy_traj_plan u_plan (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (plan_go),
-      .i_rate     (rate_r),
-      .i_left     (next_left_r),
-      .i_segs     (next_segs_r),
-      .i_buf_count(ahead_count),
-      .i_allow    (ahead_allow),
-      .i_buf_steps(ahead_steps),
-      .o_load     (plan_load),
-      .o_crossing (plan_crossing),
-      .o_pop      (plan_pop),
-      .o_lack     (plan_lack),
-      .o_steps_old(job_steps_old[JOB_PLAY]),
-      .o_steps    (job_steps[JOB_PLAY]),
-      .o_left     (plan_left),
-      .o_segs     (plan_segs),
-      .o_last     (plan_last),
-      .o_short    (plan_short)
-  );
-
-  always_comb begin
-    seg_old.reserved = '0;
-    seg_old.steps    = '0;
-    seg_old.d1       = next_d1_r;
-    seg_old.d2       = next_d2_r;
-    seg_old.d3       = next_d3_r;
-    if (plan_load) begin
-      seg_old = ahead_rows[0];
-    end
-    seg_new = plan_crossing ? ahead_rows[plan_load] : seg_old;
-  end
-
-  assign job_start[JOB_PLAY]  = job_go;
-  assign job_x[JOB_PLAY]      = next_x_r;
-  assign job_d1_old[JOB_PLAY] = seg_old.d1;
-  assign job_d2_old[JOB_PLAY] = seg_old.d2;
-  assign job_d3_old[JOB_PLAY] = seg_old.d3;
-  assign job_d1[JOB_PLAY]     = seg_new.d1;
-  assign job_d2[JOB_PLAY]     = seg_new.d2;
-  assign job_d3[JOB_PLAY]     = seg_new.d3;
-
-  // Frame state, committed at the sample point
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fast_r         <= 1'b0;
-      frame_steps_r  <= 1'b0;
-      frame_last_r   <= 1'b0;
-      frame_short_r  <= 1'b0;
-      short_posted_r <= 1'b0;
-      plan_issued_r  <= 1'b0;
-      job_run_r      <= 1'b0;
-    end else begin
-      plan_issued_r <= plan_go;
-      if (job_go) begin
-        job_run_r <= 1'b1;
-      end
-      if (go_now) begin
-        fast_r         <= go_fast;
-        frame_steps_r  <= go_fast;
-        frame_last_r   <= go_last;
-        frame_short_r  <= go_short;
-        short_posted_r <= 1'b0;
-        job_run_r      <= 1'b0;
-      end else if (set_now) begin
-        fast_r        <= 1'b0;
-        frame_steps_r <= 1'b0;
-        job_run_r     <= 1'b0;
-      end else if (fast_commit) begin
-        frame_steps_r <= job_run_r;
-        frame_last_r  <= job_run_r && plan_last;
-        frame_short_r <= job_run_r && plan_short;
-        job_run_r     <= 1'b0;
-      end
-      if (short_post) begin
-        short_posted_r <= 1'b1;
-      end
-      if (i_abort) begin
-        frame_steps_r <= 1'b0;
-        frame_last_r  <= 1'b0;
-        plan_issued_r <= 1'b0;
-        job_run_r     <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (go_now) begin
-      rate_r      <= go_start.rate;
-      next_x_r    <= go_x;
-      next_d1_r   <= go_d1;
-      next_d2_r   <= go_d2;
-      next_d3_r   <= go_d3;
-      next_left_r <= go_left;
-      next_segs_r <= go_segs;
-    end else if (fast_commit && job_run_r) begin
-      next_x_r    <= job_x_out;
-      next_d1_r   <= job_d1_out;
-      next_d2_r   <= job_d2_out;
-      next_d3_r   <= job_d3_out;
-      next_left_r <= plan_left;
-      next_segs_r <= plan_segs;
-    end
-  end
-
-  // ==========================================================================
-  // Two-entry segment buffer at r > 1
-  // ==========================================================================
-
-  logic ahead_fetch_req;
-  logic ahead_fetch_busy;
-  logic ahead_fetch_reading;
-  logic [SEG_W-1:0] ahead_fetch_addr;
-
-  bcy_traj_ahead u_ahead (
+  bcy_traj_play u_play (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_sample       (i_time.sample),
+      .i_time         (i_time),
       .i_go           (go_now),
-      .i_go_count     (go_fast ? go_buf_count : 2'd0),
-      .i_go_rows      (go_buf),
+      .i_go_fast      (go_fast),
+      .i_go_rate      (go_start.rate),
+      .i_go_x         (go_x),
+      .i_go_d1        (go_d1),
+      .i_go_d2        (go_d2),
+      .i_go_d3        (go_d3),
+      .i_go_left      (go_left),
+      .i_go_segs      (go_segs),
       .i_go_addr      (go_addr),
-      .i_go_unread    (go_fast ? go_unread : '0),
-      .i_active       (fast_r && frame_steps_r && !i_abort),
-      .i_pop_valid    (job_go),
-      .i_pop          (plan_pop),
-      .i_planned      (job_run_r && !job_go),
-      .i_rate         (rate_r),
-      .i_plan_left    (plan_left),
-      .i_plan_segs    (plan_segs),
+      .i_go_unread    (go_unread),
+      .i_go_buf_count (go_buf_count),
+      .i_go_buf       (go_buf),
+      .i_go_last      (go_last),
+      .i_go_short     (go_short),
+      .i_set          (set_now),
+      .i_abort        (i_abort),
+      .o_job_start    (job_start[JOB_PLAY]),
+      .o_job_x        (job_x[JOB_PLAY]),
+      .o_job_d1_old   (job_d1_old[JOB_PLAY]),
+      .o_job_d2_old   (job_d2_old[JOB_PLAY]),
+      .o_job_d3_old   (job_d3_old[JOB_PLAY]),
+      .o_job_steps_old(job_steps_old[JOB_PLAY]),
+      .o_job_d1       (job_d1[JOB_PLAY]),
+      .o_job_d2       (job_d2[JOB_PLAY]),
+      .o_job_d3       (job_d3[JOB_PLAY]),
+      .o_job_steps    (job_steps[JOB_PLAY]),
+      .i_job_done     (job_done[JOB_PLAY]),
+      .i_job_x        (job_x_out),
+      .i_job_d1       (job_d1_out),
+      .i_job_d2       (job_d2_out),
+      .i_job_d3       (job_d3_out),
       .o_fetch_req    (ahead_fetch_req),
       .o_fetch_busy   (ahead_fetch_busy),
       .o_fetch_reading(ahead_fetch_reading),
@@ -610,9 +472,13 @@ module bcy_traj_lane
       .i_fetch_grant  (i_fetch_grant),
       .i_fetch_load   (i_fetch_load),
       .i_rdata        (i_rdata[bank_r]),
-      .o_count        (ahead_count),
-      .o_allow        (ahead_allow),
-      .o_rows         (ahead_rows)
+      .o_fast         (fast_r),
+      .o_moving       (fast_moving),
+      .o_frame_steps  (frame_steps_r),
+      .o_frame_last   (frame_last_r),
+      .o_job_run      (job_run_r),
+      .o_next_x       (next_x_r),
+      .o_short        (short_post)
   );
 
   // ==========================================================================
@@ -685,6 +551,7 @@ module bcy_traj_lane
   assign o_fetch_bank     = bank_r;
   assign o_fetch_addr     = ahead_fetch_busy ? ahead_fetch_addr : fetch_addr_r;
   assign o_pos            = o_pos_r;
+  assign o_short          = short_post;
 
   // The abort edge is also a sample edge, so the frozen frame shows zero speed
   assign o_vel            = i_abort ? '0 : vel_r;
@@ -715,13 +582,6 @@ module bcy_traj_lane
     end
   end
 
-  // ==========================================================================
-  // Short frame, posted once per primitive
-  // ==========================================================================
-
-  assign short_post = fast_r && frame_steps_r && frame_short_r && !short_posted_r && !i_abort
-                   && i_time.phase == PHASE_W'(PH_FANOUT);
-  assign o_short = short_post;
 
   // ==========================================================================
   // Assertions
@@ -771,19 +631,6 @@ module bcy_traj_lane
   a_go_staged :
   assert property (p_go_staged);
 
-  // A jump at r > 1 finds the segments it crosses into already read
-  property p_ahead_in_time;
-    @(posedge i_clk) disable iff (!i_rst_n) job_go |-> !plan_lack;
-  endproperty
-  a_ahead_in_time :
-  assert property (p_ahead_in_time);
-
-  // The play jump ends in the sample-point cycle that commits it
-  property p_jump_by_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) fast_commit && job_run_r |-> job_done[JOB_PLAY];
-  endproperty
-  a_jump_by_sample :
-  assert property (p_jump_by_sample);
 `endif
 
 endmodule

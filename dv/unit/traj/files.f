@@ -4,6 +4,7 @@ rtl/bcy_ram_1rw.sv
 rtl/bcy_traj_jump.sv
 rtl/bcy_traj_plan.sv
 rtl/bcy_traj_ahead.sv
+rtl/bcy_traj_play.sv
 rtl/bcy_traj_stage.sv
 rtl/bcy_traj_fault.sv
 rtl/bcy_traj_lane.sv
