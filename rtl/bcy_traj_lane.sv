@@ -101,7 +101,7 @@ module bcy_traj_lane
   // Candidates, staging and the jump engine
   // ==========================================================================
 
-  logic                                  go_busy;
+  logic                                  go_now;
   traj_start_t                           go_start;
   seg_row_t                              go_row;
   pos_t                                  go_x;
@@ -168,8 +168,8 @@ module bcy_traj_lane
       .i_job_d1       (job_d1_out),
       .i_job_d2       (job_d2_out),
       .i_job_d3       (job_d3_out),
+      .i_go           (go_now),
       .i_go_cand      (i_go_cand),
-      .o_go_busy      (go_busy),
       .o_go_start     (go_start),
       .o_go_seg       (go_row),
       .o_go_x         (go_x),
@@ -232,7 +232,6 @@ module bcy_traj_lane
   logic                      switch_r;
   logic                      done_pend_r;
 
-  logic                      go_now;
   seg_t                      go_seg;
   logic                      go_moves;
   logic                      go_fast;
@@ -625,11 +624,11 @@ module bcy_traj_lane
   a_one_fetch_source :
   assert property (p_one_fetch_source);
 
-  property p_go_staged;
-    @(posedge i_clk) disable iff (!i_rst_n) go_now |-> !go_busy && buf_r != BUF_READ;
+  property p_go_buffer_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) go_now |-> buf_r != BUF_READ;
   endproperty
-  a_go_staged :
-  assert property (p_go_staged);
+  a_go_buffer_idle :
+  assert property (p_go_buffer_idle);
 
 `endif
 

@@ -15,13 +15,11 @@ module bcy_traj_plan
     input  logic [ RATE_W-1:0]              i_rate,
     input  logic [STEPS_W-1:0]              i_left,
     input  logic [  SEG_W-1:0]              i_segs,
-    input  logic [        1:0]              i_buf_count,
     input  logic [        1:0]              i_allow,
     input  logic [  N_BUF-1:0][STEPS_W-1:0] i_buf_steps,
     output logic                            o_load,
     output logic                            o_crossing,
     output logic [        1:0]              o_pop,
-    output logic                            o_lack,
     output logic [ JUMP_W-1:0]              o_steps_old,
     output logic [ JUMP_W-1:0]              o_steps,
     output logic [STEPS_W-1:0]              o_left,
@@ -74,7 +72,6 @@ module bcy_traj_plan
       o_load       <= load;
       o_crossing   <= crossing;
       o_pop        <= 2'(load) + 2'(crossing);
-      o_lack       <= 2'(load) + 2'(crossing) > i_buf_count;
       o_steps_old  <= crossing ? first_steps : '0;
       o_steps      <= crossing ? next_steps : first_steps;
       base_r       <= crossing ? next_left : first_left;

@@ -89,9 +89,6 @@ module bcy_traj_play
   logic                                plan_load;
   logic                                plan_crossing;
   logic     [        1:0]              plan_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                plan_lack;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic     [STEPS_W-1:0]              plan_left;
   logic     [  SEG_W-1:0]              plan_segs;
   logic                                plan_last;
@@ -129,13 +126,11 @@ module bcy_traj_play
       .i_rate     (rate_r),
       .i_left     (next_left_r),
       .i_segs     (next_segs_r),
-      .i_buf_count(ahead_count),
       .i_allow    (ahead_allow),
       .i_buf_steps(ahead_steps),
       .o_load     (plan_load),
       .o_crossing (plan_crossing),
       .o_pop      (plan_pop),
-      .o_lack     (plan_lack),
       .o_steps_old(o_job_steps_old),
       .o_steps    (o_job_steps),
       .o_left     (plan_left),
@@ -283,9 +278,17 @@ module bcy_traj_play
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  logic [1:0] plan_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (plan_go) begin
+      plan_count_r <= ahead_count;
+    end
+  end
+
   // A jump at r > 1 finds the segments it crosses into already read
   property p_ahead_in_time;
-    @(posedge i_clk) disable iff (!i_rst_n) job_go |-> !plan_lack;
+    @(posedge i_clk) disable iff (!i_rst_n) job_go |-> plan_pop <= plan_count_r;
   endproperty
   a_ahead_in_time :
   assert property (p_ahead_in_time);

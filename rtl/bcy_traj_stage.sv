@@ -42,8 +42,8 @@ module bcy_traj_stage
     input  pos_t                                 i_job_d2,
     input  pos_t                                 i_job_d3,
     // Staged state of the candidate a go names
+    input  logic                                 i_go,
     input  logic                                 i_go_cand,
-    output logic                                 o_go_busy,
     output traj_start_t                          o_go_start,
     output seg_row_t                             o_go_seg,
     output pos_t                                 o_go_x,
@@ -89,8 +89,6 @@ module bcy_traj_stage
   seg_row_t    [   N_CANDS-1:0] cand_seg_r;
   logic        [   N_CANDS-1:0] cand_req_r;
   logic        [   N_CANDS-1:0] cand_req_nxt;
-  logic        [   N_CANDS-1:0] cand_busy_r;
-  logic        [   N_CANDS-1:0] cand_busy_nxt;
   logic        [   N_CANDS-1:0] cand_fast_r;
   logic        [DONE_CNT_W-1:0] done_cnt_r;
   logic        [DONE_CNT_W-1:0] done_cnt_nxt;
@@ -107,15 +105,13 @@ module bcy_traj_stage
   // Completions of both candidates can meet, so done pulses are counted out
   always_comb begin
     logic [DONE_CNT_W-1:0] total;
-    cand_req_nxt  = cand_req_r & ~i_cand_grant;
-    cand_busy_nxt = cand_busy_r & ~(i_cand_load & ~cand_fast_r);
-    total         = done_cnt_r;
+    cand_req_nxt = cand_req_r & ~i_cand_grant;
+    total        = done_cnt_r;
     for (int c = 0; c < N_CANDS; c++) begin
       total = total + DONE_CNT_W'(i_cand_load[c] && !cand_fast_r[c]) + DONE_CNT_W'(fast_done[c]);
     end
     if (i_stage_valid) begin
-      cand_busy_nxt[i_stage_cand] = !stage_empty && !stage_fast;
-      cand_req_nxt[i_stage_cand]  = !stage_empty && !stage_fast;
+      cand_req_nxt[i_stage_cand] = !stage_empty && !stage_fast;
       if (stage_empty) begin
         total = total + DONE_CNT_W'(1);
       end
@@ -127,13 +123,11 @@ module bcy_traj_stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_req_r   <= '0;
-      cand_busy_r  <= '0;
       cand_fast_r  <= '0;
       done_cnt_r   <= '0;
       stage_done_r <= 1'b0;
     end else begin
       cand_req_r   <= cand_req_nxt;
-      cand_busy_r  <= cand_busy_nxt;
       done_cnt_r   <= done_cnt_nxt;
       stage_done_r <= stage_done_nxt;
       if (i_stage_valid) begin
@@ -181,9 +175,6 @@ module bcy_traj_stage
   logic                                 plan_load;
   logic                                 plan_crossing;
   logic        [        1:0]            plan_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 plan_lack;
-  /* verilator lint_on UNUSEDSIGNAL */
   steps_t                               plan_left;
   logic        [  SEG_W-1:0]            plan_segs;
   logic                                 plan_last;
@@ -363,13 +354,11 @@ module bcy_traj_stage
       .i_rate     (cand_r[owner].rate),
       .i_left     (cand_seg_r[owner].steps),
       .i_segs     (cand_r[owner].seg_count - SEG_W'(1)),
-      .i_buf_count(buf_count_r[owner]),
       .i_allow    (2'(N_BUF)),
       .i_buf_steps(owner_buf_steps),
       .o_load     (plan_load),
       .o_crossing (plan_crossing),
       .o_pop      (plan_pop),
-      .o_lack     (plan_lack),
       .o_steps_old(o_job_steps_old),
       .o_steps    (o_job_steps),
       .o_left     (plan_left),
@@ -449,7 +438,6 @@ module bcy_traj_stage
   // Candidate named by the go
   // ==========================================================================
 
-  assign o_go_busy      = cand_busy_r[i_go_cand] || jump_r[i_go_cand] != JUMP_IDLE;
   assign o_go_start     = cand_r[i_go_cand];
   assign o_go_seg       = cand_seg_r[i_go_cand];
   assign o_go_x         = x_r[i_go_cand];
@@ -476,10 +464,36 @@ module bcy_traj_stage
   localparam int unsigned BOUND_ONE = STAGE_JUMP_TICKS + 8;
   localparam int unsigned BOUND_ARM = STAGE_JUMP_TICKS_ARM + 8;
 
-  logic [WAIT_W-1:0] stage_wait_r[N_CANDS];
-  logic [WAIT_W-1:0] fast_wait_r [N_CANDS];
-  logic [WAIT_W-1:0] fast_bound_r[N_CANDS];
-  logic              fast_short_r[N_CANDS];
+  logic [N_CANDS-1:0] cand_busy_r;
+  logic [N_CANDS-1:0] cand_busy_nxt;
+  logic [        1:0] plan_count_r;
+  logic [ WAIT_W-1:0] stage_wait_r  [N_CANDS];
+  logic [ WAIT_W-1:0] fast_wait_r   [N_CANDS];
+  logic [ WAIT_W-1:0] fast_bound_r  [N_CANDS];
+  logic               fast_short_r  [N_CANDS];
+
+  // Candidates staging at r = 1, until their segment is in
+  always_comb begin
+    cand_busy_nxt = cand_busy_r & ~(i_cand_load & ~cand_fast_r);
+    if (i_stage_valid) begin
+      cand_busy_nxt[i_stage_cand] = !stage_empty && !stage_fast;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_busy_r <= '0;
+    end else begin
+      cand_busy_r <= cand_busy_nxt;
+    end
+  end
+
+  // Entries the owner held when its plan was made
+  always_ff @(posedge i_clk) begin
+    if (jump_r[owner] == JUMP_PLAN) begin
+      plan_count_r <= buf_count_r[owner];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < N_CANDS; c++) begin
@@ -550,10 +564,18 @@ module bcy_traj_stage
   end
 
   property p_plan_has_segments;
-    @(posedge i_clk) disable iff (!i_rst_n) o_job_start |-> !plan_lack;
+    @(posedge i_clk) disable iff (!i_rst_n) o_job_start |-> plan_pop <= plan_count_r;
   endproperty
   a_plan_has_segments :
   assert property (p_plan_has_segments);
+
+  // A go names a candidate whose staging is complete
+  property p_go_staged;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_go |-> !cand_busy_r[i_go_cand] && jump_r[i_go_cand] == JUMP_IDLE;
+  endproperty
+  a_go_staged :
+  assert property (p_go_staged);
 
   property p_done_count;
     @(posedge i_clk) disable iff (!i_rst_n) done_cnt_r != '1;
