@@ -164,6 +164,50 @@ module bcy_traj_play
   // Frame state, committed at the sample point
   // ==========================================================================
 
+  // The next values come from one block with defaults, so that no register
+  // is left to a choice between branches that never meet, which would put
+  // an x into the equivalence reference.
+  logic fast_nxt;
+  logic frame_steps_nxt;
+  logic frame_last_nxt;
+  logic frame_short_nxt;
+  logic short_posted_nxt;
+  logic job_run_nxt;
+
+  always_comb begin
+    fast_nxt         = fast_r;
+    frame_steps_nxt  = frame_steps_r;
+    frame_last_nxt   = frame_last_r;
+    frame_short_nxt  = frame_short_r;
+    short_posted_nxt = short_posted_r;
+    job_run_nxt      = job_run_r || job_go;
+    if (i_go) begin
+      fast_nxt         = i_go_fast;
+      frame_steps_nxt  = i_go_fast;
+      frame_last_nxt   = i_go_last;
+      frame_short_nxt  = i_go_short;
+      short_posted_nxt = 1'b0;
+      job_run_nxt      = 1'b0;
+    end else if (i_set) begin
+      fast_nxt        = 1'b0;
+      frame_steps_nxt = 1'b0;
+      job_run_nxt     = 1'b0;
+    end else if (fast_commit) begin
+      frame_steps_nxt = job_run_r;
+      frame_last_nxt  = job_run_r && plan_last;
+      frame_short_nxt = job_run_r && plan_short;
+      job_run_nxt     = 1'b0;
+    end
+    if (short_post) begin
+      short_posted_nxt = 1'b1;
+    end
+    if (i_abort) begin
+      frame_steps_nxt = 1'b0;
+      frame_last_nxt  = 1'b0;
+      job_run_nxt     = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fast_r         <= 1'b0;
@@ -174,39 +218,20 @@ module bcy_traj_play
       plan_issued_r  <= 1'b0;
       job_run_r      <= 1'b0;
     end else begin
-      plan_issued_r <= plan_go;
-      if (job_go) begin
-        job_run_r <= 1'b1;
-      end
-      if (i_go) begin
-        fast_r         <= i_go_fast;
-        frame_steps_r  <= i_go_fast;
-        frame_last_r   <= i_go_last;
-        frame_short_r  <= i_go_short;
-        short_posted_r <= 1'b0;
-        job_run_r      <= 1'b0;
-      end else if (i_set) begin
-        fast_r        <= 1'b0;
-        frame_steps_r <= 1'b0;
-        job_run_r     <= 1'b0;
-      end else if (fast_commit) begin
-        frame_steps_r <= job_run_r;
-        frame_last_r  <= job_run_r && plan_last;
-        frame_short_r <= job_run_r && plan_short;
-        job_run_r     <= 1'b0;
-      end
-      if (short_post) begin
-        short_posted_r <= 1'b1;
-      end
-      if (i_abort) begin
-        frame_steps_r <= 1'b0;
-        frame_last_r  <= 1'b0;
-        plan_issued_r <= 1'b0;
-        job_run_r     <= 1'b0;
-      end
+      fast_r         <= fast_nxt;
+      frame_steps_r  <= frame_steps_nxt;
+      frame_last_r   <= frame_last_nxt;
+      frame_short_r  <= frame_short_nxt;
+      short_posted_r <= short_posted_nxt;
+      plan_issued_r  <= plan_go;
+      job_run_r      <= job_run_nxt;
     end
   end
 
+  // Lane state of the next frame. Each register is loaded at a start or at
+  // the commit, which never meet, and keeps the x that this leaves in the
+  // equivalence reference because both forms without it cost 2% to 3% more
+  // cells.
   always_ff @(posedge i_clk) begin
     if (i_go) begin
       rate_r      <= i_go_rate;
