@@ -52,6 +52,7 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   rate_reversal.163 rate_arm.164 rate_stage8.165 rate_branch.166 \
                   rate_split_merge.167 rate_abort_pass.168 rate_abort_short.169 \
                   rate_short.170 rate_gate.171 rate_change.172 rate_refuse.173 \
+                  rate_refill.174 \
                   accuracy_couple.180 throughput_couple.181 rest_couple.182 \
                   restart_couple.183 abort_couple.184 offsets_couple.185 \
                   split_merge_couple.186 reset_couple.187 arm_phases.188
