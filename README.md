@@ -8,11 +8,12 @@ gates 32 photon-counting channels by each ion's planned position, and feeds
 readout decisions back into a timestamped timeline. The RTL is
 SystemVerilog for one clock of 575 MHz on ASAP7.
 
-This is release 1.2, which adds run-time time scaling of primitives to
-release 1.1 (two-pole line-filter compensation) and release 1.0. The `ID`
-register reads `0x4243_0102`: the block code `0x4243` in bits 31:16, the
-major version 1 in bits 15:8 and the minor version 2 in bits 7:0
-(interface specification, section 9.2, and `include/bcy_iss_regs.h`).
+This is release 1.3, which adds crosstalk compensation between neighboring
+electrodes to release 1.2 (run-time time scaling of primitives), release 1.1
+(two-pole line-filter compensation) and release 1.0. The `ID` register reads
+`0x4243_0103`: the block code `0x4243` in bits 31:16, the major version 1 in
+bits 15:8 and the minor version 3 in bits 7:0 (interface specification,
+section 9.2, and `include/bcy_iss_regs.h`).
 
 ## Block diagram
 
@@ -33,7 +34,8 @@ major version 1 in bits 15:8 and the minor version 2 in bits 7:0
             bcy_traj --pos, vel--> bcy_readout
                  | next position
             bcy_locate --k, u--> bcy_horner --> bcy_post --> bcy_dacout --> 12 DAC streams
-                                 (16 pipelines)                             + o_dac_update
+                                 (16 pipelines)  (mixing,               + o_dac_update
+                                                  pre-emphasis)
 ```
 
 ## Documents
@@ -135,9 +137,21 @@ took 33 minutes.
   acquire timeout. Descriptors are read oldest request first, with a stated
   bound on when each of several lanes is ready. A start later than its
   timestamp is counted in `LATE_START` and can post a fault.
+- Crosstalk compensation by a sparse matrix `I + C` that software loads
+  with the calibration: four coupling terms per electrode, each an offset of
+  1 to 16 electrodes either way and a coefficient with 17 fraction bits,
+  applied exactly to the planned values before the pre-emphasis. Neighbor
+  values are always in planned units (the Horner value, the last Horner
+  value of a neighbor that is not evaluated, or a rest value after an
+  abort), and the electrodes of a resting lane are post-processed every
+  frame from their last Horner value, so a resting ion's potential follows
+  its moving neighbors. The mixing takes five cycles on a three-slot window
+  of 16 pipelines, with no stall, and every event after it moves by those
+  five cycles for every calibration. Release 1.2 tables load unchanged with
+  no coupling and give the codes of release 1.2.
 - Three-tap pre-emphasis that cancels a board line filter with two real
-  poles per electrode, over the electrode's two previous Horner values with
-  a history depth. The history term is computed while the Horner value is
+  poles per electrode, over the electrode's two previous compensated values
+  with a history depth. The history term is computed while the Horner value is
   evaluated, so the post-processing latency is that of a two-tap filter.
   Then gain and offset, round to nearest, window and step clamps with
   sticky flags, counts and one fault per rise of a sticky flag, and an
@@ -169,9 +183,8 @@ took 33 minutes.
 ## Not in this release
 
 The following features of the requirements are later work and are not
-contained in release 1.2:
+contained in release 1.3:
 
-- a crosstalk-compensation matrix between neighboring electrodes,
 - closed-loop endpoint correction from a camera centroid input,
 - multi-chip timestamp synchronization.
 
