@@ -117,6 +117,7 @@ module tb_bcy_horner;
     for (int p = 0; p < N_PIPES; p++) begin
       int        e;
       logic      want_eval;
+      logic      want_rest;
       owner_t    own;
       lane_ctx_t ctx;
       knot_t     k;
@@ -136,16 +137,20 @@ module tb_bcy_horner;
       k         = frames[frame].loc[own.lane].k;
       u         = frames[frame].loc[own.lane].u;
       want_eval = own.valid && ctx.eval;
-      if (got.valid !== 1'b1 || got.slot !== SLOT_W'(slot) || got.eval !== want_eval) begin
+      want_rest = own.valid && !ctx.eval;
+      if (got.valid !== 1'b1 || got.slot !== SLOT_W'(slot) || got.eval !== want_eval
+          || got.rest !== want_rest) begin
         place = $sformatf("frame %0d electrode %0d", frame, e);
         fail($sformatf(
-             "%s: valid %0d slot %0d eval %0d, expected 1 %0d %0d",
+             "%s: valid %0d slot %0d eval %0d rest %0d, expected 1 %0d %0d %0d",
              place,
              got.valid,
              got.slot,
              got.eval,
+             got.rest,
              slot,
-             want_eval
+             want_eval,
+             want_rest
              ));
         continue;
       end
@@ -210,6 +215,7 @@ module tb_bcy_horner;
       want.slot  = SLOT_W'(slot);
       if (own.valid) begin
         want.eval = frames[frame].ctx[own.lane].eval;
+        want.rest = !frames[frame].ctx[own.lane].eval;
         want.bank = frames[frame].ctx[own.lane].bank;
       end
       if (htag[p] !== want) begin
