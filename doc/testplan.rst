@@ -543,6 +543,16 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        and a swap plays the loaded calibration
      - 7.3, 7.4, 11
      - Passes
+   * - ``abort_load_coef``
+     - A coefficient load into the bank of a playing lane, waiting at the
+       head of the queue when an abort takes effect and written during the
+       ramp, while the frozen lane still owns its electrodes
+     - ``DMA_STATUS`` before and after the abort and once the load must be
+       done, the frozen lane in ABORT, no read of a coefficient bank in a
+       cycle that writes it, and a lane after the clear and a swap playing
+       the rewritten rows
+     - 7.4, 11
+     - Passes
    * - ``arm_drop_swap``
      - A swap waiting for an arm on the fill bank whose window ends
        UNDECIDED just before a sample point, and two lanes leaving the
@@ -734,6 +744,14 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        position, and the second partner starting on its stamp at
        ``B + 32``
      - 8.1, 8.3, 13
+     - Passes
+   * - ``split_refuse_hold``
+     - A ``SPLIT`` naming a partner in HOLD with an empty queue, and one
+       naming an IDLE partner with a ``LANE_START`` staged for a later stamp
+     - ``ILLEGAL_LANE`` for each splitting lane, both splitting lanes still
+       IDLE, the first partner still in HOLD and the second starting on its
+       stamp
+     - 8.3, 13
      - Passes
    * - ``load_wait``
      - A one-word calibration load and a swap pushed while a lane plays

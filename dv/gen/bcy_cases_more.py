@@ -2247,6 +2247,73 @@ def build_abort_load(case):
     return end + 20
 
 
+def build_abort_load_coef(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    span = G.span_shape
+    fast = set(range(24, 48)) | set(range(48, 72))
+    cal_a, cal_p = two_bank_cals(case, fast, (600, 701), (10, 21))
+    m0 = G.prim(case, span(case, "lane0", 24, 47, 24, 47), "linear",
+                G.glide(x(28), x(44), 150))
+    m1 = G.prim(case, span(case, "lane1", 48, 71, 48, 71), "linear",
+                G.glide(x(52), x(66), 40))
+
+    # Pipeline 8 holds rows of electrodes 24 and 40, which lane 0 owns
+    # until the clear. The load rewrites its rows with the same values and
+    # pads them with zero words past the last row in use, so it spans more
+    # than one frame of writes and leaves the played rows unchanged.
+    pipe = 8
+    rows = G.coef_words(case.pipe_rows(pipe))
+    if len(rows) > 32:
+        raise ValueError("pipeline %d uses %d words" % (pipe, len(rows)))
+    data = rows + [0] * (32 - len(rows))
+
+    # Lane 0 plays bank 0 across the first swap, and the coefficient load
+    # into bank 0 waits at the head of the queue for it
+    move = g + 10
+    abort = move + 40
+    case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move, cal=cal_a)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.at_tick(16 * (move + 10) + 2, push_swap())
+    case.at_tick(16 * (move + 15) + 2, read_bank(1))
+    case.at_tick(16 * (move + 20) + 2,
+                 dict(table=G.TBL_COEF, bank=0,
+                      first=pipe * G.H["COEF_PIPE_WORDS"], data=data,
+                      hold=16 * (abort + 1) + 1))
+    completed = setup_loads(case)
+    field = G.H["DMA_STATUS_COMPLETED_SHIFT"]
+    mask = G.H["DMA_STATUS_COUNT_MASK"] | G.H["DMA_STATUS_COMPLETED_MASK"]
+
+    def dma_status(count, loads):
+        return read(G.REG_DMA_STATUS, mask, count | (loads << field))
+
+    # The load starts after the abort's sample point and completes during
+    # the ramp, while lane 0 is frozen on its electrodes
+    case.at_tick(16 * (abort - 5) + 2, dma_status(1, completed))
+    case.at_tick(16 * abort - 12, write(G.REG_CTRL, G.CTRL_ABORT))
+    case.at_tick(16 * abort + 2, dma_status(1, completed))
+    finish = (16 * (abort + 1) + 1 + 12 * 4 + 3 * len(data) + 15) // 16 + 1
+    case.at_tick(16 * finish + 2, dma_status(0, completed + 1),
+                 read(G.REG_STATUS, 0x0C, 0x04),
+                 read(lane_state(0), 0xF, LANE_ABORT))
+    done = ramp_done({1: cal_p}, lambda f: 1, abort)
+    if done <= finish + 1:
+        raise ValueError("ramp ends at frame %d, before the load" % done)
+
+    # a swap after the clear makes bank 0 playing, so lane 1 reads the
+    # rewritten rows
+    end = abort_restart(case, done, m1, cal_a, extra=(push_swap(),))
+    case.at_tick(16 * (done + 10) + 2, read_bank(0))
+    case.abort_frame = abort
+    case.aborted = 0
+    case.end_pos[0] = case.position(0, abort)[0]
+    case.end_state.update({0: G.LANE_IDLE, 1: G.LANE_HOLD})
+    case.notes.append("abort at frame %d, load done by frame %d, ramp done "
+                      "at frame %d" % (abort, finish, done))
+    return end + 20
+
+
 def build_load_wait(case):
     g = case.f0 + 10
     span = G.span_shape
@@ -3164,6 +3231,48 @@ def build_refuse_boundary(case):
     return done + 20
 
 
+def build_split_refuse_hold(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    span = G.span_shape
+    sp0 = G.prim(case, span(case, "split0", 96, 119, 96, 119), "split",
+                 G.glide(x(107.5), x(101), 60), part=(108, 119, x(113)))
+    sp3 = G.prim(case, span(case, "split3", 168, 191, 168, 191), "split",
+                 G.glide(x(179.5), x(173), 60), part=(180, 191, x(185)))
+    _, r1 = rest_lane(case, 1, 130, 141, 135)
+    _, r2 = rest_lane(case, 2, 150, 161, 155)
+    case.lane_cmd(1, "LANE_START", 16 * g, desc=r1, start=g)
+
+    # Lane 1 rests in HOLD with nothing queued, so a split naming it as
+    # partner is refused
+    first = g + 20
+    issue = 16 * first + 4
+    case.lane_cmd(0, "SPLIT", issue + 200, issue=issue, desc=sp0, partner=1)
+    case.expect_fault(G.FLT_ILLEGAL_LANE, 0, first, first + 2)
+    case.at_tick(16 * (first + 4) + 2,
+                 read(lane_state(0), 0xF, G.LANE_IDLE),
+                 read(lane_state(1), 0xF, G.LANE_HOLD))
+
+    # Lane 2 is IDLE but holds a start staged for a later stamp, so a
+    # split naming it as partner is refused as well
+    staged = first + 10
+    late = staged + 40
+    done = case.lane_cmd(2, "LANE_START", 16 * late, issue=16 * staged,
+                         desc=r2, start=late)
+    second = staged + 10
+    issue = 16 * second + 4
+    case.lane_cmd(3, "SPLIT", issue + 200, issue=issue, desc=sp3, partner=2)
+    case.expect_fault(G.FLT_ILLEGAL_LANE, 3, second, second + 2)
+    case.at_tick(16 * (second + 4) + 2,
+                 read(lane_state(2), 0xF, G.LANE_IDLE),
+                 read(lane_state(3), 0xF, G.LANE_IDLE))
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: G.LANE_IDLE, 1: G.LANE_HOLD, 2: G.LANE_HOLD,
+                           3: G.LANE_IDLE})
+    return done + 20
+
+
 # ============================================================================
 # CTRL.RUN during an instruction load
 # ============================================================================
@@ -3918,6 +4027,7 @@ CASES = {
     "lanes8_late": build_lanes8_late,
     "abort_swap": build_abort_swap,
     "abort_load": build_abort_load,
+    "abort_load_coef": build_abort_load_coef,
     "arm_drop_swap": build_arm_drop_swap,
     "branch_strobe": build_branch_strobe,
     "tick_load_edge": build_tick_load_edge,
@@ -3932,6 +4042,7 @@ CASES = {
     "refuse_reserved": build_refuse_reserved,
     "refuse_restage": build_refuse_restage,
     "refuse_boundary": build_refuse_boundary,
+    "split_refuse_hold": build_split_refuse_hold,
     "load_wait": build_load_wait,
     "settle_two_pole": build_settle_two_pole,
     "full_scale_rest": build_full_scale_rest,
