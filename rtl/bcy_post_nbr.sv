@@ -242,8 +242,10 @@ module bcy_post_nbr
     end
   end
 
+  // Evaluated records only, because a bank that was never loaded holds
+  // whatever the memory started with
   property p_coupled_matches;
-    @(posedge i_clk) disable iff (!i_rst_n) tag_r.valid && !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n) tag_r.valid && tag_r.eval && !$isunknown(
         rd_cal
     ) |-> (rd_cal.coupled == any_coef);
   endproperty
