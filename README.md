@@ -190,51 +190,67 @@ contained in release 1.3:
 
 ## Measured results
 
-The figures below were measured on the release 1.2 RTL by the make target
+The figures below were measured on the release 1.3 RTL by the make target
 named in each row. Targets are the customer's figures. Runs named
-`*_two_pole` use calibration for two poles per electrode, and runs named
-`rate_*` play at rates above one fine step per frame. The other runs keep
-the single-pole calibration of release 1.0 and one step per frame, and
-their figures are those of release 1.1, because their cases, codes and
-ticks are unchanged.
+`*_couple` load four coupling terms per electrode (every `|c|` up to 0.05,
+row sums up to 0.2) with two poles per electrode, runs named `*_two_pole`
+use calibration for two poles per electrode, and runs named `rate_*` play
+at rates above one fine step per frame. Every run without coupling gives
+the codes of release 1.2, and its ticks after the post-processing are five
+cycles later.
 
 | Figure | Target | Measured | Target met | Make target |
 |---|---|---|---|---|
-| Codes within 1 LSB of the double-precision evaluation | every code | every code (worst 0.5011 LSB) | yes | `make test` (`accuracy`, `throughput`, their two-pole runs and every case) |
+| Codes within 1 LSB of the double-precision evaluation | every code | every code of every run (worst 0.5017 LSB, in `throughput_couple`) | yes | `make test` |
+| Codes equal to round-to-nearest with crosstalk compensation | at least 99.5% | 99.958% in `accuracy_couple` (235,248 codes), 99.956% in `throughput_couple` (1,920,576 codes); resting codes 99.983% in `rest_couple` | yes | `make test` |
 | Codes equal to round-to-nearest, two poles per electrode | at least 99.5% | 99.970% in `accuracy_two_pole` (92,952 codes), 99.967% in `throughput_two_pole` (1,920,576 codes) | yes | `make test` |
 | Codes equal to round-to-nearest, one pole per electrode | at least 99.5% | 99.962% in `accuracy` (92,952 codes), 99.969% in `throughput` (1,920,576 codes) | yes | `make test` |
-| Codes equal to round-to-nearest at rates 1, 3, 16, 37 and 64 (16 fine steps per nominal frame) | at least 99.5% at each rate, every code within 1 LSB | 99.966%, 99.976%, 99.966%, 99.966% and 99.969% of 29,160 codes each; worst 0.5007 LSB, line filter worst 0.5008 LSB | yes | `make test` (`rate_accuracy`) |
-| Trajectories ending bit-exactly at every rate | every rate from 1 to 64 | 128 endpoints on segments not a multiple of `r`, of exactly `r` and of multiples of `r`, with frame counts and start ticks equal to the model | yes | `make test` (`rate_endpoints`) |
-| Line-filtered electrode waveform against the planned waveform | within 0.55 LSB (interface specification, section 4.6) | two poles: worst 0.5011 LSB in `accuracy_two_pole` (486,312 samples), 0.5045 LSB in `throughput_two_pole` (2,203,776 samples), 0.4978 LSB in `settle_two_pole` (held codes after two settle frames), 0.4971 LSB in `full_scale_rest` (codes near 30,000). One pole: 0.5004 LSB in `accuracy`, 0.5024 LSB in `throughput` | yes | `make test` |
-| Frames with all 192 electrodes updated, 8 lanes moving, no underrun | 10,000 | 10,003 consecutive frames, no strobe missing, in `throughput` and in `throughput_two_pole`; at rates 2 to 64 with segments of `n = r`, so that every frame in which a lane steps crosses a segment end, 11,261 consecutive frames with no strobe missing, 9,975 of them with all 192 electrodes evaluated (the others fall where lanes settle between their back-to-back primitives), and 2,162,112 codes, none different from the model, in `rate_lanes8` | yes | `make test` |
-| Decision to first strobe of the primitive selected by `LANE_ARM` | at most 64 cycles | 45 cycles, also at rates 24 and 64 with candidates that cross a segment end in their first frame | yes | `make test` (`arm`, `rate_arm`) |
-| Decision to first strobe of a `LANE_START` directly after a `BRANCH` on the decision | the specification's bounds of 84 cycles at `r = 1` and 148 cycles at `r > 1` (section 12); the 64-cycle limit is met only by `LANE_ARM` | 67 to 84 cycles at `r = 1` and 131 to 148 cycles at `r = 64`, over all 16 phases of the decision in its frame | yes | `make test` (`branch_strobe`, `rate_branch`) |
+| Codes equal to round-to-nearest at rates 1, 3, 16, 37 and 64 (16 fine steps per nominal frame) | at least 99.5% at each rate, every code within 1 LSB | at least 99.966% of 29,160 codes at each rate; worst 0.5007 LSB | yes | `make test` (`rate_accuracy`) |
+| Trajectories ending bit-exactly at every rate | every rate from 1 to 64 | 128 endpoints on segments not a multiple of `r`, of exactly `r` and of multiples of `r`, with frame counts and start ticks equal to the model; eight lanes of one-step segments at rate 64 from one bank, played one segment a frame, on their endpoints | yes | `make test` (`rate_endpoints`, `rate_refill`) |
+| Coupled line-filtered waveform against the planned waveform (board check) | within `0.55 * g_i * sum_j abs(M_ij) / g_j` LSB (interface specification, section 4.6), at most 0.69 LSB here | worst 0.5478 LSB, 0.912 of its bound, in `throughput_couple` (1,922,688 samples); 0.5368 LSB in `accuracy_couple`, 0.5352 LSB on resting electrodes beside a moving lane and across a swap in `rest_couple`, 0.5437 LSB beside a restarting lane in `restart_couple`, 0.5333 LSB in `offsets_couple` | yes | `make test` |
+| Line-filtered electrode waveform against the planned waveform without coupling | within 0.55 LSB (interface specification, section 4.6) | two poles: worst 0.5011 LSB in `accuracy_two_pole`, 0.5045 LSB in `throughput_two_pole`, 0.4978 LSB in `settle_two_pole`, 0.4971 LSB in `full_scale_rest`. One pole: 0.5004 LSB in `accuracy`, 0.5024 LSB in `throughput` | yes | `make test` |
+| Frames with all 192 electrodes updated, 8 lanes moving, no underrun | 10,000 | 10,003 consecutive frames, no strobe missing, in `throughput`, `throughput_two_pole` and, with coupling, `throughput_couple`; 11,261 frames of `rate_lanes8` with a segment end in every frame a lane steps, 9,975 of them with all 192 electrodes evaluated | yes | `make test` |
+| Decision to first strobe of the primitive selected by `LANE_ARM` | at most 64 cycles | 48 to 63 cycles over all 16 phases of the decision, at `r = 1` and `r = 64` (32 starts), worst 63; 61 cycles in `arm` and `rate_arm` | yes | `make test` (`arm_phases`, `arm`, `rate_arm`) |
+| Decision to first strobe of a `LANE_START` directly after a `BRANCH` on the decision | the specification's bounds of 89 cycles at `r = 1` and 153 cycles at `r > 1` (section 12); the 64-cycle limit is met only by `LANE_ARM` | 72 to 89 cycles at `r = 1` and 136 to 153 cycles at `r = 64`, over all 16 phases | yes | `make test` (`branch_strobe`, `rate_branch`) |
 | Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
 | Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run | yes | `make test` |
-| RTL line coverage (after exclusions) | at least 90% | 99.5% (3,827 of 3,846 lines); every line of the changed units bcy_seq, bcy_junction_lane, bcy_traj, bcy_traj_lane, bcy_traj_jump, bcy_traj_plan, bcy_traj_ahead and bcy_traj_fault, and 96.9% (158 of 163) of bcy_traj_stage | yes | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | 98.0% (1,370 of 1,398 branches); of the changed units, every branch of bcy_seq, bcy_junction_lane, bcy_traj, bcy_traj_jump, bcy_traj_plan and bcy_traj_fault, 97.6% of bcy_traj_lane, 96.4% of bcy_traj_ahead and 92.0% of bcy_traj_stage | yes | `make coverage` |
-| Test plan cover points hit | every one | 98 of 98, with every rate class (1, 2 to 63, 64) crossed with starts, arms and splits or merges | yes | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most two waived | 39 of 44 killed (M41 to M47 drawn from the lines changed by release 1.2), 5 proved equivalent (M15, M16, M32, M34, M42), none waived (dv/mutants/README.rst) | yes | `make mutants` |
-| Formal proofs | every job | 12 of 12 jobs pass: ownership, oldest first and progress (4 lanes), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, and a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17) | yes | `make formal` |
-| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +57.2 ps timing report, +206 ps layout estimate, 0 failing endpoints; 1,497,658 cells. The worst endpoint is in bcy_horner (multiply stage of `bcy_horner_pipe`). The worst endpoint of bcy_traj is +66.7 ps, from the staged jump state to the step count of `bcy_traj_plan` | yes | `make synth` |
-| Worst path between units (synthesis of the top) | at least 100 ps where an output is driven through logic | +261.9 ps (`o_traj_set_pos` of bcy_junction into bcy_traj); every one of 28 outputs driven through logic at least +261.9 ps | yes | `make synth` |
-| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | all 11 units, unit by unit, every net routed, 0 DRC; worst WC setup +119.6 ps (bcy_traj), worst hold +3.0 ps (bcy_traj, BC). bcy_traj (271,304 cells), bcy_junction (WC setup +230.1 ps), bcy_seq (+214.7 ps) and bcy_regs were laid out from the release 1.2 RTL, bcy_post and bcy_horner from release 1.1, the other five from release 1.0 RTL whose files are unchanged but for comments | yes | `make pnr` |
-| Routed unit netlists proved equal to the RTL | every unit | all 11 units, every one with the x of the RTL free (syn/README.rst section 5) | yes | `make equiv` |
-| Synthesized top leaves reset with every control output known | yes | yes | yes | `make gl` |
-| Synthesized top passes the smoke case checked at the ports | yes | 19,941 cycles, 16,670 checks passed, 0 failed | yes | `make gl` |
+| RTL line coverage (after exclusions) | at least 90% | COVLINE | COVLINEOK | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | COVBRANCH | COVBRANCHOK | `make coverage` |
+| Test plan cover points hit | every one | COVPOINTS | COVPOINTSOK | `make coverage` |
+| Mutants killed or proved equivalent | every one, at most two waived | MUTANTS | MUTANTSOK | `make mutants` |
+| Formal proofs | every job | FORMAL | FORMALOK | `make formal` |
+| Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +130.7 ps, its worst path in the carry-save products | yes | synthesis step of `make pnr` for `post` |
+| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | not run on the release 1.3 RTL (known issues) | not measured | `make synth` |
+| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | not every unit. bcy_dacout, bcy_readout, bcy_fb, bcy_horner and bcy_locate were laid out clean from the release 1.3 RTL (worst WC setup +197.3 ps in bcy_horner, worst BC hold +5.1 ps in bcy_locate). bcy_post was routed with no router violation, +150.9 ps setup and +8.1 ps hold after global routing, but its report at both corners was not run. bcy_junction failed BC hold by 4.5 ps and bcy_regs by 39.2 ps in their first release 1.3 layouts. bcy_traj was not laid out from the release 1.3 RTL. bcy_seq and bcy_ttl are unchanged (known issues) | no | `make pnr` |
+| Routed unit netlists proved equal to the RTL | every unit | the five units laid out clean from the release 1.3 RTL, each with the x of the RTL free; the layouts of bcy_post, bcy_junction, bcy_regs and bcy_traj from the release 1.3 RTL were not proved (known issues) | no | `make equiv` |
+| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | not run on the release 1.3 RTL (known issues) | not measured | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
-The first layout of `bcy_horner` on the release 1.1 RTL left 4.3 ps of hold
-violation at the fast corner. Its repair margin was widened from 20 ps to
-30 ps, and the row above is from the second layout.
 
 ## Known issues
 
-The release has no missed target and no known data corruption or hang for
-tables that keep the rules of the interface specification. The one corner
-of a table that breaks them where positions are not proved safe is listed
-below with the other known limitations, each with its reason.
+The release has no known data corruption or hang. It misses the
+implementation closure below, and the other known limitations follow, each
+with its reason.
+
+- Not every unit was laid out clean from the release 1.3 RTL in the
+  release run (syn/README.rst section 4). bcy_post was routed with no
+  router violation and met setup by 150.9 ps and hold by 8.1 ps after
+  global routing, but its report at both corners after extraction and its
+  equivalence proof were not run before the run ended. Its first layout
+  run was ended in placement when the machine ran out of memory beside
+  other jobs. bcy_junction failed hold at the fast corner by 4.5 ps with
+  the default repair margin, and a second layout with a margin of 20 ps
+  did not finish. bcy_regs failed hold at the fast corner by 39.2 ps in a
+  layout run beside test runs, from a netlist that differs from its release
+  1.2 layout (hold met by 13.0 ps) only in the ID constant. bcy_traj was not
+  laid out from the release 1.3 RTL. These rows of syn/README.rst keep
+  their earlier releases.
+- `make synth` and `make gl` were not run on the release 1.3 RTL. The
+  synthesis of the top was started and stopped to keep memory for the test
+  run, so the paths between units are not timed for this release (release
+  1.2: +261.9 ps). bcy_post alone meets the clock by 104.1 ps in synthesis.
 
 - The full top is synthesized and timed as one netlist but laid out unit by
   unit, because it has over a million cells. The paths between units are
@@ -251,9 +267,11 @@ below with the other known limitations, each with its reason.
   `a_eval_owned` runs in simulation only.
 - bcy_dacout and bcy_traj keep an undefined value in their equivalence
   reference, from registers written by branches that never meet. It reaches
-  no register, so both are proved with the x free (`make equiv`), but the
-  RTL of bcy_dacout keeps it because every form without it laid out 3% to
-  5% larger (syn/README.rst section 5.1).
+  no register, so both are proved with the x free (`make equiv`). The RTL
+  of bcy_dacout keeps it because every form without it laid out 3% to 5%
+  larger, and bcy_traj keeps it only in the next-frame registers of
+  bcy_traj_play, because both forms without it synthesize 2% to 3% more
+  cells (syn/README.rst section 5.1).
 - Slack in the synthesis of the top moves by up to about 70 ps between runs
   with unrelated RTL changes. In the release run the worst endpoints are in
   bcy_horner (+57.2 ps) and bcy_post (+64.1 ps).
@@ -270,14 +288,22 @@ below with the other known limitations, each with its reason.
 - `swap_poles` swaps in calibration with other poles while lanes move, and
   has no line-filter check, because a board's poles do not change with a
   bank swap. Its codes are checked against the model.
-- A table that breaks the rule `n >= r` of the interface specification
-  (section 4.2) with short segments in consecutive frames can need two
-  segment refills of a lane between phase 3 of one frame and phase 1 of the
-  next. When several lanes refill from one bank at once they can come late,
-  the assertion `a_ahead_in_time` of bcy_traj fires, and the positions of
-  that lane would then be wrong. It never fired in the unit test, the rate
-  runs or a directed run of illegal tables, but no bound on it is proved,
-  so `SHORT_SEGMENT` tables are safe only as far as these runs show.
+- Segments shorter than `r` in consecutive frames are played one a frame,
+  because a frame crosses only into a segment already read (interface
+  specification, section 4.2), so positions stay exact and the trajectory
+  takes more frames. That one refill a frame is always served in time is
+  argued from the round-robin order of the segment reads and checked by
+  `a_ahead_in_time` in simulation (`rate_refill`, eight lanes of one-step
+  segments at rate 64 from one bank, and the bcy_traj unit test), not
+  proved.
+- The splits of bcy_traj_lane (into bcy_traj_play) and bcy_junction_lane
+  (into bcy_junction_play) were made with no change of behavior, and every
+  test passes unchanged. bcy_junction synthesizes to the netlist of release
+  1.2 but for two register names, and each netlist is proved equal to its
+  own RTL (syn/README.rst section 5.2). The proof of the new bcy_traj RTL
+  against the netlist of release 1.2 ended with no answer after 2,100 s, so
+  its split is shown by the tests and by `make equiv` of its own layout
+  only.
 - `rate_lanes8` plays back-to-back primitives on all 8 lanes with a
   segment end in every frame a lane steps, for 11,261 frames, but each lane
   pauses for its endpoint and settle frames between primitives, so 9,975
@@ -293,9 +319,25 @@ below with the other known limitations, each with its reason.
 - The scoreboard matches the `OUTSIDE_GRID` faults of one frame, like the
   clamp faults of a frame and the late starts of a sample point, as a set,
   because the model does not order them.
-- bcy_traj_lane holds 663 lines of logic, past the team's guide of about
-  600 lines a module. It was not split in this release.
 - The Horner value on the bus from bcy_horner to bcy_post holds 30
   significant bits in its 36. A fault in the top bits of the history or
   current-tap pieces of bcy_post is therefore caught by the post unit test
   (`unit:post`, as for mutant M39), not by a top-level run.
+- The board check of the testbench applies the spec's bound only in frames
+  in which every electrode is owned, because unowned electrodes are not
+  compensated. In `abort_couple` the restarted lane's neighbors are idle
+  and unowned, so their rest values are checked against the model's codes
+  only, and `split_merge_couple` and `reset_couple` plan no line-filtered
+  voltage. A coupled electrode in a frame with an unowned electrode is
+  checked by its codes against the model only.
+- With the mixing, the last calibration read of a lane's last settle frame
+  comes five cycles later, 19 cycles after the sample point that ends the
+  lane's bank reference. A load into that bank waits for the next sample
+  point and then for its host reads, so it writes later still. The margin
+  is not derived, and `a_cal_write_unread` of bcy_post, which never fired,
+  is its only check.
+- `abort_load_coef` kills mutant M56 through the assertion
+  `a_no_read_write_collision` of bcy_horner. The mutant's reads of a
+  coefficient bank during an abort change no code, so the testbench's own
+  checks pass on it. Likewise M33 is killed in `abort_clear_early` by the
+  assertion `a_done_after_ramp_frame` of bcy_post.
