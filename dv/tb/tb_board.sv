@@ -199,7 +199,7 @@ module tb_board
       real error;
       real tolerance;
       planned = bcy_model_line(int'(frame), e);
-      if (planned != planned || tb_board_row_settled(e) == 0) begin
+      if (real_is_nan(planned) || tb_board_row_settled(e) == 0) begin
         continue;
       end
       value     = line[e] + gain[e] * tb_board_row_offset(e);

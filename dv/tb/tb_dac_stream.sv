@@ -165,7 +165,7 @@ module tb_dac_stream
     end
     o_line_settled[c] = frame >= line_quiet[c];
     planned = bcy_model_line(int'(frame), elec);
-    if (planned != planned || frame < line_quiet[c]) begin
+    if (real_is_nan(planned) || frame < line_quiet[c]) begin
       return;
     end
     if (coupled(int'(frame), elec)) begin

@@ -150,4 +150,11 @@ package tb_pkg;
     return $sformatf("0x%08h", value);
   endfunction
 
+  // A NaN test by its bits, because Verilator folds value != value to zero
+  function automatic bit real_is_nan(input real value);
+    logic [63:0] bits;
+    bits = $realtobits(value);
+    return (bits[62:52] == 11'h7ff) && (bits[51:0] != '0);
+  endfunction
+
 endpackage

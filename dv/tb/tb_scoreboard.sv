@@ -295,7 +295,7 @@ module tb_scoreboard
   // ==========================================================================
 
   function automatic bit is_nan(input real value);
-    return value != value;
+    return real_is_nan(value);
   endfunction
 
   function automatic int code_of(input logic [CODE_W-1:0] code);
