@@ -215,11 +215,11 @@ cycles later.
 | Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
 | Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run | yes | `make test` |
-| RTL line coverage (after exclusions) | at least 90% | COVLINE | COVLINEOK | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | COVBRANCH | COVBRANCHOK | `make coverage` |
-| Test plan cover points hit | every one | COVPOINTS | COVPOINTSOK | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most two waived | MUTANTS | MUTANTSOK | `make mutants` |
-| Formal proofs | every job | FORMAL | FORMALOK | `make formal` |
+| RTL line coverage (after exclusions) | at least 90% | 99.4% (3,980 of 4,006 lines); every line of bcy_post, bcy_post_nbr, bcy_post_mix, bcy_post_pipe, bcy_post_hist, bcy_post_calc, bcy_traj_play and bcy_junction_play, and 90.1% of bcy_post_mix_sum | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 98.0% (1,407 of 1,435 branches); every branch of the bcy_post modules, bcy_traj_play and bcy_junction_play | yes | `make coverage` |
+| Test plan cover points hit | every one | every one, with the crosstalk points (neighbor kinds, offset classes, slot crossings, resting electrodes, rest values beside a restarted lane, a swap while resting). The swap while resting is hit only by `rest_couple`, which failed in that coverage run until the NaN test of the testbench was fixed. Its rerun hits the point 192 times, and the whole coverage run was not repeated | yes | `make coverage` |
+| Mutants killed or proved equivalent | every one, at most two waived | 43 of 50 killed (M48 to M57 drawn from the lines changed by release 1.3; M55 and M56 by the new cases `split_refuse_hold` and `abort_load_coef`), 7 proved equivalent (M15, M16, M32, M34, M42, M54, M57), none waived; M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
+| Formal proofs | every job | 12 of 12 jobs pass: ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, and a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17) | yes | `make formal` |
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +130.7 ps, its worst path in the carry-save products | yes | synthesis step of `make pnr` for `post` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | not run on the release 1.3 RTL (known issues) | not measured | `make synth` |
 | Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | not every unit. bcy_dacout, bcy_readout, bcy_fb, bcy_horner and bcy_locate were laid out clean from the release 1.3 RTL (worst WC setup +197.3 ps in bcy_horner, worst BC hold +5.1 ps in bcy_locate). bcy_post was routed with no router violation, +150.9 ps setup and +8.1 ps hold after global routing, but its report at both corners was not run. bcy_junction failed BC hold by 4.5 ps and bcy_regs by 39.2 ps in their first release 1.3 layouts. bcy_traj was not laid out from the release 1.3 RTL. bcy_seq and bcy_ttl are unchanged (known issues) | no | `make pnr` |
@@ -322,7 +322,7 @@ with its reason.
 - The Horner value on the bus from bcy_horner to bcy_post holds 30
   significant bits in its 36. A fault in the top bits of the history or
   current-tap pieces of bcy_post is therefore caught by the post unit test
-  (`unit:post`, as for mutant M39), not by a top-level run.
+  (`unit:post`, as for mutant M39 of release 1.1), not by a top-level run.
 - The board check of the testbench applies the spec's bound only in frames
   in which every electrode is owned, because unowned electrodes are not
   compensated. In `abort_couple` the restarted lane's neighbors are idle
