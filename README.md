@@ -98,8 +98,9 @@ which tool runs each step.
 The targets are listed below. The run times of the CI targets are those of
 the release's `.ci/run` from a fresh clone, with `JOBS` at its default of
 one per core, and those of the implementation targets come from the release
-runs, all on an 8-core machine shared with other jobs. The whole `.ci/run`
-took 33 minutes.
+runs, all on an 8-core machine shared with other jobs. They were measured
+for release 1.2, whose whole `.ci/run` took 33 minutes. Release 1.3 adds
+12 top-level runs, and its `.ci/run` was not timed in one piece.
 
 | Target | Runs | Run time |
 |---|---|---|
