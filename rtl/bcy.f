@@ -40,6 +40,7 @@ rtl/bcy_locate_lane.sv
 rtl/bcy_locate.sv
 rtl/bcy_horner_pipe.sv
 rtl/bcy_horner.sv
+rtl/bcy_csa_tree.sv
 rtl/bcy_post_nbr.sv
 rtl/bcy_post_calc.sv
 rtl/bcy_post_mix_sum.sv

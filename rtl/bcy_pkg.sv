@@ -238,6 +238,16 @@ package bcy_pkg;
     logic signed [FIR_W-1:0] fir0;
   } cal_t;
 
+  // Each post pipeline keeps one record of a calibration field per slot and
+  // bank, bank 1 above bank 0
+  localparam int unsigned POST_CAL_DEPTH = 2 * N_SLOTS;
+  localparam int unsigned POST_CAL_ADDR_W = $clog2(POST_CAL_DEPTH);
+
+  function automatic logic [POST_CAL_ADDR_W-1:0] post_cal_addr(input logic bank,
+                                                               input logic [SLOT_W-1:0] slot);
+    return bank ? POST_CAL_ADDR_W'(slot) + POST_CAL_ADDR_W'(N_SLOTS) : POST_CAL_ADDR_W'(slot);
+  endfunction
+
   typedef enum logic [3:0] {
     KIND_LINEAR   = 4'd0,
     KIND_APPROACH = 4'd1,

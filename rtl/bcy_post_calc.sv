@@ -41,16 +41,8 @@ module bcy_post_calc
   localparam int unsigned R_SHIFT = GAIN_FRAC + GUARD_BITS;
   localparam int unsigned ACC_W = GAIN_W + Y_W + 1;
 
-  // Carry-save adder on full-width vectors
+  // Full-width vectors of the carry-save sums
   typedef logic [ACC_W-1:0] acc_t;
-
-  function automatic acc_t csa_sum(input acc_t x, input acc_t y, input acc_t z);
-    return x ^ y ^ z;
-  endfunction
-
-  function automatic acc_t csa_carry(input acc_t x, input acc_t y, input acc_t z);
-    return ((x & y) | (x & z) | (y & z)) << 1;
-  endfunction
 
   // ==========================================================================
   // FIR partial products
@@ -90,9 +82,6 @@ module bcy_post_calc
   // ==========================================================================
 
   acc_t  [N_W_PIECES:0] fir_term;
-  acc_t  [         4:0] fir_level1;
-  acc_t  [         3:0] fir_level2;
-  acc_t  [         2:0] fir_level3;
   acc_t                 fir_sum;
   acc_t                 fir_carry;
   logic  [  FIR_FRAC:0] fir_low;
@@ -111,22 +100,14 @@ module bcy_post_calc
   end
 
   // Seven terms in four carry-save levels
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      fir_level1[2*i]   = csa_sum(fir_term[3*i], fir_term[3*i+1], fir_term[3*i+2]);
-      fir_level1[2*i+1] = csa_carry(fir_term[3*i], fir_term[3*i+1], fir_term[3*i+2]);
-    end
-    fir_level1[4] = fir_term[6];
-    fir_level2[0] = csa_sum(fir_level1[0], fir_level1[1], fir_level1[2]);
-    fir_level2[1] = csa_carry(fir_level1[0], fir_level1[1], fir_level1[2]);
-    fir_level2[2] = fir_level1[3];
-    fir_level2[3] = fir_level1[4];
-    fir_level3[0] = csa_sum(fir_level2[0], fir_level2[1], fir_level2[2]);
-    fir_level3[1] = csa_carry(fir_level2[0], fir_level2[1], fir_level2[2]);
-    fir_level3[2] = fir_level2[3];
-    fir_sum       = csa_sum(fir_level3[0], fir_level3[1], fir_level3[2]);
-    fir_carry     = csa_carry(fir_level3[0], fir_level3[1], fir_level3[2]);
-  end
+  bcy_csa_tree #(
+      .W   (ACC_W),
+      .N_IN(N_W_PIECES + 1)
+  ) u_fir_tree (
+      .i_ops  (fir_term),
+      .o_sum  (fir_sum),
+      .o_carry(fir_carry)
+  );
 
   assign fir_low = {1'b0, fir_sum[FIR_FRAC-1:0]} + {1'b0, fir_carry[FIR_FRAC-1:0]};
 
@@ -180,8 +161,6 @@ module bcy_post_calc
   // ==========================================================================
 
   acc_t [      3:0] gain_term;
-  acc_t             gain_s1;
-  acc_t             gain_c1;
   acc_t             gain_s2;
   acc_t             gain_c2;
   logic [R_SHIFT:0] gain_low;
@@ -196,10 +175,15 @@ module bcy_post_calc
   assign gain_term[2] = ACC_W'(gp_top_r) << (2 * Y_PIECE_W);
   assign gain_term[3] = (ACC_W'(gp_offset_r) << R_SHIFT) | (ACC_W'(1) << (R_SHIFT - 1));
 
-  assign gain_s1 = csa_sum(gain_term[0], gain_term[1], gain_term[2]);
-  assign gain_c1 = csa_carry(gain_term[0], gain_term[1], gain_term[2]);
-  assign gain_s2 = csa_sum(gain_s1, gain_c1, gain_term[3]);
-  assign gain_c2 = csa_carry(gain_s1, gain_c1, gain_term[3]);
+  bcy_csa_tree #(
+      .W   (ACC_W),
+      .N_IN(4)
+  ) u_gain_tree (
+      .i_ops  (gain_term),
+      .o_sum  (gain_s2),
+      .o_carry(gain_c2)
+  );
+
   assign gain_low = {1'b0, gain_s2[R_SHIFT-1:0]} + {1'b0, gain_c2[R_SHIFT-1:0]};
 
   always_ff @(posedge i_clk) begin

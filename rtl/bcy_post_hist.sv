@@ -30,9 +30,6 @@ module bcy_post_hist
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned N_BANKS = 2;
-  localparam int unsigned CAL_DEPTH = N_BANKS * N_SLOTS;
-  localparam int unsigned CAL_ADDR_W = $clog2(CAL_DEPTH);
 
   // Each history value is cut into eight 4-bit pieces and a signed top piece
   // of 5 bits, so that every product is a 21x5 array
@@ -56,20 +53,6 @@ module bcy_post_hist
   typedef logic signed [PIECE_W:0] piece_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic [HIST_TERM_W-1:0] term_t;
-
-  function automatic logic [CAL_ADDR_W-1:0] tap_addr(input logic bank,
-                                                     input logic [SLOT_W-1:0] slot);
-    return bank ? CAL_ADDR_W'(slot) + CAL_ADDR_W'(N_SLOTS) : CAL_ADDR_W'(slot);
-  endfunction
-
-  // Carry-save adder on full-width vectors
-  function automatic term_t csa_sum(input term_t x, input term_t y, input term_t z);
-    return x ^ y ^ z;
-  endfunction
-
-  function automatic term_t csa_carry(input term_t x, input term_t y, input term_t z);
-    return ((x & y) | (x & z) | (y & z)) << 1;
-  endfunction
 
   // ==========================================================================
   // Depth and history write
@@ -154,14 +137,14 @@ module bcy_post_hist
 
   bcy_ram_1r1w #(
       .WIDTH($bits(taps_t)),
-      .DEPTH(CAL_DEPTH)
+      .DEPTH(POST_CAL_DEPTH)
   ) u_tap_ram (
       .i_clk  (i_clk),
       .i_we   (cal_we),
-      .i_waddr(tap_addr(i_cal_wr_bank, i_cal_wr_slot)),
+      .i_waddr(post_cal_addr(i_cal_wr_bank, i_cal_wr_slot)),
       .i_wdata(cal_wr_taps),
       .i_re   (read_en),
-      .i_raddr(tap_addr(read_bank, i_tag.slot)),
+      .i_raddr(post_cal_addr(read_bank, i_tag.slot)),
       .o_rdata(rd_taps)
   );
 
@@ -290,12 +273,8 @@ module bcy_post_hist
   // ==========================================================================
 
   term_t       [2*N_PIECES-1:0] cs_in;
-  term_t       [          11:0] cs_level1;
-  term_t       [           7:0] cs_level2;
-  term_t       [           5:0] cs_level3;
-  term_t       [           3:0] cs_level4;
-  term_t       [           2:0] cs_level5;
-
+  term_t                        cs_sum;
+  term_t                        cs_carry;
   term_t                        cs_sum_r;
   term_t                        cs_carry_r;
   logic signed [ FIR_SUM_W-1:0] cs_tap_r;
@@ -308,33 +287,18 @@ module bcy_post_hist
   end
 
   // Eighteen terms in six carry-save levels
-  always_comb begin
-    for (int i = 0; i < 6; i++) begin
-      cs_level1[2*i]   = csa_sum(cs_in[3*i], cs_in[3*i+1], cs_in[3*i+2]);
-      cs_level1[2*i+1] = csa_carry(cs_in[3*i], cs_in[3*i+1], cs_in[3*i+2]);
-    end
-    for (int i = 0; i < 4; i++) begin
-      cs_level2[2*i]   = csa_sum(cs_level1[3*i], cs_level1[3*i+1], cs_level1[3*i+2]);
-      cs_level2[2*i+1] = csa_carry(cs_level1[3*i], cs_level1[3*i+1], cs_level1[3*i+2]);
-    end
-    for (int i = 0; i < 2; i++) begin
-      cs_level3[2*i]   = csa_sum(cs_level2[3*i], cs_level2[3*i+1], cs_level2[3*i+2]);
-      cs_level3[2*i+1] = csa_carry(cs_level2[3*i], cs_level2[3*i+1], cs_level2[3*i+2]);
-    end
-    cs_level3[4] = cs_level2[6];
-    cs_level3[5] = cs_level2[7];
-    for (int i = 0; i < 2; i++) begin
-      cs_level4[2*i]   = csa_sum(cs_level3[3*i], cs_level3[3*i+1], cs_level3[3*i+2]);
-      cs_level4[2*i+1] = csa_carry(cs_level3[3*i], cs_level3[3*i+1], cs_level3[3*i+2]);
-    end
-    cs_level5[0] = csa_sum(cs_level4[0], cs_level4[1], cs_level4[2]);
-    cs_level5[1] = csa_carry(cs_level4[0], cs_level4[1], cs_level4[2]);
-    cs_level5[2] = cs_level4[3];
-  end
+  bcy_csa_tree #(
+      .W   (HIST_TERM_W),
+      .N_IN(2 * N_PIECES)
+  ) u_tree (
+      .i_ops  (cs_in),
+      .o_sum  (cs_sum),
+      .o_carry(cs_carry)
+  );
 
   always_ff @(posedge i_clk) begin
-    cs_sum_r   <= csa_sum(cs_level5[0], cs_level5[1], cs_level5[2]);
-    cs_carry_r <= csa_carry(cs_level5[0], cs_level5[1], cs_level5[2]);
+    cs_sum_r   <= cs_sum;
+    cs_carry_r <= cs_carry;
     cs_tap_r   <= pp_tap_r;
   end
 

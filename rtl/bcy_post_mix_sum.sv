@@ -52,15 +52,6 @@ module bcy_post_mix_sum
 
   localparam acc_t SIGN_BIAS = sign_bias();
 
-  // Carry-save adder on full-width vectors
-  function automatic acc_t csa_sum(input acc_t x, input acc_t y, input acc_t z);
-    return x ^ y ^ z;
-  endfunction
-
-  function automatic acc_t csa_carry(input acc_t x, input acc_t y, input acc_t z);
-    return ((x & y) | (x & z) | (y & z)) << 1;
-  endfunction
-
   // ==========================================================================
   // Booth partial products
   // ==========================================================================
@@ -112,56 +103,24 @@ module bcy_post_mix_sum
   // Carry-save sum
   // ==========================================================================
 
-  acc_t [23:0] cs_level1;
-  acc_t [15:0] cs_level2;
-  acc_t [10:0] cs_level3;
-  acc_t [ 7:0] cs_level4;
-  acc_t [ 5:0] cs_level5;
-  acc_t [ 3:0] cs_level6;
-  acc_t [ 2:0] cs_level7;
-
-  acc_t        cs_sum_r;
-  acc_t        cs_carry_r;
+  acc_t cs_sum;
+  acc_t cs_carry;
+  acc_t cs_sum_r;
+  acc_t cs_carry_r;
 
   // Thirty-six terms in eight carry-save levels
-  always_comb begin
-    for (int i = 0; i < 12; i++) begin
-      cs_level1[2*i]   = csa_sum(cs_in[3*i], cs_in[3*i+1], cs_in[3*i+2]);
-      cs_level1[2*i+1] = csa_carry(cs_in[3*i], cs_in[3*i+1], cs_in[3*i+2]);
-    end
-    for (int i = 0; i < 8; i++) begin
-      cs_level2[2*i]   = csa_sum(cs_level1[3*i], cs_level1[3*i+1], cs_level1[3*i+2]);
-      cs_level2[2*i+1] = csa_carry(cs_level1[3*i], cs_level1[3*i+1], cs_level1[3*i+2]);
-    end
-    for (int i = 0; i < 5; i++) begin
-      cs_level3[2*i]   = csa_sum(cs_level2[3*i], cs_level2[3*i+1], cs_level2[3*i+2]);
-      cs_level3[2*i+1] = csa_carry(cs_level2[3*i], cs_level2[3*i+1], cs_level2[3*i+2]);
-    end
-    cs_level3[10] = cs_level2[15];
-    for (int i = 0; i < 3; i++) begin
-      cs_level4[2*i]   = csa_sum(cs_level3[3*i], cs_level3[3*i+1], cs_level3[3*i+2]);
-      cs_level4[2*i+1] = csa_carry(cs_level3[3*i], cs_level3[3*i+1], cs_level3[3*i+2]);
-    end
-    cs_level4[6] = cs_level3[9];
-    cs_level4[7] = cs_level3[10];
-    for (int i = 0; i < 2; i++) begin
-      cs_level5[2*i]   = csa_sum(cs_level4[3*i], cs_level4[3*i+1], cs_level4[3*i+2]);
-      cs_level5[2*i+1] = csa_carry(cs_level4[3*i], cs_level4[3*i+1], cs_level4[3*i+2]);
-    end
-    cs_level5[4] = cs_level4[6];
-    cs_level5[5] = cs_level4[7];
-    for (int i = 0; i < 2; i++) begin
-      cs_level6[2*i]   = csa_sum(cs_level5[3*i], cs_level5[3*i+1], cs_level5[3*i+2]);
-      cs_level6[2*i+1] = csa_carry(cs_level5[3*i], cs_level5[3*i+1], cs_level5[3*i+2]);
-    end
-    cs_level7[0] = csa_sum(cs_level6[0], cs_level6[1], cs_level6[2]);
-    cs_level7[1] = csa_carry(cs_level6[0], cs_level6[1], cs_level6[2]);
-    cs_level7[2] = cs_level6[3];
-  end
+  bcy_csa_tree #(
+      .W   (ACC_W),
+      .N_IN(N_OPS)
+  ) u_tree (
+      .i_ops  (cs_in),
+      .o_sum  (cs_sum),
+      .o_carry(cs_carry)
+  );
 
   always_ff @(posedge i_clk) begin
-    cs_sum_r   <= csa_sum(cs_level7[0], cs_level7[1], cs_level7[2]);
-    cs_carry_r <= csa_carry(cs_level7[0], cs_level7[1], cs_level7[2]);
+    cs_sum_r   <= cs_sum;
+    cs_carry_r <= cs_carry;
   end
 
   // ==========================================================================

@@ -29,9 +29,6 @@ module bcy_post_nbr
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned N_BANKS = 2;
-  localparam int unsigned CAL_DEPTH = N_BANKS * N_SLOTS;
-  localparam int unsigned CAL_ADDR_W = $clog2(CAL_DEPTH);
 
   // The coupled flag is worked out at the calibration write and kept with
   // the terms, so that it survives a reset as the tables do
@@ -40,11 +37,6 @@ module bcy_post_nbr
     code_t                 rest;
     couple_t [N_TERMS-1:0] couple;
   } mix_cal_t;
-
-  function automatic logic [CAL_ADDR_W-1:0] couple_addr(input logic bank,
-                                                        input logic [SLOT_W-1:0] slot);
-    return bank ? CAL_ADDR_W'(slot) + CAL_ADDR_W'(N_SLOTS) : CAL_ADDR_W'(slot);
-  endfunction
 
   // ==========================================================================
   // Electrode state
@@ -132,14 +124,14 @@ module bcy_post_nbr
 
   bcy_ram_1r1w #(
       .WIDTH($bits(mix_cal_t)),
-      .DEPTH(CAL_DEPTH)
+      .DEPTH(POST_CAL_DEPTH)
   ) u_couple_ram (
       .i_clk  (i_clk),
       .i_we   (cal_we),
-      .i_waddr(couple_addr(i_cal_wr_bank, i_cal_wr_slot)),
+      .i_waddr(post_cal_addr(i_cal_wr_bank, i_cal_wr_slot)),
       .i_wdata(cal_wr_word),
       .i_re   (cal_re),
-      .i_raddr(couple_addr(tag_bank, i_tag.slot)),
+      .i_raddr(post_cal_addr(tag_bank, i_tag.slot)),
       .o_rdata(rd_cal)
   );
 

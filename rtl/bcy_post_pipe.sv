@@ -46,9 +46,6 @@ module bcy_post_pipe
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned N_BANKS = 2;
-  localparam int unsigned CAL_DEPTH = N_BANKS * N_SLOTS;
-  localparam int unsigned CAL_ADDR_W = $clog2(CAL_DEPTH);
 
   // Stages and output width of bcy_post_calc
   localparam int unsigned CALC_LAT = 6;
@@ -84,11 +81,6 @@ module bcy_post_pipe
     logic              bank;
     logic [SLOT_W-1:0] slot;
   } tag_t;
-
-  function automatic logic [CAL_ADDR_W-1:0] cal_addr(input logic bank,
-                                                     input logic [SLOT_W-1:0] slot);
-    return bank ? CAL_ADDR_W'(slot) + CAL_ADDR_W'(N_SLOTS) : CAL_ADDR_W'(slot);
-  endfunction
 
   // ==========================================================================
   // Electrode state
@@ -208,14 +200,14 @@ module bcy_post_pipe
 
   bcy_ram_1r1w #(
       .WIDTH($bits(scale_t)),
-      .DEPTH(CAL_DEPTH)
+      .DEPTH(POST_CAL_DEPTH)
   ) u_scale_ram (
       .i_clk  (i_clk),
       .i_we   (cal_we),
-      .i_waddr(cal_addr(i_cal_wr_bank, i_cal_wr_slot)),
+      .i_waddr(post_cal_addr(i_cal_wr_bank, i_cal_wr_slot)),
       .i_wdata(cal_wr_scale),
       .i_re   (scale_re),
-      .i_raddr(cal_addr(in_tag.bank, in_tag.slot)),
+      .i_raddr(post_cal_addr(in_tag.bank, in_tag.slot)),
       .o_rdata(rd_scale)
   );
 
@@ -315,14 +307,14 @@ module bcy_post_pipe
 
   bcy_ram_1r1w #(
       .WIDTH($bits(limit_t)),
-      .DEPTH(CAL_DEPTH)
+      .DEPTH(POST_CAL_DEPTH)
   ) u_limit_ram (
       .i_clk  (i_clk),
       .i_we   (cal_we),
-      .i_waddr(cal_addr(i_cal_wr_bank, i_cal_wr_slot)),
+      .i_waddr(post_cal_addr(i_cal_wr_bank, i_cal_wr_slot)),
       .i_wdata(cal_wr_limit),
       .i_re   (limit_re),
-      .i_raddr(cal_addr(calc_tag_r[CALC_LAT-2].bank, calc_tag_r[CALC_LAT-2].slot)),
+      .i_raddr(post_cal_addr(calc_tag_r[CALC_LAT-2].bank, calc_tag_r[CALC_LAT-2].slot)),
       .o_rdata(r_limit)
   );
 

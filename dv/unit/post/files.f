@@ -1,5 +1,6 @@
 rtl/bcy_pkg.sv
 rtl/bcy_ram_1r1w.sv
+rtl/bcy_csa_tree.sv
 rtl/bcy_post_nbr.sv
 rtl/bcy_post_calc.sv
 rtl/bcy_post_mix_sum.sv
