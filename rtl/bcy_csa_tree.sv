@@ -1,5 +1,5 @@
 // ============================================================================
-// bcy_csa_tree.sv : carry-save reduction of N_IN vectors to a sum and a carry
+// bcy_csa_tree.sv : carry-save reduction to a sum and a carry
 // ============================================================================
 
 // Each level adds the operands three at a time in 3:2 counters, in order,
@@ -7,7 +7,7 @@
 // level of N operands leaves 2 * (N / 3) + N % 3, and the levels repeat until
 // two are left, so o_sum + o_carry equals the sum of i_ops modulo 2^W. The
 // carry of each counter is shifted up one column and its top bit dropped.
-// Combinational; the caller registers the two results. N_IN is at least 2.
+// The tree holds no register, and N_IN must be at least 2.
 module bcy_csa_tree #(
     parameter int unsigned W    = 8,
     parameter int unsigned N_IN = 3

@@ -63,7 +63,7 @@ package bcy_pkg;
   localparam int unsigned MIX_LAT = 5;
   localparam int unsigned POST_LAT = 9 + MIX_LAT;
   // bcy_post reads the taps and history of a slot this many cycles before
-  // its Horner value arrives
+  // its mixed record reaches the input stage of its post pipeline
   localparam int unsigned HIST_LEAD = 4;
 
   // Cycles from the abort's rise until the first ramp frame has left bcy_post
