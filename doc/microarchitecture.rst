@@ -36,7 +36,8 @@ share the parameters and types of ``bcy_pkg``.
    * - bcy_horner
      - 16 Horner pipelines with their coefficient banks
    * - bcy_post
-     - Calibration, pre-emphasis history, clamps, last codes, abort ramp
+     - Calibration, neighbor values and crosstalk mixing, pre-emphasis
+       history, clamps, last codes, abort ramp
    * - bcy_dacout
      - Frame buffers, applied codes, stream registers, update strobe
    * - bcy_readout
@@ -165,6 +166,9 @@ with the number of instances where there is more than one.
    * - bcy_post_mix_sum
      - bcy_post_mix (16)
      - Coupling products and the mixed value ``w`` of one pipeline
+   * - bcy_csa_tree
+     - bcy_post_mix_sum, bcy_post_hist, bcy_post_calc (2)
+     - Carry-save reduction of N operands to a sum and a carry
    * - bcy_readout_chan
      - bcy_readout (32)
      - Gate, window contexts and counts of one channel
@@ -224,7 +228,7 @@ and a smaller one from flops. ``bcy_ram_1r1w`` is a flop array of at most
    * - Calibration
      - bcy_post_hist, bcy_post_pipe, bcy_post_nbr
      - Tap, scale, limit and coupling arrays of 24 entries per pipeline (12
-       slots, 2 banks)
+       slots, 2 banks, slot ``s`` of bank ``b`` at ``12b + s``)
      - Flops
    * - Pre-emphasis history
      - bcy_post_hist
@@ -246,6 +250,10 @@ and a smaller one from flops. ``bcy_ram_1r1w`` is a flop array of at most
      - bcy_ttl
      - 8 faults
      - Flops
+
+The calibration and coupling arrays of a post pipeline are addressed by
+``post_cal_addr`` of bcy_pkg, which places bank 1 above bank 0, so a write
+and the reads of every stage use the same rule.
 
 2 Frame time
 ============
@@ -910,8 +918,9 @@ The stages of slot ``s`` are listed below, by cycle relative to the cycle
      - Window complete, four multiplexers per pipeline select the
        neighbors, out-of-range terms forced to zero
    * - H + 3
-     - 32 radix-4 Booth partial products and the own value, reduced to sum
-       and carry in eight carry-save levels
+     - 32 radix-4 Booth partial products, the constant, the own value and
+       two vectors of digit signs, 36 operands reduced to sum and carry in
+       eight carry-save levels
    * - H + 4
      - Low 27 bits of the sum added
    * - H + 5
@@ -930,12 +939,13 @@ sum in simulation.
 
 Each signed operand of the carry-save sum enters with its sign bit inverted
 and without sign extension, and one constant operand removes the offset this
-adds. The ``+1`` of each negative Booth digit is placed in free low columns
-of the constant and of the own value. The own value enters shifted left by
-17, so ``w`` is bits 53:17 of the sum, and the single floor shift costs
-nothing. The widths are listed below. They hold for any neighbor values and
-coefficients of their formats, and ``w = 2^36 - 1`` is reached when every
-value is ``-2^35`` and every coefficient ``-2^15``.
+adds. The ``+1`` of each negative Booth digit goes into free low columns,
+those of the first two terms into the constant and the own value and those
+of the other two into two operands of their own. The own value enters
+shifted left by 17, so ``w`` is bits 53:17 of the sum, and the single floor
+shift costs nothing. The widths are listed below. They hold for any
+neighbor values and coefficients of their formats, and ``w = 2^36 - 1`` is
+reached when every value is ``-2^35`` and every coefficient ``-2^15``.
 
 .. list-table:: Mixing widths
    :header-rows: 1
@@ -956,9 +966,39 @@ value is ``-2^35`` and every coefficient ``-2^15``.
 ``a_w_formula`` checks every ``w`` against the formula, evaluated on
 electrode numbers from delayed copies of the inputs, unless the inputs it
 needs are unknown. ``a_valid_delay`` and ``a_valid_cause`` check the
-latency of ``MIX_LAT + 1`` cycles, and ``a_slot_next`` and
-``a_slot_first`` that the slots of a frame arrive in consecutive cycles, on
-which the window depends.
+latency of ``MIX_LAT + 1`` cycles, the first only once every delayed input
+lies after reset, and ``a_slot_next`` and ``a_slot_first`` check that the
+slots of a frame arrive in consecutive cycles, on which the window depends.
+
+Every carry-save sum of bcy_post is built by one bcy_csa_tree, which adds
+its operands three at a time in 3:2 counters and passes the one or two
+left over to the next level, until a sum and a carry remain. The tree is
+combinational, and the caller registers both results. The sums are listed
+in the table below.
+
+.. list-table:: Carry-save sums
+   :header-rows: 1
+
+   * - Sum
+     - Module
+     - Operands
+     - Levels
+   * - History term ``f1 * hp1 + f2 * hp2``
+     - bcy_post_hist
+     - 18
+     - 6
+   * - Current tap times ``w``, with the history term
+     - bcy_post_calc
+     - 7
+     - 4
+   * - Gain product, with offset and rounding bit
+     - bcy_post_calc
+     - 4
+     - 2
+   * - Mixed value ``w``
+     - bcy_post_mix_sum
+     - 36
+     - 8
 
 5.4 Neighbor values and resting
 -------------------------------
@@ -1059,8 +1099,8 @@ one-cycle pulse in the cycle after the accept, in which ``abort`` is already
 low. Every unit finishes its abort actions within a few cycles of the rise,
 so none sees ``abort_clear`` while it still acts on the abort.
 ``a_done_after_ramp_frame`` (bcy_post) and ``a_clear_after_ramp_frame``
-(bcy_fb) check that ``abort`` was high in each of the 33 cycles before done
-and before an accepted clear.
+(bcy_fb) check that ``abort`` was high in each of the 38 cycles
+(``RAMP_AGE``) before done and before an accepted clear.
 
 ``restart`` from bcy_dacout is the one-cycle underrun pulse, in the cycle
 that the withheld strobe would have used. bcy_post then takes ``applied`` as
