@@ -337,6 +337,78 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - No beat before calibration is valid, no underrun
      - 3.3, 7.4
      - Passes
+   * - ``seq_faults``
+     - A ``LANE_RELEASE`` and a ``WINDOW`` stamped 64 ticks in the past,
+       nested loops of three and two passes pulsing two TTL channels,
+       ``IRQ``, an undefined opcode at instruction 301, then a second run
+       that executes ``ABORT``, and ``CTRL.ABORT_CLEAR``
+     - ``LATE_CMD`` for the release and the window, the late window still
+       deciding BRIGHT, ``LATE_COUNT``, every TTL edge of the loops,
+       ``IRQ_STATUS.SEQ`` set and cleared, ``ILLEGAL_INSTR`` with the low
+       byte of the index and ``STATUS.HALTED``, both lanes in ABORT and
+       then IDLE after the clear
+     - 6.1, 6.3, 9.3, 10, 11
+     - Passes
+   * - ``ttl_late``
+     - TTL events due before they can land, one of them also a late
+       command, an on-time event, and a later event on a late event's
+       channel
+     - ``LATE_TTL`` with the channel and the edge within the late bound,
+       ``LATE_CMD``, the later event on its tick, ``LATE_COUNT`` before
+       and after
+     - 6.1, 8.6, 10
+     - Passes
+   * - ``readout_timeout``
+     - A window on a zone that the lane never enters, two windows driven
+       to the LLR limits by the largest weights, and three channels
+       deciding in one cycle
+     - ``READOUT_TIMEOUT``, BRIGHT and DARK reached only by saturation on
+       the model's ticks, the three decisions and their result records
+     - 8.4, 8.5, 10
+     - Passes
+   * - ``arm_undecided``
+     - Arms whose windows end UNDECIDED and TIMEOUT, and an arm of an
+       approach and a linear move that decides DARK, with another lane's
+       approach on the same junction stamped after it
+     - ``ARM_NO_DECISION`` for each undecided arm, ``READOUT_TIMEOUT``, the
+       disarmed lane taking a later start, the DARK candidate started and
+       the other lane's approach granted the junction on its stamp
+     - 8.2, 8.3, 10
+     - Passes
+   * - ``acquire_timeout``
+     - A request for electrodes under a resting lane with
+       ``ACQUIRE_TIMEOUT`` at 8, then the same request with the timeout
+       disabled
+     - ``ACQUIRE_TIMEOUT`` in its frame window, the lane free to move in
+       its own window afterwards, and the second request granted once the
+       holder moves away. The frame of the timeout is also proved by
+       ``a_timeout`` in ``bcy_junction:prove``
+     - 8.2, 9.2, 10
+     - Passes
+   * - ``outside_grid``
+     - Trajectories that start below the grid, leave it twice, and rest
+       one ulp outside and exactly on each end of it
+     - One ``OUTSIDE_GRID`` per trajectory that leaves the grid, near the
+       frame of its first outside position, and none on the grid's ends
+     - 4.3, 10
+     - Passes
+   * - ``endpoint_miss``
+     - Trajectories whose stored endpoint is exact, one ulp off and one
+       electrode off
+     - ``ENDPOINT`` for the two misses in the endpoint frame, and the lane
+       left where its differences land
+     - 4.2, 10
+     - Passes
+   * - ``lane_queue``
+     - Six starts for one lane issued back to back, then a start and an
+       arm naming a split or merge descriptor, a split naming a linear one
+       and a split with the lane as its own partner
+     - ``SEQ_PC`` on the sixth start while the sequencer stalls, every
+       start in its planned frame, ``ILLEGAL_LANE`` for each refused
+       command, the lane and the named partner IDLE afterwards and the lane
+       starting later
+     - 6.1, 8.1, 8.3
+     - Passes
    * - ``ttl_exact``
      - TTL events after a ``WAIT_TIME`` with delays up to 40,000 ticks, two
        events due at one tick, timestamps swept across the late bounds
@@ -547,10 +619,12 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - A coefficient load into the bank of a playing lane, waiting at the
        head of the queue when an abort takes effect and written during the
        ramp, while the frozen lane still owns its electrodes
-     - ``DMA_STATUS`` before and after the abort and once the load must be
-       done, the frozen lane in ABORT, no read of a coefficient bank in a
-       cycle that writes it, and a lane after the clear and a swap playing
-       the rewritten rows
+     - The load's first read request not before tick ``16(F + 1) + 1`` for
+       an abort at ``16F``, ``DMA_STATUS`` before and after the abort and
+       once the load must be done, the frozen lane in ABORT, no read of a
+       coefficient bank in a cycle that writes it
+       (``a_no_read_write_collision``), and a lane after the clear and a
+       swap playing the rewritten rows
      - 7.4, 11
      - Passes
    * - ``arm_drop_swap``
@@ -912,14 +986,16 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - Codes against the model, the board check in every frame with every
        electrode owned (worst 0.537 and 0.548 LSB seen)
      - 4.5, 4.6
-     - Passes with the mixing stage
+     - Passes
    * - ``rest_couple``
-     - Every lane holds its electrodes, coupled, with a bank swap while
-       they rest
+     - Every lane rests on its own 24 electrodes while lane 3 moves beside
+       the resting lane 4. A swap to a bank with other coupling terms is
+       applied while every lane rests, and lane 3 then moves again on the
+       new bank
      - Resting codes against the model, the board check, swap while
        resting
      - 4.5, 5.5, 13
-     - Passes with the mixing stage
+     - Passes
    * - ``restart_couple``
      - A lane ends, rests eight frames beside a moving lane and starts
        again on the same electrodes, while every other lane rests on its
@@ -927,30 +1003,35 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - Codes against the model, last Horner values offered by the resting
        lane, and the board check on every electrode in every frame
      - 4.5, 13
-     - Passes with the mixing stage
+     - Passes
    * - ``abort_couple``
      - ``abort_pass`` with coupling and rest values of the new safe codes
      - Ramp frames unmixed, rest values offered after the ramp
      - 11, 13
-     - Passes with the mixing stage
+     - Passes
    * - ``offsets_couple``
-     - Terms at offsets 12 and 16 only, crossing slot edges and the ends of
-       the array
+     - Drawn terms at offsets 12 and 16 only, besides the terms at 1 and 2
+       that cross slot edges or name electrodes outside 0 to 191. Lanes 0
+       and 7 move over the ends of the array while the other six rest
      - Codes against the model, the board check
      - 4.5
-     - Passes with the mixing stage
+     - Passes
    * - ``split_merge_couple``
      - A split and a merge handing over coupled electrodes, and a lane
-       starting beside a resting lane on electrodes that offered rest values
-     - Codes against the model, no jump at the handover
+       starting beside a resting lane on electrodes that offered rest
+       values. A window limit and a step limit placed so that only the
+       compensation crosses them
+     - Codes against the model through both handovers, and one
+       ``WINDOW_CLAMP`` and one ``STEP_CLAMP`` on the planned electrodes
+       and frames
      - 4.5, 13
-     - Passes with the mixing stage
+     - Passes
    * - ``reset_couple``
      - ``smoke`` with coupling under ``+reset_mid=1``
      - Reset checks, with a register access in the first cycle after each
        reset, and the whole case after the resets
      - 2.2, 4.5
-     - Passes with the mixing stage
+     - Passes
    * - ``arm_phases``
      - Armed starts at rate 1 and 64 whose decisions fall in every phase of
        a frame
@@ -958,40 +1039,79 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        (48 to 63 cycles measured)
      - 8.1, 12
      - Passes
-   * - Sequencer timing
-     - Late commands and late TTL events, a shadow write in the cycle of a
-       commit, ``ACQUIRE_TIMEOUT``
-     - ``LATE_CMD``, ``LATE_TTL``, ``LATE_COUNT``, commit timing. The frame
-       of an acquire timeout is proved by ``a_timeout`` in
-       ``bcy_junction:prove``
-     - 6.1, 8.6, 9.1
+   * - Formal checkers in simulation
+     - ``lanes8``, ``junction_tie``, ``split_merge``, ``abort_pass``,
+       ``acquire_timeout``, ``collision``, ``photon_gate`` and
+       ``rate_change`` at a second seed, with the property modules of the
+       formal proofs bound into bcy_junction, bcy_fb, bcy_ttl, bcy_dacout,
+       bcy_readout_chan and bcy_traj_jump
+     - No assertion of the bound property modules fires, at full size
+     - 3.3, 4.2, 8.2, 8.4, 8.5, 8.6, 10, 11
+     - Passes
+   * - Shadow write at a commit
+     - A shadowed register written in the cycle of its commit
+     - Commit timing
+     - 9.1
      - Not written
 
 3.1 Unit tests
 --------------
 
-The post unit test (``make build/test/unit_post.rc``) checks every code and
-every rounded value of ``bcy_post`` against its own C version of the
-interface specification, sections 4.5 and 5.5, with the crosstalk terms
-mixed in. A sweep of 32 bank loads gives every term of every electrode each
-of the 32 offset codes, so terms past either end and terms into the next or
-previous slot are all seen, and random records add coefficients of -32768,
-32767 and 0, two terms on one neighbor and records without coupling.
-Neighbors offer their Horner value, their last Horner value or their rest
-value after reset and after an abort ramp. Alternating Horner extremes
-against the largest coefficients take ``w`` to the top of its 37-bit format
-and to one above its bottom.
-Resting records are post-processed from the last Horner value with bank
-``P``, across swaps of the bank pointer, and are held when bank ``P`` has no
-coupling or the history is empty. Codes must come out on the schedule of
-the package's latencies and at no other tick. The test fails if any of
-these is never seen.
+Each unit testbench in ``dv/unit/`` drives one unit through the protocol of
+the microarchitecture document and ends with the same ``N passed, N
+failed`` line. ``make unit`` runs the four listed below.
 
-Against the mixing stage every code, rounded value, clamp count, sticky bit
-and fault of the test matches at seeds 1, 2 and 3. The run still fails,
-because the mixing stage's ``a_valid_delay`` assertion fires in the first
-three cycles after the reset that the test applies while slots are in
-flight.
+.. list-table:: Unit tests
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Test
+     - Stimulus
+     - Reference
+   * - ``locate``
+     - Staging, go and steps of one lane's primitives, positions on and
+       around the knots and outside the grid, faults taken on a random
+       ready
+     - Unit function of the model
+   * - ``horner``
+     - Random disjoint windows, owners, lane contexts and locations in
+       every frame, bank writes in idle frames
+     - Unit function of the model, every slot tag with its rest flag
+   * - ``post``
+     - Slot tags, Horner values, calibration and coupling as described
+       below
+     - Its own C version of the interface specification
+       (``dv/unit/post/post_ref.c``)
+   * - ``traj``
+     - Random multi-segment trajectories on every lane, every rate with
+       each crossing offset, arms, aborts, primitives staged while the
+       last one plays, short frames, faults, and eight lanes that change
+       segment in every frame
+     - Its own C version of the trajectory rules
+       (``dv/unit/traj/traj_ref.c``), and the staging bounds of 72 and 104
+       cycles at ``r > 1``
+
+The post unit test checks every code and every rounded value of
+``bcy_post`` against ``post_ref.c``, written from the interface
+specification, sections 4.5 and 5.5, with the crosstalk terms mixed in. A
+sweep of 32 bank loads gives every term of every electrode each of the 32
+offset codes, so terms past either end and terms into the next or previous
+slot are all seen, and random records add coefficients of -32768, 32767
+and 0, two terms on one neighbor and records without coupling. Neighbors
+offer their Horner value, their last Horner value or their rest value after
+reset and after an abort ramp. Alternating Horner extremes against the
+largest coefficients take ``w`` to the top of its 37-bit format and to one
+above its bottom. Resting records are post-processed from the last Horner
+value with bank ``P``, across swaps of the bank pointer, and are held when
+bank ``P`` has no coupling or the history is empty. Codes must come out on
+the schedule of the package's latencies and at no other tick. The test
+fails if any of these is never seen.
+
+On the release 1.3 RTL, with the carry-save sums built by ``bcy_csa_tree``,
+the post unit test passes at seeds 1, 2 and 3 (772,416 checks each), and
+the assertions of the mixing stage hold through the reset that the test
+applies while slots are in flight. The ``locate``, ``horner`` and ``traj``
+unit tests pass at seed 1.
 
 4 Checks
 ========
@@ -1168,7 +1288,7 @@ its ``cover:`` line at the end of every test.
      - ``c_abort_in_pass``
      - Abort rises while a lane is in PASS
    * - Backpressure inside and beyond the slack
-     - ``cg_stall``
+     - ``cg_stall``, hit counters
      - Cycles of valid without ready between two strobes of a stream: none,
        1 to 4, 5, more than 5
    * - Reset in mid-traffic
@@ -1217,6 +1337,9 @@ its ``cover:`` line at the end of every test.
    * - ``SHORT_SEGMENT``
      - ``cg_record``, hit counter
      - Fault 19 popped
+   * - ``DMA_ERROR``
+     - ``cg_record``, hit counter
+     - Fault 1 popped
    * - Neighbor kinds
      - ``cg_couple``, hit counters
      - Every term with a nonzero coefficient of an electrode that the model
@@ -1250,14 +1373,14 @@ by ``knots``, the junction points by ``junction_tie`` and
 ``abort_swap``, the abort in a pass by ``abort_pass``, all eight lanes
 starting in one frame by ``lanes8_lead``, backpressure by
 ``+dac_stress=1`` and ``+dac_stress=2``, reset in mid-traffic by
-``+reset_mid=1``, the same-cycle access by ``regs``, depths 0 and 1
-with a nonzero ``f2`` by ``clamp_two_pole``, the second settle frame by
-``settle_two_pole``, the swap between the two settle frames by
-``swap_poles``, the rates, crossings and landings by ``rate_endpoints``,
-short frames and ``SHORT_SEGMENT`` by ``rate_short``, the armed start at a
-rate by ``rate_arm``, split and merge at a rate by ``rate_split_merge``, and
-the rate change by ``rate_change``. The neighbor kinds, offset classes,
-slot crossings and resting electrodes are hit by ``accuracy_couple``, the
-rest value beside a restarted lane by
+``+reset_mid=1``, the same-cycle access by ``regs``, ``DMA_ERROR`` by
+``dma_error``, depths 0 and 1 with a nonzero ``f2`` by ``clamp_two_pole``,
+the second settle frame by ``settle_two_pole``, the swap between the two
+settle frames by ``swap_poles``, the rates, crossings and landings by
+``rate_endpoints``, short frames and ``SHORT_SEGMENT`` by ``rate_short``,
+the armed start at a rate by ``rate_arm``, split and merge at a rate by
+``rate_split_merge``, and the rate change by ``rate_change``. The neighbor
+kinds, offset classes, slot crossings and resting electrodes are hit by
+``accuracy_couple``, the rest value beside a restarted lane by
 ``abort_couple`` and ``reset_couple``, and the swap while resting by
 ``rest_couple``.
