@@ -2190,20 +2190,25 @@ def build_abort_swap(case):
     return end + 20
 
 
-def build_abort_load(case):
+def abort_load(case, load, checks=()):
+    """Lane 0 plays bank 0 across a swap while a load into bank 0 waits
+    behind it, and an abort ends lane 0's reference. load(case, cal_a)
+    gives the table, first word and data of the load and the calibration
+    that lane 1 plays after the restart. checks are more reads for the
+    tick after the load completes."""
     g = case.f0 + 10
     x = G.elec_x
     span = G.span_shape
     fast = set(range(24, 48)) | set(range(48, 72))
     cal_a, cal_p = two_bank_cals(case, fast, (600, 701), (10, 21))
-    cal_b = G.shifted_cal(cal_a, -35)
     m0 = G.prim(case, span(case, "lane0", 24, 47, 24, 47), "linear",
                 G.glide(x(28), x(44), 150))
     m1 = G.prim(case, span(case, "lane1", 48, 71, 48, 71), "linear",
                 G.glide(x(52), x(66), 40))
+    table, first, data, cal_next = load(case, cal_a)
 
-    # Lane 0 plays bank 0 across the first swap, and a load of calibration
-    # B into bank 0 waits at the head of the queue for it
+    # Lane 0 plays bank 0 across the first swap, and the load into bank 0
+    # waits at the head of the queue for it
     move = g + 10
     abort = move + 40
     case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move, cal=cal_a)
@@ -2212,8 +2217,8 @@ def build_abort_load(case):
     case.at_tick(16 * (move + 10) + 2, push_swap())
     case.at_tick(16 * (move + 15) + 2, read_bank(1))
     case.at_tick(16 * (move + 20) + 2,
-                 dict(table=G.TBL_CAL, bank=0, first=0,
-                      data=G.cal_words(cal_b), hold=16 * (abort + 1) + 1))
+                 dict(table=table, bank=0, first=first, data=data,
+                      hold=16 * (abort + 1) + 1))
     completed = setup_loads(case)
     field = G.H["DMA_STATUS_COMPLETED_SHIFT"]
     mask = G.H["DMA_STATUS_COUNT_MASK"] | G.H["DMA_STATUS_COMPLETED_MASK"]
@@ -2223,87 +2228,20 @@ def build_abort_load(case):
 
     # The abort ends lane 0's reference at its sample point, and the load
     # reads nothing before the tick after the next one, then completes
-    # during the ramp
-    case.at_tick(16 * (abort - 5) + 2, dma_status(1, completed))
-    case.at_tick(16 * abort - 12, write(G.REG_CTRL, G.CTRL_ABORT))
-    case.at_tick(16 * abort + 2, dma_status(1, completed))
-    words = len(G.cal_words(cal_b))
-    finish = (16 * (abort + 1) + 1 + 12 * 4 + 3 * words + 15) // 16 + 1
-    case.at_tick(16 * finish + 2, dma_status(0, completed + 1),
-                 read(G.REG_STATUS, 0x0C, 0x04))
-    done = ramp_done({1: cal_p}, lambda f: 1, abort)
-    if done <= finish + 1:
-        raise ValueError("ramp ends at frame %d, before the load" % done)
-
-    # a swap after the clear makes bank 0 playing, so lane 1 plays B
-    end = abort_restart(case, done, m1, cal_b, extra=(push_swap(),))
-    case.at_tick(16 * (done + 10) + 2, read_bank(0))
-    case.abort_frame = abort
-    case.aborted = 0
-    case.end_pos[0] = case.position(0, abort)[0]
-    case.end_state.update({0: G.LANE_IDLE, 1: G.LANE_HOLD})
-    case.notes.append("abort at frame %d, load done by frame %d, ramp done "
-                      "at frame %d" % (abort, finish, done))
-    return end + 20
-
-
-def build_abort_load_coef(case):
-    g = case.f0 + 10
-    x = G.elec_x
-    span = G.span_shape
-    fast = set(range(24, 48)) | set(range(48, 72))
-    cal_a, cal_p = two_bank_cals(case, fast, (600, 701), (10, 21))
-    m0 = G.prim(case, span(case, "lane0", 24, 47, 24, 47), "linear",
-                G.glide(x(28), x(44), 150))
-    m1 = G.prim(case, span(case, "lane1", 48, 71, 48, 71), "linear",
-                G.glide(x(52), x(66), 40))
-
-    # Pipeline 8 holds rows of electrodes 24 and 40, which lane 0 owns
-    # until the clear. The load rewrites its rows with the same values and
-    # pads them with zero words past the last row in use, so it spans more
-    # than one frame of writes and leaves the played rows unchanged.
-    pipe = 8
-    rows = G.coef_words(case.pipe_rows(pipe))
-    if len(rows) > 32:
-        raise ValueError("pipeline %d uses %d words" % (pipe, len(rows)))
-    data = rows + [0] * (32 - len(rows))
-
-    # Lane 0 plays bank 0 across the first swap, and the coefficient load
-    # into bank 0 waits at the head of the queue for it
-    move = g + 10
-    abort = move + 40
-    case.lane_cmd(0, "LANE_START", 16 * move, desc=m0, start=move, cal=cal_a)
-    case.emit_issued()
-    case.prog.emit("HALT")
-    case.at_tick(16 * (move + 10) + 2, push_swap())
-    case.at_tick(16 * (move + 15) + 2, read_bank(1))
-    case.at_tick(16 * (move + 20) + 2,
-                 dict(table=G.TBL_COEF, bank=0,
-                      first=pipe * G.H["COEF_PIPE_WORDS"], data=data,
-                      hold=16 * (abort + 1) + 1))
-    completed = setup_loads(case)
-    field = G.H["DMA_STATUS_COMPLETED_SHIFT"]
-    mask = G.H["DMA_STATUS_COUNT_MASK"] | G.H["DMA_STATUS_COMPLETED_MASK"]
-
-    def dma_status(count, loads):
-        return read(G.REG_DMA_STATUS, mask, count | (loads << field))
-
-    # The load starts after the abort's sample point and completes during
-    # the ramp, while lane 0 is frozen on its electrodes
+    # during the ramp while lane 0 is frozen on its electrodes
     case.at_tick(16 * (abort - 5) + 2, dma_status(1, completed))
     case.at_tick(16 * abort - 12, write(G.REG_CTRL, G.CTRL_ABORT))
     case.at_tick(16 * abort + 2, dma_status(1, completed))
     finish = (16 * (abort + 1) + 1 + 12 * 4 + 3 * len(data) + 15) // 16 + 1
     case.at_tick(16 * finish + 2, dma_status(0, completed + 1),
-                 read(G.REG_STATUS, 0x0C, 0x04),
-                 read(lane_state(0), 0xF, LANE_ABORT))
+                 read(G.REG_STATUS, 0x0C, 0x04), *checks)
     done = ramp_done({1: cal_p}, lambda f: 1, abort)
     if done <= finish + 1:
         raise ValueError("ramp ends at frame %d, before the load" % done)
 
-    # a swap after the clear makes bank 0 playing, so lane 1 reads the
-    # rewritten rows
-    end = abort_restart(case, done, m1, cal_a, extra=(push_swap(),))
+    # a swap after the clear makes bank 0 playing, so lane 1 plays the
+    # loaded bank
+    end = abort_restart(case, done, m1, cal_next, extra=(push_swap(),))
     case.at_tick(16 * (done + 10) + 2, read_bank(0))
     case.abort_frame = abort
     case.aborted = 0
@@ -2312,6 +2250,32 @@ def build_abort_load_coef(case):
     case.notes.append("abort at frame %d, load done by frame %d, ramp done "
                       "at frame %d" % (abort, finish, done))
     return end + 20
+
+
+def build_abort_load(case):
+    # calibration B, which lane 1 plays after the restart
+    def load(case, cal_a):
+        cal_b = G.shifted_cal(cal_a, -35)
+        return G.TBL_CAL, 0, G.cal_words(cal_b), cal_b
+
+    return abort_load(case, load)
+
+
+def build_abort_load_coef(case):
+    # Pipeline 8 holds rows of electrodes 24 and 40, which lane 0 owns
+    # until the clear. The load rewrites its rows with the same values and
+    # pads them with zero words past the last row in use, so it spans more
+    # than one frame of writes and leaves the played rows unchanged.
+    def load(case, cal_a):
+        pipe = 8
+        rows = G.coef_words(case.pipe_rows(pipe))
+        if len(rows) > 32:
+            raise ValueError("pipeline %d uses %d words" % (pipe, len(rows)))
+        data = rows + [0] * (32 - len(rows))
+        return G.TBL_COEF, pipe * G.H["COEF_PIPE_WORDS"], data, cal_a
+
+    return abort_load(case, load,
+                      checks=(read(lane_state(0), 0xF, LANE_ABORT),))
 
 
 def build_load_wait(case):
