@@ -6,7 +6,7 @@ import numpy as np
 
 import bcy_cases_more as more
 
-# The generator module, set by register()
+# The generator module, set by bcy_gen.py when it loads the cases
 G = None
 
 # Coupling terms drawn for a realistic board: the nearest neighbors, the
@@ -411,11 +411,3 @@ RANDOM_CASES = {
     "throughput_couple": build_throughput_couple,
     "reset_couple": build_reset_couple,
 }
-
-
-def register(gen, builders, directed):
-    global G
-    G = gen
-    builders.update(CASES)
-    builders.update(RANDOM_CASES)
-    directed.update(CASES)

@@ -6,8 +6,8 @@ import copy
 
 import numpy as np
 
-# The generator module, set by register() so that the helpers of
-# bcy_gen.py are shared without a circular import
+# The generator module, set by bcy_gen.py when it loads the cases, so
+# that its helpers are shared without a circular import
 G = None
 
 FLT_ILLEGAL_INSTR = 4
@@ -4019,11 +4019,3 @@ RANDOM_CASES = {
     "accuracy_two_pole": build_accuracy_two_pole,
     "throughput_two_pole": build_throughput_two_pole,
 }
-
-
-def register(gen, builders, directed):
-    global G
-    G = gen
-    builders.update(CASES)
-    builders.update(RANDOM_CASES)
-    directed.update(CASES)

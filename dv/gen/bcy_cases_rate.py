@@ -6,7 +6,7 @@ import numpy as np
 
 import bcy_cases_more as more
 
-# The generator module, set by register()
+# The generator module, set by bcy_gen.py when it loads the cases
 G = None
 
 FLT_SHORT_SEGMENT = 19
@@ -918,11 +918,3 @@ RANDOM_CASES = {
     "rate_accuracy": build_rate_accuracy,
     "rate_lanes8": build_rate_lanes8,
 }
-
-
-def register(gen, builders, directed):
-    global G
-    G = gen
-    builders.update(CASES)
-    builders.update(RANDOM_CASES)
-    directed.update(CASES)

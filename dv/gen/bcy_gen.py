@@ -3086,9 +3086,11 @@ BUILDERS = {
 import bcy_cases_more  # noqa: E402
 import bcy_cases_rate  # noqa: E402
 import bcy_cases_couple  # noqa: E402
-bcy_cases_more.register(sys.modules[__name__], BUILDERS, DIRECTED)
-bcy_cases_rate.register(sys.modules[__name__], BUILDERS, DIRECTED)
-bcy_cases_couple.register(sys.modules[__name__], BUILDERS, DIRECTED)
+for module in (bcy_cases_more, bcy_cases_rate, bcy_cases_couple):
+    module.G = sys.modules[__name__]
+    BUILDERS.update(module.CASES)
+    BUILDERS.update(module.RANDOM_CASES)
+    DIRECTED.update(module.CASES)
 
 
 def main():
