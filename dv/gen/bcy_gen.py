@@ -1138,6 +1138,17 @@ class Case:
                 held[f] |= own
         return held
 
+    def play_position(self, f, first, last, shp, traj):
+        """Position in frame f of a start played from frame first to last,
+        held inside its shape, or None where it does not play. A start
+        that the abort frame cuts short plays no more from that frame."""
+        if not first <= f <= last:
+            return None
+        if self.abort_frame is not None and first < self.abort_frame <= f:
+            return None
+        x = traj.pos[min(f - first, len(traj.pos) - 1)]
+        return min(max(x, shp.origin), shp.origin + shp.length)
+
     def waveforms(self, frames):
         """SciPy codes before rounding at every planned position, and the
         voltage behind the line filter (self.line).
@@ -1172,13 +1183,9 @@ class Case:
                 depth[:] = 0
                 settled[:] = -1
             for first, last, shp, traj, taps, gain, offset in plays:
-                if not first <= f <= last:
+                x = self.play_position(f, first, last, shp, traj)
+                if x is None:
                     continue
-                if self.abort_frame is not None and \
-                        first < self.abort_frame <= f:
-                    continue
-                x = traj.pos[min(f - first, len(traj.pos) - 1)]
-                x = min(max(x, shp.origin), shp.origin + shp.length)
                 elecs = np.array(shp.elecs)
                 h = shp.spline(to_um(x))
                 n = depth[elecs]
@@ -1231,13 +1238,9 @@ class Case:
             # planned values of the frame
             now = {}
             for first, last, shp, traj, cal in plays:
-                if not first <= f <= last:
+                x = self.play_position(f, first, last, shp, traj)
+                if x is None:
                     continue
-                if self.abort_frame is not None and \
-                        first < self.abort_frame <= f:
-                    continue
-                x = traj.pos[min(f - first, len(traj.pos) - 1)]
-                x = min(max(x, shp.origin), shp.origin + shp.length)
                 for e, h in zip(shp.elecs, shp.spline(to_um(x))):
                     now[e] = (float(h), cal[e])
             resting = {e: (last_h[e], bank[e]) for e in holds[f]
