@@ -2397,7 +2397,9 @@ def build_arm_drop_swap(case):
 BRANCH_TAKEN_TICKS = 3
 
 
-def build_branch_strobe(case):
+def branch_strobe(case, rate=1, jump_ticks=0):
+    """Windows that each decide through a BRANCH which lane starts at the
+    rate, and jump_ticks more staging for the first jump of that rate."""
     g = case.f0 + 10
     prog = case.prog
     x = G.elec_x
@@ -2424,6 +2426,7 @@ def build_branch_strobe(case):
     order = case.rng.permutation(len(plan))
     frame = g + 10
     numbers = {}
+    stage = STAGE_K["LANE_START"] + jump_ticks
     for i in order:
         ch, want = plan[i]
         numbers[ch] = numbers.get(ch, 0) + 1
@@ -2438,10 +2441,10 @@ def build_branch_strobe(case):
         taken = "branch_bright_%d" % i
         after = "branch_after_%d" % i
         prog.emit_jump("BRANCH", taken, a=ch, c=0, d=1 << G.RES_BRIGHT)
-        prog.emit("LANE_START", a=1, b=r1)
+        prog.emit("LANE_START", a=1, b=r1, imm=rate - 1)
         prog.emit_jump("JUMP", after)
         prog.label(taken)
-        prog.emit("LANE_START", a=0, b=r0)
+        prog.emit("LANE_START", a=0, b=r0, imm=rate - 1)
         prog.label(after)
 
         # The decision is posted three ticks after the interval and seen by
@@ -2450,16 +2453,23 @@ def build_branch_strobe(case):
         # branch costs three cycles.
         lane = 0 if want == G.RES_BRIGHT else 1
         branch = BRANCH_TAKEN_TICKS if lane == 0 else 1
-        start = -(-(end + 6 + branch + STAGE_K["LANE_START"]) // 16)
+        start = -(-(end + 6 + branch + stage) // 16)
         desc = r0 if lane == 0 else r1
+        steps = case.descs[desc]["traj"].play(rate).steps
         case.starts.append(dict(lane=lane, desc=desc, frame=start,
-                                steps=G.steps_of(case, desc),
-                                op="LANE_START", partner=0, cal=None))
-        frame = start + G.steps_of(case, desc) + 6
+                                steps=steps, op="LANE_START", partner=0,
+                                cal=None, rate=rate))
+        frame = start + steps + 6
     prog.emit("HALT")
     case.keys["branch_lanes"] = 0x3
+    if rate > 1:
+        case.keys["branch_rate"] = rate
     case.end_state.update({lane: G.LANE_HOLD for lane in range(3)})
     return frame + 10
+
+
+def build_branch_strobe(case):
+    return branch_strobe(case)
 
 
 # ============================================================================

@@ -447,71 +447,14 @@ def build_rate_stage8(case):
 # Branch to a start at rate 64
 # ============================================================================
 
-BRANCH_TAKEN_TICKS = 3
 BRANCH_RATE = 64
 
 
 def build_rate_branch(case):
     """As branch_strobe, with every LANE_START after a BRANCH played at
     rate 64, so each start waits for the staging of its first jump."""
-    g = case.f0 + 10
-    prog = case.prog
-    x = G.elec_x
-    r0 = G.prim(case, G.span_shape(case, "rest0", 24, 35, 24, 35), "linear",
-                G.hold(x(30)))
-    r1 = G.prim(case, G.span_shape(case, "rest1", 72, 83, 72, 83), "linear",
-                G.hold(x(78)))
-    r2 = G.prim(case, G.span_shape(case, "rest2", 120, 131, 120, 131),
-                "linear", G.hold(x(125)))
-    for lane, desc in ((0, r0), (1, r1), (2, r2)):
-        case.lane_cmd(lane, "LANE_START", 16 * g, desc=desc, start=g)
-    case.emit_issued()
-    for ch in range(16):
-        case.zones[ch] = G.zone(2, x(124), x(126), 1 << 40, w1=400, w0=350,
-                                bright=40, dark=-300, gate_delay=ch)
-    plan = [(ch, result) for ch in range(16)
-            for result in (G.RES_BRIGHT, G.RES_DARK)]
-    order = case.rng.permutation(len(plan))
-    frame = g + 10
-    numbers = {}
-    stage = more.STAGE_K["LANE_START"] + stage_extra("LANE_START",
-                                                     BRANCH_RATE)
-    for i in order:
-        ch, want = plan[i]
-        numbers[ch] = numbers.get(ch, 0) + 1
-        prog.wait_time(16 * frame - 20)
-        prog.emit("DELAY", imm=16 * frame - prog.cursor)
-        prog.cursor = 16 * frame
-        prog.emit("WINDOW", a=ch, imm=3)
-        if want == G.RES_BRIGHT:
-            case.photon(ch, 16 * frame + G.STROBE_TICK + 4 + ch)
-        result, end = case.window(ch, numbers[ch], frame, 3)
-        assert result == want and end == 16 * frame + G.END_TICK + ch
-        taken = "rate_bright_%d" % i
-        after = "rate_after_%d" % i
-        prog.emit_jump("BRANCH", taken, a=ch, c=0, d=1 << G.RES_BRIGHT)
-        prog.emit("LANE_START", a=1, b=r1, imm=BRANCH_RATE - 1)
-        prog.emit_jump("JUMP", after)
-        prog.label(taken)
-        prog.emit("LANE_START", a=0, b=r0, imm=BRANCH_RATE - 1)
-        prog.label(after)
-
-        # Decision posted and seen as in branch_strobe, then the branch,
-        # the leave and the staging with its first jump
-        lane = 0 if want == G.RES_BRIGHT else 1
-        branch = BRANCH_TAKEN_TICKS if lane == 0 else 1
-        start = -(-(end + 6 + branch + stage) // 16)
-        desc = r0 if lane == 0 else r1
-        steps = case.descs[desc]["traj"].play(BRANCH_RATE).steps
-        case.starts.append(dict(lane=lane, desc=desc, frame=start,
-                                steps=steps, op="LANE_START", partner=0,
-                                cal=None, rate=BRANCH_RATE))
-        frame = start + steps + 6
-    prog.emit("HALT")
-    case.keys["branch_lanes"] = 0x3
-    case.keys["branch_rate"] = BRANCH_RATE
-    case.end_state.update({lane: G.LANE_HOLD for lane in range(3)})
-    return frame + 10
+    return more.branch_strobe(case, BRANCH_RATE,
+                              stage_extra("LANE_START", BRANCH_RATE))
 
 
 # ============================================================================
