@@ -1149,6 +1149,14 @@ class Case:
         x = traj.pos[min(f - first, len(traj.pos) - 1)]
         return min(max(x, shp.origin), shp.origin + shp.length)
 
+    def line_frame(self, line, f, held, settled):
+        """Fills frame f of the line plan with the held voltage of every
+        electrode settled by then. The plan is empty from the abort on."""
+        ready = (settled >= 0) & (f >= settled)
+        if self.abort_frame is not None and f >= self.abort_frame:
+            ready[:] = False
+        line[f, ready] = held[ready]
+
     def waveforms(self, frames):
         """SciPy codes before rounding at every planned position, and the
         voltage behind the line filter (self.line).
@@ -1200,10 +1208,7 @@ class Case:
                 held[elecs] = gain[elecs] * h + offset[elecs]
                 shallow = elecs[n < 2]
                 settled[shallow] = f + LINE_SETTLE_FRAMES
-            ready = (settled >= 0) & (f >= settled)
-            if self.abort_frame is not None and f >= self.abort_frame:
-                ready[:] = False
-            line[f, ready] = held[ready]
+            self.line_frame(line, f, held, settled)
         self.line = line
         return wave
 
@@ -1278,10 +1283,7 @@ class Case:
                     held[e] = c["gain"] / 32768 * h + c["offset"]
                     if n < 2:
                         settled[e] = f + LINE_SETTLE_FRAMES
-            ready = (settled >= 0) & (f >= settled)
-            if self.abort_frame is not None and f >= self.abort_frame:
-                ready[:] = False
-            line[f, ready] = held[ready]
+            self.line_frame(line, f, held, settled)
         self.line = line
         return wave
 
