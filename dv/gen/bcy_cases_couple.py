@@ -397,6 +397,173 @@ def build_arm_phases(case):
     return frame + 10
 
 
+# ============================================================================
+# Calibration loads at the edge of their timing
+# ============================================================================
+
+EDGE_ROUNDS = 4
+EDGE_MOVE_STEPS = 60
+EDGE_FIRST = 168
+
+
+def redrawn(base, rng):
+    """base with new coupling and new safe codes, so every rest value moves
+    as well."""
+    out = []
+    for c in couple(base, rng):
+        c["safe"] = int(rng.integers(-100, 101))
+        c["rest"] = rest_code(c)
+        out.append(c)
+    return out
+
+
+def build_cal_edge_couple(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    rng = case.rng
+    case.keys["line_check"] = 1
+    base = more.two_pole_cal(case)
+    cals = [redrawn(base, couple_rng(case, 10 + k))
+            for k in range(EDGE_ROUNDS + 2)]
+    content = {0: cals[0], 1: cals[1]}
+    case.cal = cals[0]
+    case.bank_sets = [dict(bank=1, cal=cals[1], descs=None),
+                      dict(bank=0, cal=cals[0], descs=None)]
+
+    # Lanes 0, 2 and 4 rest from g, lanes 1, 3 and 5 move all along, lane 7
+    # moves once in each round and rests in between. Nothing owns 144-167,
+    # so their neighbors see the rest values of bank P.
+    for lane in (0, 2, 4, 7):
+        lo = 24 * lane
+        _, rest = more.rest_lane(case, lane, lo, lo + 23, lo + 11)
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=rest, start=g,
+                      cal=cals[0])
+    edge = G.span_shape(case, "edge7", 168, 191, 168, 191)
+    edge_moves = (G.prim(case, edge, "linear",
+                         G.glide(x(179), x(186), EDGE_MOVE_STEPS)),
+                  G.prim(case, edge, "linear",
+                         G.glide(x(186), x(179), EDGE_MOVE_STEPS)))
+
+    # Round schedule. Lane 7 latches the playing bank before each swap and
+    # plays across it, so the next load into that bank waits at the head
+    # of the queue for its last settle frame F and starts in tick
+    # 16(F + 2) + 1, before the strobe of frame F. Its first descriptor
+    # rewrites lane 7's own electrodes, so its first words land close
+    # behind the last reads of frame F.
+    swaps = [g + 30]
+    case.at_tick(16 * (swaps[0] - 1) + 2, more.push_swap())
+    case.swaps.append((swaps[0], content[1]))
+    playing = 1
+    lane7 = []
+    loads = []
+    for k in range(EDGE_ROUNDS + 1):
+        s = swaps[-1]
+        fill = playing ^ 1
+        case.at_tick(16 * (s + 2) + 2, more.read_bank(playing))
+
+        # the last move plays the words loaded last
+        if k == EDGE_ROUNDS:
+            start = s + 16
+            lane7.append(case.lane_cmd(7, "LANE_START", 16 * start,
+                                       desc=edge_moves[k % 2], start=start,
+                                       cal=content[playing]))
+            break
+        start = s - 4
+        free = case.lane_cmd(7, "LANE_START", 16 * start,
+                             desc=edge_moves[k % 2], start=start,
+                             cal=content[fill])
+        lane7.append(free)
+
+        # Every round but the last reloads the whole bank. The last loads
+        # lane 7's electrodes only and is swapped in after a tighter bound,
+        # two ticks a word.
+        new = cals[k + 2]
+        words = G.cal_words(new)
+        parts = [(EDGE_FIRST, words[EDGE_FIRST:])]
+        if k < EDGE_ROUNDS - 1:
+            parts.append((0, words[:EDGE_FIRST]))
+            merged = list(new)
+        else:
+            merged = list(content[fill][:EDGE_FIRST]) + new[EDGE_FIRST:]
+        begin = 16 * (free + 1) + 1
+        items = [dict(table=G.TBL_CAL, bank=fill, first=first, data=data)
+                 for first, data in parts]
+        if k == 0:
+            items[0]["hold"] = begin
+        case.at_tick(16 * (s + 4) + 2, *items)
+        n_words = sum(len(data) for _, data in parts)
+        if k < EDGE_ROUNDS - 1:
+            bound = begin + 2 + 12 * 4 + 3 * n_words
+        else:
+            bound = begin + 14 + 2 * n_words
+
+        # The queue is checked empty a frame before the swap is pushed, so
+        # a load still running fails here and not in the codes
+        check = -(-(bound - 2) // 16)
+        case.at_tick(16 * check + 2,
+                     more.read(G.REG_DMA_STATUS,
+                               G.H["DMA_STATUS_COUNT_MASK"], 0))
+        case.at_tick(16 * (check + 1) + 2, more.push_swap())
+        content[fill] = merged
+        swaps.append(check + 2)
+        case.swaps.append((check + 2, merged))
+        loads.append((begin, fill, s, free))
+        playing = fill
+    last = swaps[-1] + 70
+
+    # Lanes 1, 3 and 5 glide back and forth. No command is taken within
+    # three frames of a swap, so the bank it latches is never in doubt.
+    def playing_at(tick):
+        bank, cal = 0, cals[0]
+        for s, swapped in case.swaps:
+            if tick > 16 * s + 1:
+                bank, cal = bank ^ 1, swapped
+        return bank, cal
+
+    def near_swap(tick):
+        return any(abs(tick - 16 * s) < 48 for s, _ in case.swaps)
+
+    done = max(lane7)
+    for lane in (1, 3, 5):
+        lo = 24 * lane
+        shp = G.span_shape(case, "move%d" % lane, lo, lo + 23, lo, lo + 23)
+        steps = [int(rng.integers(18, 35)) for _ in range(2)]
+        moves = (G.prim(case, shp, "linear",
+                        G.glide(x(lo + 5), x(lo + 18), steps[0])),
+                 G.prim(case, shp, "linear",
+                        G.glide(x(lo + 18), x(lo + 5), steps[1])))
+        _, hold = more.rest_lane(case, lane, lo, lo + 23, lo + 5)
+        frame = max(g + 4 + lane,
+                    case.lane_cmd(lane, "LANE_START", 16 * g, desc=hold,
+                                  start=g, cal=cals[0]))
+        i = 0
+        while frame < last - 40:
+            take = 16 * frame - G.LEAD_TICKS + 3
+            if near_swap(take):
+                frame += 2
+                continue
+            bank, cal = playing_at(take)
+            free = case.lane_cmd(lane, "LANE_START", 16 * frame,
+                                 desc=moves[i % 2], start=frame, cal=cal)
+
+            # its reference must end no later than lane 7's
+            for begin, into, since, free7 in loads:
+                if bank == into and take < 16 * since and free > free7:
+                    raise ValueError("lane %d holds the load at tick %d" %
+                                     (lane, begin))
+            done = max(done, free)
+            frame = free
+            i += 1
+    case.emit_issued()
+    case.prog.emit("HALT")
+    for (begin, _, _, _), swap in zip(loads, swaps[1:]):
+        case.notes.append("load starts in tick %d, swap at frame %d" %
+                          (begin, swap))
+    case.end_state.update({lane: G.LANE_HOLD for lane in (0, 1, 2, 3, 4, 5,
+                                                          7)})
+    return done + 30
+
+
 CASES = {
     "rest_couple": build_rest_couple,
     "restart_couple": build_restart_couple,
@@ -404,6 +571,7 @@ CASES = {
     "offsets_couple": build_offsets_couple,
     "split_merge_couple": build_split_merge_couple,
     "arm_phases": build_arm_phases,
+    "cal_edge_couple": build_cal_edge_couple,
 }
 
 RANDOM_CASES = {
