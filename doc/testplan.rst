@@ -1032,6 +1032,20 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        reset, and the whole case after the resets
      - 2.2, 4.5
      - Passes
+   * - ``cal_edge_couple``
+     - Four rounds of coupled calibration loaded into the bank that is not
+       playing while three lanes rest and three move, each swapped in once
+       its load must be done. In each round lane 7 plays the old bank
+       across the swap, so the next load waits for its reference and starts
+       in tick ``16(F + 2) + 1`` after its last settle frame ``F``, with its
+       first words on lane 7's own electrodes. The last round loads 24
+       words
+     - Codes and frames against the model across every swap, resting
+       electrodes on bank ``P``'s new terms and rest values, ``STATUS.BANK``
+       after each swap, the DMA queue empty before each swap, and the start
+       tick of the first waiting load
+     - 4.5, 5.5, 7.4
+     - Passes
    * - ``arm_phases``
      - Armed starts at rate 1 and 64 whose decisions fall in every phase of
        a frame
