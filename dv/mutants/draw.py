@@ -87,13 +87,24 @@ def changed_lines(revision):
     return changed
 
 
+UNITS = ("regs", "seq", "junction", "traj", "locate", "horner", "post",
+         "dacout", "readout", "fb", "ttl")
+
+
 def unit_of(path):
     name = path.stem
-    for unit in ("regs", "seq", "junction", "traj", "locate", "horner", "post",
-                 "dacout", "readout", "fb", "ttl"):
+    for unit in UNITS:
         if name.startswith(f"bcy_{unit}"):
             return unit
-    return None
+
+    # A shared module belongs to a unit when every file that instantiates it
+    # is a file of that unit
+    users = set()
+    for other in path.parent.glob("bcy_*.sv"):
+        if other != path and re.search(rf"^\s*{name}\b", other.read_text(), re.M):
+            users.add(next((unit for unit in UNITS if other.stem.startswith(f"bcy_{unit}")),
+                           None))
+    return users.pop() if len(users) == 1 else None
 
 
 def shuffled(items, seed):
