@@ -8,7 +8,7 @@
 # line changed, written under build/ and checked to differ before reading.
 
 # Gold
-read_slang -D SYNTHESIS --top bcy_m34_wrap rtl/bcy_pkg.sv rtl/bcy_ram_1r1w.sv rtl/bcy_post_hist.sv rtl/bcy_post_calc.sv rtl/bcy_post_pipe.sv dv/mutants/eqy/bcy_m34_wrap.sv
+read_slang -D SYNTHESIS --top bcy_m34_wrap rtl/bcy_pkg.sv rtl/bcy_ram_1r1w.sv rtl/bcy_csa_tree.sv rtl/bcy_post_nbr.sv rtl/bcy_post_hist.sv rtl/bcy_post_calc.sv rtl/bcy_post_pipe.sv dv/mutants/eqy/bcy_m34_wrap.sv
 prep -flatten -top bcy_m34_wrap
 memory_map
 opt_clean
@@ -18,7 +18,7 @@ design -stash gold
 # Gate
 !mkdir -p build/survivors && sed "s/cand_step_r  <= 1'b0;/cand_step_r  <= 1'b1;/" rtl/bcy_post_pipe.sv > build/survivors/M34_bcy_post_pipe.sv
 !grep -q "cand_step_r  <= 1'b1;" build/survivors/M34_bcy_post_pipe.sv
-read_slang -D SYNTHESIS --top bcy_m34_wrap rtl/bcy_pkg.sv rtl/bcy_ram_1r1w.sv rtl/bcy_post_hist.sv rtl/bcy_post_calc.sv build/survivors/M34_bcy_post_pipe.sv dv/mutants/eqy/bcy_m34_wrap.sv
+read_slang -D SYNTHESIS --top bcy_m34_wrap rtl/bcy_pkg.sv rtl/bcy_ram_1r1w.sv rtl/bcy_csa_tree.sv rtl/bcy_post_nbr.sv rtl/bcy_post_hist.sv rtl/bcy_post_calc.sv build/survivors/M34_bcy_post_pipe.sv dv/mutants/eqy/bcy_m34_wrap.sv
 prep -flatten -top bcy_m34_wrap
 memory_map
 opt_clean

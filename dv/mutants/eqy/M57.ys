@@ -8,7 +8,7 @@
 # before reading.
 
 # Gold
-read_slang -D SYNTHESIS --top bcy_post_calc rtl/bcy_pkg.sv rtl/bcy_post_calc.sv
+read_slang -D SYNTHESIS --top bcy_post_calc rtl/bcy_pkg.sv rtl/bcy_csa_tree.sv rtl/bcy_post_calc.sv
 prep -flatten -top bcy_post_calc
 memory_map
 opt_clean
@@ -18,7 +18,7 @@ design -stash gold
 # Gate
 !mkdir -p build/survivors && sed "s/for (int i = 0; i < N_W_PIECES - 1; i++) begin/for (int i = 0; i <= N_W_PIECES - 1; i++) begin/" rtl/bcy_post_calc.sv > build/survivors/M57_bcy_post_calc.sv
 !grep -q "for (int i = 0; i <= N_W_PIECES - 1; i++) begin" build/survivors/M57_bcy_post_calc.sv
-read_slang -D SYNTHESIS --top bcy_post_calc rtl/bcy_pkg.sv build/survivors/M57_bcy_post_calc.sv
+read_slang -D SYNTHESIS --top bcy_post_calc rtl/bcy_pkg.sv rtl/bcy_csa_tree.sv build/survivors/M57_bcy_post_calc.sv
 prep -flatten -top bcy_post_calc
 memory_map
 opt_clean
