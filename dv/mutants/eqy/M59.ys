@@ -1,0 +1,79 @@
+# ============================================================================
+# M59.ys : counter loop bound mutant of the carry-save tree
+# ============================================================================
+
+# Run from the repository root. The extra iteration writes level[2 * N_GROUPS]
+# and the word above it. The pass-on loop writes each of them again, or it
+# lies outside the array and takes nothing. The tree is proved in each module
+# that instantiates it. The gate tree is the original with the row's line
+# changed, written under build/ and checked to differ before reading.
+
+# Gate tree
+!mkdir -p build/survivors && sed "s/for (int i = 0; i < N_GROUPS; i++) begin/for (int i = 0; i <= N_GROUPS; i++) begin/" rtl/bcy_csa_tree.sv > build/survivors/M59_bcy_csa_tree.sv
+!grep -q "for (int i = 0; i <= N_GROUPS; i++) begin" build/survivors/M59_bcy_csa_tree.sv
+
+# bcy_post_mix_sum
+design -reset
+read_slang -D SYNTHESIS --top bcy_post_mix_sum rtl/bcy_pkg.sv rtl/bcy_csa_tree.sv rtl/bcy_post_mix_sum.sv
+prep -flatten -top bcy_post_mix_sum
+memory_map
+opt_clean
+rename bcy_post_mix_sum gold
+design -stash gold
+read_slang -D SYNTHESIS --top bcy_post_mix_sum rtl/bcy_pkg.sv build/survivors/M59_bcy_csa_tree.sv rtl/bcy_post_mix_sum.sv
+prep -flatten -top bcy_post_mix_sum
+memory_map
+opt_clean
+rename bcy_post_mix_sum gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 4
+equiv_induct -seq 4
+equiv_status -assert
+
+# bcy_post_calc
+design -reset
+read_slang -D SYNTHESIS --top bcy_post_calc rtl/bcy_pkg.sv rtl/bcy_csa_tree.sv rtl/bcy_post_calc.sv
+prep -flatten -top bcy_post_calc
+memory_map
+opt_clean
+rename bcy_post_calc gold
+design -stash gold
+read_slang -D SYNTHESIS --top bcy_post_calc rtl/bcy_pkg.sv build/survivors/M59_bcy_csa_tree.sv rtl/bcy_post_calc.sv
+prep -flatten -top bcy_post_calc
+memory_map
+opt_clean
+rename bcy_post_calc gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 4
+equiv_induct -seq 4
+equiv_status -assert
+
+# bcy_post_hist
+design -reset
+read_slang -D SYNTHESIS --top bcy_post_hist rtl/bcy_pkg.sv rtl/bcy_ram_1r1w.sv rtl/bcy_csa_tree.sv rtl/bcy_post_hist.sv
+prep -flatten -top bcy_post_hist
+memory_map
+opt_clean
+rename bcy_post_hist gold
+design -stash gold
+read_slang -D SYNTHESIS --top bcy_post_hist rtl/bcy_pkg.sv rtl/bcy_ram_1r1w.sv build/survivors/M59_bcy_csa_tree.sv rtl/bcy_post_hist.sv
+prep -flatten -top bcy_post_hist
+memory_map
+opt_clean
+rename bcy_post_hist gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 4
+equiv_induct -seq 4
+equiv_status -assert
