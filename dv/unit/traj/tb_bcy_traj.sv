@@ -991,6 +991,18 @@ module tb_bcy_traj;
     frame = first;
   endtask
 
+  // Stages one start on every lane once the table writes have landed, and
+  // starts them all together. Returns the start frame.
+  task automatic start_lanes(input traj_start_t traj[N_LANES], output longint frame);
+    int first_cand[N_LANES];
+    foreach (first_cand[l]) first_cand[l] = 0;
+    flush_writes();
+    for (int l = 0; l < N_LANES; l++) begin
+      stage_start(l, traj[l]);
+    end
+    go_lanes('1, first_cand, frame);
+  endtask
+
   function automatic logic lanes_still(input logic [N_LANES-1:0] lanes);
     for (int l = 0; l < N_LANES; l++) begin
       if (lanes[l] && moving[l]) begin
@@ -1078,7 +1090,6 @@ module tb_bcy_traj;
                             input diff_kind_e kind);
     traj_start_t traj  [N_LANES];
     int          steps [      $];
-    int          sel   [N_LANES];
     longint      frame;
     for (int round = 0; round < rounds; round++) begin
       new_bank();
@@ -1087,13 +1098,8 @@ module tb_bcy_traj;
         rate = $urandom_range(rate_low, rate_high);
         split_steps($urandom_range(1, 40 * rate), rate, 6 * rate + 3, steps);
         traj[l] = make_traj(bank_now, rate, steps, kind, $urandom_range(0, 3) != 0, random_long());
-        sel[l]  = 0;
       end
-      flush_writes();
-      for (int l = 0; l < N_LANES; l++) begin
-        stage_start(l, traj[l]);
-      end
-      go_lanes('1, sel, frame);
+      start_lanes(traj, frame);
       wait_quiet('1);
     end
   endtask
@@ -1102,11 +1108,9 @@ module tb_bcy_traj;
   // after 1, 2, ... r - 1 and 0 steps of a frame, then segments of r, 2r and
   // 3r land on frame ends, and a last segment leaves a partial frame.
   task automatic run_every_rate(input diff_kind_e kind);
-    int          sel   [N_LANES];
     traj_start_t traj  [N_LANES];
     int          steps [      $];
     longint      frame;
-    foreach (sel[i]) sel[i] = 0;
     for (int base = 1; base <= RATE_MAX; base += N_LANES) begin
       new_bank();
       for (int l = 0; l < N_LANES; l++) begin
@@ -1122,11 +1126,7 @@ module tb_bcy_traj;
         steps.push_back($urandom_range(1, 2 * rate));
         traj[l] = make_traj(bank_now, rate, steps, kind, $urandom_range(0, 1) == 0, random_long());
       end
-      flush_writes();
-      for (int l = 0; l < N_LANES; l++) begin
-        stage_start(l, traj[l]);
-      end
-      go_lanes('1, sel, frame);
+      start_lanes(traj, frame);
       wait_quiet('1);
     end
   endtask
@@ -1164,11 +1164,9 @@ module tb_bcy_traj;
     traj_start_t traj        [N_LANES];
     traj_start_t later       [N_LANES];
     int          steps       [      $];
-    int          sel         [N_LANES];
     longint      frame;
     longint      abort_frame;
     new_bank();
-    foreach (sel[i]) sel[i] = 0;
     for (int l = 0; l < N_LANES; l++) begin
       int rate;
       rate = $urandom_range(rate_low, rate_high);
@@ -1177,11 +1175,7 @@ module tb_bcy_traj;
       split_steps(10 * rate, rate, 5 * rate, steps);
       later[l] = make_traj(bank_now, rate, steps, DIFF_MIXED, 1'b1, random_long());
     end
-    flush_writes();
-    for (int l = 0; l < N_LANES; l++) begin
-      stage_start(l, traj[l]);
-    end
-    go_lanes('1, sel, frame);
+    start_lanes(traj, frame);
 
     // odd lanes stage a candidate that is still staging when the abort
     // takes effect, and is never started
@@ -1351,21 +1345,15 @@ module tb_bcy_traj;
   // the short frame computed ahead
   task automatic run_short_abort(input int ahead);
     traj_start_t traj  [N_LANES];
-    int          sel   [N_LANES];
     longint      frame;
     new_bank();
-    foreach (sel[i]) sel[i] = 0;
     for (int l = 0; l < N_LANES; l++) begin
       int rate;
       rate = $urandom_range(3, RATE_MAX);
       traj[l] =
           make_traj(bank_now, rate, '{8 * rate, 1, 1, 2 * rate}, DIFF_MIXED, 1'b1, random_long());
     end
-    flush_writes();
-    for (int l = 0; l < N_LANES; l++) begin
-      stage_start(l, traj[l]);
-    end
-    go_lanes('1, sel, frame);
+    start_lanes(traj, frame);
     abort_at(frame + 8 - ahead, $urandom_range(1, 3));
     wait_cycles(2 * FRAME_CYCLES);
   endtask
@@ -1411,11 +1399,7 @@ module tb_bcy_traj;
       next_b[l] = make_traj(bank_now, rate, steps, DIFF_MIXED, 1'b0, random_long());
       sel[l] = (l % 2 == 0) ? $urandom_range(0, 1) : 0;
     end
-    flush_writes();
-    for (int l = 0; l < N_LANES; l++) begin
-      stage_start(l, traj[l]);
-    end
-    go_lanes('1, '{0, 0, 0, 0, 0, 0, 0, 0}, frame);
+    start_lanes(traj, frame);
     while (now_tick() < (frame + 20) * FRAME_CYCLES + 5) begin
       @(posedge clk);
     end
@@ -1436,10 +1420,8 @@ module tb_bcy_traj;
   task automatic run_refill(input int rate);
     traj_start_t traj  [N_LANES];
     int          steps [      $];
-    int          sel   [N_LANES];
     longint      frame;
     new_bank();
-    foreach (sel[i]) sel[i] = 0;
     for (int l = 0; l < N_LANES; l++) begin
       steps.delete();
       steps.push_back(4 * rate);
@@ -1447,11 +1429,7 @@ module tb_bcy_traj;
       steps.push_back(2 * rate);
       traj[l] = make_traj(bank_now, rate, steps, DIFF_MIXED, 1'b1, random_long());
     end
-    flush_writes();
-    for (int l = 0; l < N_LANES; l++) begin
-      stage_start(l, traj[l]);
-    end
-    go_lanes('1, sel, frame);
+    start_lanes(traj, frame);
     wait_quiet('1);
   endtask
 
@@ -1459,19 +1437,13 @@ module tb_bcy_traj;
   task automatic run_reset();
     traj_start_t traj  [N_LANES];
     int          steps [      $];
-    int          sel   [N_LANES];
     longint      frame;
     new_bank();
-    foreach (sel[i]) sel[i] = 0;
     for (int l = 0; l < N_LANES; l++) begin
       split_steps(40, 1, 8, steps);
       traj[l] = make_traj(bank_now, 1, steps, DIFF_MIXED, 1'b0, random_long());
     end
-    flush_writes();
-    for (int l = 0; l < N_LANES; l++) begin
-      stage_start(l, traj[l]);
-    end
-    go_lanes('1, sel, frame);
+    start_lanes(traj, frame);
     wait_cycles(10 * FRAME_CYCLES + $urandom_range(0, 15));
     reset_unit(4);
     run_random(1, 1, 1, DIFF_MIXED);
