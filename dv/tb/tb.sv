@@ -245,10 +245,8 @@ module tb;
   int unsigned                                              windows_within  [N_STREAMS];
   int unsigned                                              windows_beyond  [N_STREAMS];
   int unsigned                                              stall_max       [N_STREAMS];
-  longint unsigned                                          line_compared   [N_STREAMS];
-  longint unsigned                                          line_over       [N_STREAMS];
+  tally_t                                                   line_tally      [N_STREAMS];
   longint unsigned                                          line_coupled    [N_STREAMS];
-  real                                                      line_worst      [N_STREAMS];
 
   for (genvar t = 0; t < N_STREAMS; t++) begin : g_dac
     tb_dac_stream #(
@@ -285,10 +283,8 @@ module tb;
       windows_within[t] = u_dac.windows_within;
       windows_beyond[t] = u_dac.windows_beyond;
       stall_max[t]      = u_dac.stall_max;
-      line_compared[t]  = u_dac.line_compared;
-      line_over[t]      = u_dac.line_over;
+      line_tally[t]     = u_dac.line_tally;
       line_coupled[t]   = u_dac.line_coupled;
-      line_worst[t]     = u_dac.line_worst;
     end
   end
 
@@ -838,30 +834,23 @@ module tb;
 
   // Filtered DAC outputs against the planned electrode voltage
   function automatic void report_line();
-    longint unsigned compared;
-    longint unsigned over;
+    tally_t          line;
     longint unsigned coupled;
-    real             worst;
-    compared = 0;
-    over     = 0;
-    coupled  = 0;
-    worst    = 0.0;
+    tally_clear(line);
+    coupled = 0;
     for (int t = 0; t < N_STREAMS; t++) begin
-      compared += line_compared[t];
-      over += line_over[t];
+      tally_merge(line, line_tally[t]);
       coupled += line_coupled[t];
-      if (line_worst[t] > worst) begin
-        worst = line_worst[t];
-      end
     end
-    $display("line filter: %0d samples compared, %0d beyond %0.2f LSB, worst %0.4f LSB", compared,
-             over, LINE_TOLERANCE_LSB, worst);
+    $display("line filter: %0d samples compared, %0d beyond %0.2f LSB, worst %0.4f LSB",
+             line.compared, line.over, LINE_TOLERANCE_LSB, line.worst);
     if (coupled > 0) begin
       $display("line filter: %0d samples of coupled electrodes left to the board check", coupled);
     end
-    check(compared > 0 || u_board.compared > 0, "line check asked for and no sample compared");
-    check(over == 0, $sformatf(
-          "%0d filtered samples more than %0.2f LSB from the plan", over, LINE_TOLERANCE_LSB));
+    check(line.compared > 0 || u_board.samples.compared > 0,
+          "line check asked for and no sample compared");
+    check(line.over == 0, $sformatf(
+          "%0d filtered samples more than %0.2f LSB from the plan", line.over, LINE_TOLERANCE_LSB));
   endfunction
 
   // Track DMA descriptors, so the host memory can check every read address

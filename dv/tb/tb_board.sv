@@ -48,11 +48,9 @@ module tb_board
   localparam real COUPLE_SCALE = real'(longint'(1) << COUPLE_FRAC);
   localparam real GAIN_SCALE = real'(longint'(1) << GAIN_FRAC);
 
-  longint unsigned                               compared;
-  longint unsigned                               over;
+  tally_t                                        samples;
   longint unsigned                               frames_full;
   longint unsigned                               inversions;
-  real                                           worst;
   real                                           worst_share;
   real                                           widest;
   bit                                            coupled;
@@ -74,11 +72,9 @@ module tb_board
     cal_gain    = '0;
     cal_offset  = '0;
     terms_known = 1'b0;
-    compared    = 0;
-    over        = 0;
+    tally_clear(samples);
     frames_full = 0;
     inversions  = 0;
-    worst       = 0.0;
     worst_share = 0.0;
     widest      = 1.0;
     coupled     = 1'b0;
@@ -91,15 +87,11 @@ module tb_board
 
 `ifndef TB_PORTS_ONLY
   always @(posedge i_clk) begin
-    if (i_rst_n && i_tbl_wr.valid && i_tbl_wr.table_id == TBL_CAL) begin
-      int   word;
-      cal_t cal;
-      word = int'(i_tbl_wr.addr);
-      if (word < int'(N_ELEC)) begin
-        cal                             = cal_t'(i_tbl_wr.data);
-        cal_gain[i_tbl_wr.bank][word]   = cal.gain;
-        cal_offset[i_tbl_wr.bank][word] = cal.offset;
-      end
+    int   word;
+    cal_t cal;
+    if (i_rst_n && cal_write(i_tbl_wr, int'(N_ELEC), word, cal)) begin
+      cal_gain[i_tbl_wr.bank][word]   = cal.gain;
+      cal_offset[i_tbl_wr.bank][word] = cal.offset;
     end
   end
 `endif
@@ -204,33 +196,23 @@ module tb_board
       end
       value     = line[e] + gain[e] * tb_board_row_offset(e);
       tolerance = LINE_TOLERANCE_LSB * tb_board_row_weight(e);
-      error     = value - planned;
-      if (error < 0.0) begin
-        error = -error;
-      end
-      compared++;
-      if (error > worst) begin
-        worst = error;
-      end
+      error     = distance(value, planned);
       if (error / tolerance > worst_share) begin
         worst_share = error / tolerance;
       end
       if (tolerance / LINE_TOLERANCE_LSB > widest) begin
         widest = tolerance / LINE_TOLERANCE_LSB;
       end
-      if (error > tolerance) begin
-        over++;
-        if (over <= 4) begin
-          fail($sformatf(
-               "frame %0d electrode %0d: coupled board value %f is %f LSB from the planned %f, limit %f",
-               frame,
-               e,
-               value,
-               error,
-               planned,
-               tolerance
-               ));
-        end
+      if (tally_add(samples, error, tolerance)) begin
+        fail($sformatf(
+             "frame %0d electrode %0d: coupled board value %f is %f LSB from the planned %f, limit %f",
+             frame,
+             e,
+             value,
+             error,
+             planned,
+             tolerance
+             ));
       end
     end
   endfunction
@@ -259,13 +241,14 @@ module tb_board
   function automatic void report();
     $display(
         "board: %0d samples compared in %0d frames with every electrode owned, %0d beyond the limit, worst %0.4f LSB, %0.3f of its limit",
-        compared, frames_full, over, worst, worst_share);
+        samples.compared, frames_full, samples.over, samples.worst, worst_share);
     $display("board: %0d matrices inverted, widest limit %0.4f times %0.2f LSB, %s", inversions,
              widest, LINE_TOLERANCE_LSB, coupled ? "coupled" : "no coupling term in play");
     if (coupled) begin
-      check(compared > 0, "coupling in play and no board sample compared");
+      check(samples.compared > 0, "coupling in play and no board sample compared");
     end
-    check(over == 0, $sformatf("%0d coupled board values beyond their limit", over));
+    check(samples.over == 0, $sformatf("%0d coupled board values beyond their limit", samples.over
+          ));
     check(!singular, "a singular coupling matrix was met");
   endfunction
 

@@ -409,16 +409,12 @@ module tb_cover
   logic [1:0][N_ELEC-1:0] f2_nonzero;
 
   always @(posedge i_clk) begin
+    int   elec;
+    cal_t record;
     if (!i_rst_n) begin
       f2_nonzero = '0;
-    end else if (i_tbl_wr.valid && i_tbl_wr.table_id == TBL_CAL) begin
-      int   elec;
-      cal_t record;
-      elec   = int'(i_tbl_wr.addr);
-      record = cal_t'(i_tbl_wr.data);
-      if (elec < int'(N_ELEC)) begin
-        f2_nonzero[i_tbl_wr.bank][elec] = record.fir2 != '0;
-      end
+    end else if (cal_write(i_tbl_wr, int'(N_ELEC), elec, record)) begin
+      f2_nonzero[i_tbl_wr.bank][elec] = record.fir2 != '0;
     end
   end
 

@@ -58,9 +58,7 @@ module tb_dac_stream
   bit                                            line_unknown;
 
   // Filtered waveform against the generator's planned voltage
-  longint unsigned                               line_compared;
-  longint unsigned                               line_over;
-  real                                           line_worst;
+  tally_t                                        line_tally;
   longint unsigned                               line_coupled;
 
   // ==========================================================================
@@ -90,10 +88,8 @@ module tb_dac_stream
     line_unknown   = 1'b0;
     o_line         = '0;
     o_line_settled = '0;
-    line_compared  = 0;
+    tally_clear(line_tally);
     line_coupled   = 0;
-    line_over      = 0;
-    line_worst     = 0.0;
     input_reg      = '0;
     o_code         = '0;
     o_ready        = 1'b0;
@@ -181,26 +177,16 @@ module tb_dac_stream
       line_unknown = 1'b1;
       return;
     end
-    error = line_out[c] - planned;
-    if (error < 0.0) begin
-      error = -error;
-    end
-    line_compared++;
-    if (error > line_worst) begin
-      line_worst = error;
-    end
-    if (error > LINE_TOLERANCE_LSB) begin
-      line_over++;
-      if (line_over <= 4) begin
-        fail($sformatf(
-             "frame %0d electrode %0d: line filter output %f is %f LSB from the planned %f",
-             frame,
-             elec,
-             line_out[c],
-             error,
-             planned
-             ));
-      end
+    error = distance(line_out[c], planned);
+    if (tally_add(line_tally, error, LINE_TOLERANCE_LSB)) begin
+      fail($sformatf(
+           "frame %0d electrode %0d: line filter output %f is %f LSB from the planned %f",
+           frame,
+           elec,
+           line_out[c],
+           error,
+           planned
+           ));
     end
   endfunction
 

@@ -143,6 +143,65 @@ package tb_pkg;
   endfunction
 
   // ==========================================================================
+  // Error tallies
+  // ==========================================================================
+
+  // Errors beyond the limit that are printed, the rest only counted
+  localparam longint unsigned TALLY_PRINTS = 4;
+
+  typedef struct {
+    longint unsigned compared;
+    longint unsigned over;
+    real             worst;
+  } tally_t;
+
+  function automatic void tally_clear(output tally_t tally);
+    tally.compared = 0;
+    tally.over     = 0;
+    tally.worst    = 0.0;
+  endfunction
+
+  function automatic real distance(input real value, input real expected);
+    real error;
+    error = value - expected;
+    return error < 0.0 ? -error : error;
+  endfunction
+
+  // Counts one error against its limit. Returns 1 for the first errors
+  // beyond the limit, which the caller reports.
+  function automatic bit tally_add(inout tally_t tally, input real error, input real limit);
+    tally.compared++;
+    if (error > tally.worst) begin
+      tally.worst = error;
+    end
+    if (error > limit) begin
+      tally.over++;
+      return tally.over <= TALLY_PRINTS;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void tally_merge(inout tally_t total, input tally_t part);
+    total.compared += part.compared;
+    total.over += part.over;
+    if (part.worst > total.worst) begin
+      total.worst = part.worst;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Table snoop
+  // ==========================================================================
+
+  // A calibration table write to a word below limit
+  function automatic bit cal_write(input bcy_pkg::tbl_wr_t wr, input int limit, output int word,
+                                   output bcy_pkg::cal_t record);
+    word   = int'(wr.addr);
+    record = bcy_pkg::cal_t'(wr.data);
+    return wr.valid && wr.table_id == bcy_pkg::TBL_CAL && word < limit;
+  endfunction
+
+  // ==========================================================================
   // Formatting
   // ==========================================================================
 

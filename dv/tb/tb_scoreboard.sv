@@ -131,10 +131,8 @@ module tb_scoreboard
   longint                                         codes_mismatched;
 
   // Accuracy against the double path
-  longint                                         accuracy_codes;
+  tally_t                                         accuracy;
   longint                                         accuracy_nearest;
-  longint                                         accuracy_over;
-  real                                            accuracy_max_error;
 
   // Abort ramp after an underrun
   longint                                         ramp_frames;
@@ -150,6 +148,7 @@ module tb_scoreboard
   // Rate of every planned frame, RATE_MIXED where lanes of two rates play
   localparam int RATE_MIXED = 0;
   localparam real RATE_NEAREST_PCT = 99.5;
+  localparam real ACCURACY_LIMIT_LSB = 1.0;
   localparam longint RATE_MIN_CODES = 2000;
   rate_span_t                                     rate_spans           [      $];
   int                                             frame_rate           [longint];
@@ -157,10 +156,8 @@ module tb_scoreboard
   longint                                         planned_starts       [N_LANES] [$];
 
   // Accuracy by rate
-  longint                                         rate_codes           [int];
+  tally_t                                         rate_accuracy        [int];
   longint                                         rate_nearest         [int];
-  longint                                         rate_over            [int];
-  real                                            rate_worst           [int];
 
   decision_t                                      decisions            [      $];
   edge_t                                          edges                [      $];
@@ -198,14 +195,10 @@ module tb_scoreboard
     frames_full        = 0;
     codes_compared     = 0;
     codes_mismatched   = 0;
-    accuracy_codes     = 0;
+    tally_clear(accuracy);
     accuracy_nearest   = 0;
-    accuracy_over      = 0;
-    accuracy_max_error = 0.0;
-    rate_codes.delete();
+    rate_accuracy.delete();
     rate_nearest.delete();
-    rate_over.delete();
-    rate_worst.delete();
     ramp_frames        = 0;
     endpoints_checked  = 0;
     decisions.delete();
@@ -263,24 +256,20 @@ module tb_scoreboard
   // land. Word e holds electrode e.
 `ifndef TB_PORTS_ONLY
   always @(posedge i_clk) begin
-    if (i_rst_n && i_tbl_wr.valid && i_tbl_wr.table_id == TBL_CAL) begin
-      int   word;
-      cal_t cal;
-      real  pole1;
-      real  pole2;
-      word = int'(i_tbl_wr.addr);
-      if (word < int'(CAL_WORDS)) begin
-        cal = cal_t'(i_tbl_wr.data);
-        cal_safe[i_tbl_wr.bank][word] = cal.safe;
-        cal_step[i_tbl_wr.bank][word] = cal.step;
-        pole1 = 0.0;
-        pole2 = 0.0;
-        cal_poles_known[i_tbl_wr.bank][word] = bcy_model_cal_poles(
-            int'(cal.fir0), int'(cal.fir1), int'(cal.fir2), int'(cal.gain),
-            int'($signed(cal.offset)), pole1, pole2) == 0;
-        cal_pole1[i_tbl_wr.bank][word] = $realtobits(pole1);
-        cal_pole2[i_tbl_wr.bank][word] = $realtobits(pole2);
-      end
+    int   word;
+    cal_t cal;
+    real  pole1;
+    real  pole2;
+    if (i_rst_n && cal_write(i_tbl_wr, int'(CAL_WORDS), word, cal)) begin
+      cal_safe[i_tbl_wr.bank][word] = cal.safe;
+      cal_step[i_tbl_wr.bank][word] = cal.step;
+      pole1 = 0.0;
+      pole2 = 0.0;
+      cal_poles_known[i_tbl_wr.bank][word] = bcy_model_cal_poles(
+          int'(cal.fir0), int'(cal.fir1), int'(cal.fir2), int'(cal.gain),
+          int'($signed(cal.offset)), pole1, pole2) == 0;
+      cal_pole1[i_tbl_wr.bank][word] = $realtobits(pole1);
+      cal_pole2[i_tbl_wr.bank][word] = $realtobits(pole2);
     end
   end
 `endif
@@ -333,26 +322,16 @@ module tb_scoreboard
         real error;
         value = bcy_model_value(int'(frame), e);
         if (!is_nan(value)) begin
-          error = real'(got) - value;
-          if (error < 0.0) begin
-            error = -error;
-          end
-          accuracy_codes++;
-          if (error > accuracy_max_error) begin
-            accuracy_max_error = error;
-          end
-          if (error > 1.0) begin
-            accuracy_over++;
-            if (accuracy_over <= 4) begin
-              fail($sformatf(
-                   "frame %0d electrode %0d code %0d is %f from the double value %f",
-                   frame,
-                   e,
-                   got,
-                   error,
-                   value
-                   ));
-            end
+          error = distance(real'(got), value);
+          if (tally_add(accuracy, error, ACCURACY_LIMIT_LSB)) begin
+            fail($sformatf(
+                 "frame %0d electrode %0d code %0d is %f from the double value %f",
+                 frame,
+                 e,
+                 got,
+                 error,
+                 value
+                 ));
           end
           if (longint'(got) == longint'($floor(value + 0.5))) begin
             accuracy_nearest++;
@@ -497,36 +476,28 @@ module tb_scoreboard
                                             input bit nearest);
     int rate;
     rate = frame_rate.exists(frame) ? frame_rate[frame] : RATE_MIXED;
-    if (!rate_codes.exists(rate)) begin
-      rate_codes[rate]   = 0;
+    if (!rate_accuracy.exists(rate)) begin
+      tally_clear(rate_accuracy[rate]);
       rate_nearest[rate] = 0;
-      rate_over[rate]    = 0;
-      rate_worst[rate]   = 0.0;
     end
-    rate_codes[rate]++;
+    void'(tally_add(rate_accuracy[rate], error, ACCURACY_LIMIT_LSB));
     if (nearest) begin
       rate_nearest[rate]++;
-    end
-    if (error > 1.0) begin
-      rate_over[rate]++;
-    end
-    if (error > rate_worst[rate]) begin
-      rate_worst[rate] = error;
     end
   endfunction
 
   // Per-rate figures. A rate with too few codes for the share to mean
   // anything is printed but not checked.
   function automatic void report_rates();
-    foreach (rate_codes[rate]) begin
+    foreach (rate_accuracy[rate]) begin
       real   nearest;
       string name;
-      nearest = 100.0 * real'(rate_nearest[rate]) / real'(rate_codes[rate]);
+      nearest = 100.0 * real'(rate_nearest[rate]) / real'(rate_accuracy[rate].compared);
       name = (rate == RATE_MIXED) ? "mixed" : $sformatf("%0d", rate);
       $display("accuracy: rate %s, %0d codes, %0d round to nearest (%0.3f%%), %0d beyond 1 LSB, worst %0.4f",
-               name, rate_codes[rate], rate_nearest[rate], nearest, rate_over[rate],
-               rate_worst[rate]);
-      if (rate != RATE_MIXED && rate_codes[rate] >= RATE_MIN_CODES) begin
+               name, rate_accuracy[rate].compared, rate_nearest[rate], nearest,
+               rate_accuracy[rate].over, rate_accuracy[rate].worst);
+      if (rate != RATE_MIXED && rate_accuracy[rate].compared >= RATE_MIN_CODES) begin
         check(nearest >= RATE_NEAREST_PCT, $sformatf(
               "rate %0d: %0.3f%% of codes round to nearest, below 99.5%%", rate, nearest));
       end
@@ -1203,12 +1174,12 @@ module tb_scoreboard
             model_full
             ));
     end
-    if (accuracy_codes > 0) begin
-      nearest = 100.0 * real'(accuracy_nearest) / real'(accuracy_codes);
+    if (accuracy.compared > 0) begin
+      nearest = 100.0 * real'(accuracy_nearest) / real'(accuracy.compared);
       $display("accuracy: %0d codes, %0d round to nearest (%0.3f%%), %0d beyond 1 LSB, worst %0.4f",
-               accuracy_codes, accuracy_nearest, nearest, accuracy_over, accuracy_max_error);
-      check(accuracy_over == 0, $sformatf(
-            "%0d codes more than 1 LSB from the double value", accuracy_over));
+               accuracy.compared, accuracy_nearest, nearest, accuracy.over, accuracy.worst);
+      check(accuracy.over == 0, $sformatf(
+            "%0d codes more than 1 LSB from the double value", accuracy.over));
       check(nearest >= 99.5, $sformatf("%0.3f%% of codes round to nearest, below 99.5%%", nearest));
     end
     if (rates_planned) begin
