@@ -168,13 +168,14 @@ package tb_pkg;
   endfunction
 
   // Counts one error against its limit. Returns 1 for the first errors
-  // beyond the limit, which the caller reports.
+  // beyond the limit, which the caller reports. A NaN error counts as
+  // beyond the limit, because every comparison with it is false.
   function automatic bit tally_add(inout tally_t tally, input real error, input real limit);
     tally.compared++;
     if (error > tally.worst) begin
       tally.worst = error;
     end
-    if (error > limit) begin
+    if (real_is_nan(error) || error > limit) begin
       tally.over++;
       return tally.over <= TALLY_PRINTS;
     end
