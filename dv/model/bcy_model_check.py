@@ -541,18 +541,45 @@ def case_poles(case_dir):
     return poles
 
 
+def case_coupled(case_dir):
+    """Electrodes with a coupling coefficient in any calibration record
+    that the case loads."""
+    with open(os.path.join(case_dir, "host.hex")) as fp:
+        host = [int(line, 16) for line in fp if line.strip()]
+    coupled = set()
+    with open(os.path.join(case_dir, "tables", "loads.txt")) as fp:
+        for line in fp:
+            f = line.split()
+            first, word, length = int(f[5]), int(f[7]), int(f[9])
+            if int(f[1]) != TBL_CAL:
+                continue
+            for i in range(length):
+                if any((host[word + i] >> (161 + 21 * t)) & 0xffff
+                       for t in range(4)):
+                    coupled.add(first + i)
+    return coupled
+
+
 def check_line(checks, case_dir, name, code, clamp, depth):
     """The model's codes through the board's two-pole line filter against
     the generator's line plan, skipping LINE_SKIP frames from a clamped code
     or a code at depth 0 or 1, as the testbench does. Each electrode's
-    filter needs one pair of poles for the whole case."""
+    filter needs one pair of poles for the whole case. A coupled electrode's
+    code is not its planned value alone, so it is left to the testbench's
+    board check, as in the testbench's line check."""
     path = os.path.join(case_dir, "line.bin")
     if not os.path.exists(path):
         return
     frames = code.shape[0]
     plan_v = np.fromfile(path, "<f8").reshape(frames, N_ELEC)
     poles = case_poles(case_dir)
-    elecs = [e for e in range(N_ELEC) if len(poles[e]) == 1]
+    coupled = case_coupled(case_dir)
+    elecs = [e for e in range(N_ELEC)
+             if len(poles[e]) == 1 and e not in coupled]
+    if not elecs and coupled:
+        print("%s: line filter left to the board check, %d electrodes "
+              "coupled" % (name, len(coupled)))
+        return
     checks.check(elecs, "%s: a line filter for some electrode" % name)
     worst = 0.0
     compared = 0
