@@ -564,6 +564,107 @@ def build_cal_edge_couple(case):
     return done + 30
 
 
+# ============================================================================
+# Swaps queued directly behind calibration loads
+# ============================================================================
+
+BEHIND_WORDS = (24, 96, 192)
+BEHIND_RESTERS = (0, 2, 4, 6)
+BEHIND_MOVERS = (1, 3, 5, 7)
+BEHIND_PUSH_OPS = 6
+
+
+def behind_window(push, words):
+    """Earliest and latest frame from which a swap pushed directly behind a
+    load of words words in a group at tick push can be playing. At best the
+    push is performed at push + 2, the first address leaves two ticks later,
+    the first beat comes a tick after it and one a tick follows, and the
+    swap waits 6 ticks after the last. The latest allows 12 ticks a register
+    operation, 48 ticks for the bursts in flight and 3 ticks a word."""
+    early = push + 2 + 2 + 1 + (words - 1) + 6
+    late = push + 2 + 12 * BEHIND_PUSH_OPS + 2 + 48 + 3 * words + 6
+    return -(-early // 16), -(-late // 16) + 1
+
+
+def build_swap_behind_load_couple(case):
+    g = case.f0 + 10
+    x = G.elec_x
+    case.keys["line_check"] = 1
+    base = more.two_pole_cal(case)
+    cals = [redrawn(base, couple_rng(case, 20 + k))
+            for k in range(len(BEHIND_WORDS) + 2)]
+    content = {0: cals[0], 1: cals[1]}
+    case.cal = cals[0]
+    case.bank_sets = [dict(bank=1, cal=cals[1], descs=None),
+                      dict(bank=0, cal=cals[0], descs=None)]
+
+    # every lane holds its own 24 electrodes first, so every electrode has
+    # history before the first load
+    shapes = {}
+    spot = {}
+    for lane in range(G.N_LANES):
+        lo = 24 * lane
+        shapes[lane] = G.span_shape(case, "behind%d" % lane, lo, lo + 23,
+                                    lo, lo + 23)
+        spot[lane] = 11
+        rest = G.prim(case, shapes[lane], "linear", G.hold(x(lo + 11)))
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=rest, start=g,
+                      cal=cals[0])
+
+    def glide(lane, frame, until, cal):
+        """A move of lane from frame that is evaluated through frame
+        until, ending on the other of its two spots."""
+        lo = 24 * lane
+        steps = until + 1 - frame - G.SETTLE_FRAMES
+        there = 17 if spot[lane] == 11 else 11
+        desc = G.prim(case, shapes[lane], "linear",
+                      G.glide(x(lo + spot[lane]), x(lo + there), steps))
+        spot[lane] = there
+        return case.lane_cmd(lane, "LANE_START", 16 * frame, desc=desc,
+                             start=frame, cal=cal)
+
+    # Each round pushes a load of the fill bank and a swap behind it. The
+    # resting lanes hold up to the earliest frame in which the swap can
+    # show, so their electrodes rest on the playing bank's record until
+    # then, and every lane is evaluated on the bank it latched before the
+    # push until the latest such frame. All of them rest on the new bank
+    # afterwards. Every command is taken outside the swap's window.
+    playing = 0
+    push = g + 24
+    done = g
+    for k, words in enumerate(BEHIND_WORDS):
+        fill = playing ^ 1
+        new = cals[k + 2]
+        merged = list(new[:words]) + list(content[fill][words:])
+        tick = 16 * push + 2
+        first, last = behind_window(tick, words)
+        ends = []
+        for lane in BEHIND_MOVERS:
+            ends.append(glide(lane, push - 3, last + 1, content[playing]))
+        for lane in BEHIND_RESTERS:
+            ends.append(glide(lane, first, last + 1, content[playing]))
+        case.at_tick(tick,
+                     dict(table=G.TBL_CAL, bank=fill, first=0,
+                          data=G.cal_words(new)[:words]),
+                     more.push_swap())
+        case.at_tick(16 * (first - 1) + 2, more.read_bank(playing))
+        case.at_tick(16 * (last + 2) + 2, more.read_bank(fill))
+        case.swaps.append((first, merged))
+        case.notes.append("%d words pushed at frame %d, swap from frame %d "
+                          "to %d" % (words, push, first, last))
+        content[fill] = merged
+        playing = fill
+        done = max(ends)
+
+        # the next round's commands leave the sequencer LEAD_TICKS ahead
+        # of their start, after this swap's window
+        push = max(done + 8, last + 4 + -(-G.LEAD_TICKS // 16) + 3)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(G.N_LANES)})
+    return done + 40
+
+
 CASES = {
     "rest_couple": build_rest_couple,
     "restart_couple": build_restart_couple,
@@ -572,6 +673,7 @@ CASES = {
     "split_merge_couple": build_split_merge_couple,
     "arm_phases": build_arm_phases,
     "cal_edge_couple": build_cal_edge_couple,
+    "swap_behind_load_couple": build_swap_behind_load_couple,
 }
 
 RANDOM_CASES = {
