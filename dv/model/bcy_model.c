@@ -66,6 +66,9 @@
 #define BRANCH_TICKS   3    /* taken branch or jump                      */
 #define WAIT_SLACK     2    /* frames around a request's first wait      */
 #define DMA_TICKS      3    /* DMA word, bound for fault windows         */
+#define DMA_ADDR_TICKS 2    /* load start to its first address offered   */
+#define DMA_DONE_TICKS 5    /* last beat accepted to the load complete   */
+#define DMA_SLACK      48   /* testbench host memory, bursts in flight   */
 #define SCRIPT_TICKS   12   /* register operation, same bound            */
 #define WRITE_SLACK    4    /* write response delay, same bound          */
 #define FAULT_DEPTH    32
@@ -666,7 +669,8 @@ typedef struct {
   int     bank;
   int     first;
   int     swap;
-  int64_t push_hi;   /* latest tick of the push */
+  int64_t push_lo;   /* earliest and latest tick of the push */
+  int64_t push_hi;
 } dma_desc_t;
 
 /* ============================================================================
@@ -720,6 +724,11 @@ typedef struct {
   int       imem_pending;    /* instruction loads that hold off CTRL.RUN */
   int       imem_push_op;    /* script line that pushed the latest one */
   int       dma_err_used;
+  int64_t   dma_free_lo;     /* earliest and latest completion of the */
+  int64_t   dma_free_hi;     /* descriptors that have left the queue  */
+  int64_t   swap_lo;         /* sample points between which the latest */
+  int64_t   swap_hi;         /* swap may have been applied             */
+  int       swap_counted;    /* ambiguity of that swap already counted */
   int       seq_start;
   int       acq_timeout;
   zone_t    zone_sh[N_DET];
@@ -1385,14 +1394,49 @@ static int cal_complete(int bank)
          M->cal_loaded[bank][2] == ~0ull;
 }
 
-/* Runs the DMA queue head as far as it can go. Loads run at once, a swap
- * waits for a sample point (or the set-up), and fault windows grow with the
- * words the DMA has to move before reaching the descriptor. */
+/* Completion window of a load of words words that starts between start_lo
+ * and start_hi. Its first address leaves two ticks after the start, its
+ * first beat is accepted a tick after that at the earliest and the rest one
+ * a tick, and the load completes 5 ticks after its last beat. The latest
+ * completion is the bound of the testbench's host memory. */
+static void load_done(int64_t start_lo, int64_t start_hi, int64_t words)
+{
+  if (words == 0) {
+    M->dma_free_lo = start_lo;
+    M->dma_free_hi = start_hi;
+    return;
+  }
+  M->dma_free_lo = start_lo + DMA_ADDR_TICKS + words + DMA_DONE_TICKS;
+  M->dma_free_hi = start_hi + DMA_ADDR_TICKS + DMA_SLACK + DMA_TICKS * words +
+                   DMA_DONE_TICKS;
+}
+
+/* The swap applied last may have come at a later sample point, up to
+ * swap_hi, so anything that reads the bank before then is counted once. */
+static int swap_unsure(int64_t tick)
+{
+  return !M->swap_counted && tick >= M->swap_lo && tick < M->swap_hi;
+}
+
+static void swap_ambiguous(void)
+{
+  M->ambiguous++;
+  M->swap_counted = 1;
+}
+
+/* Runs the DMA queue head as far as it can go. A load writes its words at
+ * once but holds the queue until its completion window, and a swap waits for
+ * the first sample point after the earliest completion of every earlier
+ * descriptor (or the set-up). Fault windows grow with the words the DMA has
+ * to move before reaching the descriptor. */
 static void dma_service(int64_t frame, int setup, int sample)
 {
   int64_t words = 0;
   while (M->dma_count > 0) {
     dma_desc_t *d = &M->dma_q[0];
+    int64_t tick = 16 * frame;
+    int64_t start_lo = imax64(d->push_lo, M->dma_free_lo);
+    int64_t start_hi = imax64(d->push_hi, M->dma_free_hi);
     int64_t flo = setup ? 0 : frame;
     int64_t from = imax64(frame, d->push_hi / 16);
     int64_t fhi = setup ? M->frames
@@ -1405,12 +1449,25 @@ static void dma_service(int64_t frame, int setup, int sample)
         post_fault(FLT_SWAP_CANCELLED, 0, flo, fhi);
         M->dma_discard = 0;
       } else {
+        if (!setup && tick <= M->dma_free_lo) {
+          return;
+        }
         if (bank_referenced(M->bank ^ 1)) {
           return;
         }
         M->bank ^= 1;
         if (cal_complete(M->bank)) {
           M->cal_valid = 1;
+        }
+        if (!setup) {
+          M->swap_lo = tick;
+          M->swap_hi = M->dma_free_hi < tick ? tick
+                                             : 16 * (M->dma_free_hi / 16 + 1);
+          M->swap_counted = 0;
+
+          /* a swap behind it may follow at the same sample point */
+          M->dma_free_lo = M->swap_lo - 1;
+          M->dma_free_hi = M->swap_hi - 1;
         }
       }
     } else if (M->dma_discard) {
@@ -1430,6 +1487,10 @@ static void dma_service(int64_t frame, int setup, int sample)
           16 * frame < M->load_begin[d->bank]) {
         return;
       }
+      if (d->table != TBL_IMEM) {
+        start_lo = imax64(start_lo, M->load_begin[d->bank]);
+        start_hi = imax64(start_hi, M->load_begin[d->bank]);
+      }
       for (i = 0; i < d->length; i++) {
         int64_t off = (d->addr - M->host_base) / 32 + i;
         static const uint64_t zero[4] = {0, 0, 0, 0};
@@ -1443,6 +1504,7 @@ static void dma_service(int64_t frame, int setup, int sample)
                       : from + 2 + (words * DMA_TICKS + 15) / 16;
           post_fault(FLT_DMA_ERROR, d->table, flo, fhi);
           M->dma_discard = 1;
+          i++;
           break;
         }
         if (off >= 0 && off < M->host_words) {
@@ -1452,6 +1514,9 @@ static void dma_service(int64_t frame, int setup, int sample)
                (long long)off);
         }
         write_table(d->table, d->bank, d->first + i, w);
+      }
+      if (!setup) {
+        load_done(start_lo, start_hi, i);
       }
     }
     memmove(&M->dma_q[0], &M->dma_q[1],
@@ -1688,6 +1753,7 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
         d->table = M->dma_dest & 7;
         d->bank = (M->dma_dest >> 4) & 1;
         d->first = (M->dma_dest >> 16) & 0x1fff;
+        d->push_lo = M->write_exact ? M->write_lo : M->write_lo + 2;
         d->push_hi = M->write_hi;
         if (!d->swap && d->table == TBL_IMEM) {
           M->imem_pending++;
@@ -2830,6 +2896,9 @@ static void lane_take(int l, int64_t tick)
     /* staging that starts at the sample point of a swap latches the bank
        from before the swap */
     s->bank = at == M->sample_tick ? M->sample_bank : M->bank;
+    if (c.op != LCMD_RELEASE && swap_unsure(at - 1)) {
+      swap_ambiguous();
+    }
     s->arm_choice = -1;
     if (c.op != LCMD_RELEASE) {
       last_word = port_read(l, at, stage_words(c.op));
@@ -3675,6 +3744,35 @@ static int coupled(const cal_t *cal)
   return 0;
 }
 
+/* Counts the swap as ambiguous when a code of this frame depends on whether
+ * it has been applied: an electrode that rests in either bank, or the rest
+ * value of an electrode without history that an evaluated code mixes in. */
+static void swap_check(const int *kind, const int *bank_of)
+{
+  int e;
+  int t;
+  for (e = 0; e < N_ELEC; e++) {
+    int same = memcmp(&M->cal[0][e], &M->cal[1][e], sizeof(cal_t)) == 0;
+    if (kind[e] != ELEC_EVALUATED && M->elec_owner[e] >= 0 && M->depth[e] > 0 &&
+        !same && (coupled(&M->cal[0][e]) || coupled(&M->cal[1][e]))) {
+      swap_ambiguous();
+      return;
+    }
+    if (kind[e] != ELEC_EVALUATED) {
+      continue;
+    }
+    for (t = 0; t < N_TERMS; t++) {
+      const cal_t *c = &M->cal[bank_of[e]][e];
+      int j = e + c->term_offset[t];
+      if (c->term_coef[t] != 0 && j >= 0 && j < N_ELEC && M->depth[j] == 0 &&
+          M->cal[0][j].rest != M->cal[1][j].rest) {
+        swap_ambiguous();
+        return;
+      }
+    }
+  }
+}
+
 static void frame_datapath(int64_t frame)
 {
   int l;
@@ -3702,6 +3800,9 @@ static void frame_datapath(int64_t frame)
     flags[e] = (uint8_t)((M->rec_bank[e] < 0 ? M->bank : M->rec_bank[e]) << 5);
   }
 
+  if (M->aborted && swap_unsure(16 * frame)) {
+    swap_ambiguous();
+  }
   if (M->aborted) {
     int done = 1;
     for (e = 0; e < N_ELEC; e++) {
@@ -3810,6 +3911,10 @@ static void frame_datapath(int64_t frame)
     bank_of[e] = ln->bank;
     h[e] = bcy_model_horner(cf->a, cf->b, cf->c, cf->d, ln->loc_u);
     hd[e] = eval_double(ln, cf);
+  }
+
+  if (swap_unsure(16 * frame)) {
+    swap_check(kind, bank_of);
   }
 
   /* neighbor values, in Horner units */
