@@ -161,6 +161,7 @@ enum {
 
 #define STATUS_ABORT      0x04
 #define STATUS_ABORT_DONE 0x08
+#define STATUS_BANK       0x20
 #define STATUS_DMA_BUSY   0x40
 #define DMA_STATUS_COUNT  0x07
 #define DMA_STATUS_BUSY   0x10
@@ -671,6 +672,7 @@ typedef struct {
   int     swap;
   int64_t push_lo;   /* earliest and latest tick of the push */
   int64_t push_hi;
+  int     push_op;   /* script line of the push */
 } dma_desc_t;
 
 /* ============================================================================
@@ -1394,21 +1396,114 @@ static int cal_complete(int bank)
          M->cal_loaded[bank][2] == ~0ull;
 }
 
+/* ----------------------------------------------------------------------------
+ * Completion bounds from the script
+ * ----------------------------------------------------------------------------
+ */
+
+/* Latest tick in which the testbench performs script line j, or -1 when
+ * the script does not bound it: a set-up line, or one behind a poll, an
+ * idle, a load end or a result pop of its group. */
+static int64_t script_latest(int j)
+{
+  int k;
+  if (M->regs[j].time < 0) {
+    return -1;
+  }
+  for (k = j - 1; k >= 0; k--) {
+    int kind = M->regs[k].kind;
+    if (kind == BCY_OP_TIME || kind == BCY_OP_WRITE_AT ||
+        kind == BCY_OP_READ_AT) {
+      break;
+    }
+    if (kind != BCY_OP_WRITE && kind != BCY_OP_READ && kind != BCY_OP_RANGE) {
+      return -1;
+    }
+  }
+  return M->regs[j].time + 2 + M->regs[j].late;
+}
+
+/* Latest tick by which every descriptor pushed up to script line push has
+ * left the queue, from the first later R line that expects the queue empty
+ * (DMA_STATUS count 0 or STATUS.DMA_BUSY clear), or NEVER. The expected
+ * value is the generator's and the testbench compares the block's with it,
+ * so a block that keeps a descriptor longer fails that line. */
+static int64_t script_empty_by(int push)
+{
+  int j;
+  for (j = push + 1; j < M->n_regs; j++) {
+    const reg_op_t *r = &M->regs[j];
+    int64_t at;
+    if (r->kind != BCY_OP_READ) {
+      continue;
+    }
+    if (!(r->addr == REG_DMA_STATUS &&
+          (r->mask & DMA_STATUS_COUNT) == DMA_STATUS_COUNT &&
+          (r->data & DMA_STATUS_COUNT) == 0) &&
+        !(r->addr == REG_STATUS && (r->mask & STATUS_DMA_BUSY) &&
+          !(r->data & STATUS_DMA_BUSY))) {
+      continue;
+    }
+    at = script_latest(j);
+    if (at >= 0) {
+      return at + 1;
+    }
+  }
+  return NEVER;
+}
+
+static int swap_push(const reg_op_t *r)
+{
+  return (r->kind == BCY_OP_WRITE || r->kind == BCY_OP_WRITE_AT ||
+          r->kind == BCY_OP_LOAD_END) &&
+         r->addr == REG_DMA_PUSH && (r->data & 1);
+}
+
+/* Latest sample point of the swap pushed at script line push that makes
+ * bank playing, from the first later R line that expects STATUS.BANK to
+ * show it, or NEVER. Only a line made a frame after the latest sample
+ * point of the swap before (after) counts, because before that swap the
+ * bank read the same, and the search ends at the next swap's push. */
+static int64_t script_swap_by(int push, int bank, int64_t after)
+{
+  int j;
+  for (j = push + 1; j < M->n_regs; j++) {
+    const reg_op_t *r = &M->regs[j];
+    int64_t at;
+    if (swap_push(r)) {
+      break;
+    }
+    if (r->kind != BCY_OP_READ || r->addr != REG_STATUS ||
+        !(r->mask & STATUS_BANK) ||
+        !!(r->data & STATUS_BANK) != bank || r->time < after + 16) {
+      continue;
+    }
+    at = script_latest(j);
+    if (at >= 0) {
+      return 16 * ((at + 1) / 16);
+    }
+  }
+  return NEVER;
+}
+
 /* Completion window of a load of words words that starts between start_lo
  * and start_hi. Its first address leaves two ticks after the start, its
  * first beat is accepted a tick after that at the earliest and the rest one
  * a tick, and the load completes 5 ticks after its last beat. The latest
  * completion is the bound of the testbench's host memory. */
-static void load_done(int64_t start_lo, int64_t start_hi, int64_t words)
+static void load_done(int64_t start_lo, int64_t start_hi, int64_t words,
+                      int push)
 {
   if (words == 0) {
     M->dma_free_lo = start_lo;
     M->dma_free_hi = start_hi;
-    return;
+  } else {
+    M->dma_free_lo = start_lo + DMA_ADDR_TICKS + words + DMA_DONE_TICKS;
+    M->dma_free_hi = start_hi + DMA_ADDR_TICKS + DMA_SLACK +
+                     DMA_TICKS * words + DMA_DONE_TICKS;
   }
-  M->dma_free_lo = start_lo + DMA_ADDR_TICKS + words + DMA_DONE_TICKS;
-  M->dma_free_hi = start_hi + DMA_ADDR_TICKS + DMA_SLACK + DMA_TICKS * words +
-                   DMA_DONE_TICKS;
+  M->dma_free_hi = imax64(M->dma_free_lo,
+                          imin64(M->dma_free_hi, script_empty_by(push)));
 }
 
 /* The swap applied last may have come at a later sample point, up to
@@ -1460,9 +1555,13 @@ static void dma_service(int64_t frame, int setup, int sample)
           M->cal_valid = 1;
         }
         if (!setup) {
+          int64_t after = M->swap_hi;
+          int64_t by = imin64(script_empty_by(d->push_op),
+                              script_swap_by(d->push_op, M->bank, after));
           M->swap_lo = tick;
           M->swap_hi = M->dma_free_hi < tick ? tick
                                              : 16 * (M->dma_free_hi / 16 + 1);
+          M->swap_hi = imax64(tick, imin64(M->swap_hi, 16 * (by / 16)));
           M->swap_counted = 0;
 
           /* a swap behind it may follow at the same sample point */
@@ -1516,7 +1615,7 @@ static void dma_service(int64_t frame, int setup, int sample)
         write_table(d->table, d->bank, d->first + i, w);
       }
       if (!setup) {
-        load_done(start_lo, start_hi, i);
+        load_done(start_lo, start_hi, i, d->push_op);
       }
     }
     memmove(&M->dma_q[0], &M->dma_q[1],
@@ -1755,6 +1854,7 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
         d->first = (M->dma_dest >> 16) & 0x1fff;
         d->push_lo = M->write_exact ? M->write_lo : M->write_lo + 2;
         d->push_hi = M->write_hi;
+        d->push_op = M->next_reg;
         if (!d->swap && d->table == TBL_IMEM) {
           M->imem_pending++;
           M->imem_push_op = M->next_reg;
