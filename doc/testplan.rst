@@ -1046,6 +1046,18 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        tick of the first waiting load
      - 4.5, 5.5, 7.4
      - Passes
+   * - ``swap_behind_load_couple``
+     - Three rounds of a coupled calibration load of 24, 96 and 192 words
+       into the bank that is not playing, each with a swap pushed directly
+       behind it. Four lanes move, four rest up to the earliest frame in
+       which the swap can show, every lane is evaluated up to the latest
+       such frame, and all of them rest on the new bank afterwards
+     - Codes and frames against the model across each swap, so the swap's
+       frame follows the load's length, ``STATUS.BANK`` before the earliest
+       and after the latest frame of the swap, and the line and board
+       checks
+     - 4.5, 7.4
+     - Passes
    * - ``arm_phases``
      - Armed starts at rate 1 and 64 whose decisions fall in every phase of
        a frame
