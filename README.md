@@ -221,42 +221,36 @@ cycles later.
 | Test plan cover points hit | every one | every one, with the crosstalk points (neighbor kinds, offset classes, slot crossings, resting electrodes, rest values beside a restarted lane, a swap while resting). The swap while resting is hit only by `rest_couple`, which failed in that coverage run until the NaN test of the testbench was fixed. Its rerun hits the point 192 times, and the whole coverage run was not repeated | yes | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 43 of 50 killed (M48 to M57 drawn from the lines changed by release 1.3; M55 and M56 by the new cases `split_refuse_hold` and `abort_load_coef`), 7 proved equivalent (M15, M16, M32, M34, M42, M54, M57), none waived; M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
 | Formal proofs | every job | 12 of 12 jobs pass: ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, and a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17) | yes | `make formal` |
-| Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +130.7 ps, its worst path in the carry-save products | yes | synthesis step of `make pnr` for `post` |
-| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | not run on the release 1.3 RTL (known issues) | not measured | `make synth` |
-| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | not every unit. bcy_dacout, bcy_readout, bcy_fb, bcy_horner and bcy_locate were laid out clean from the release 1.3 RTL (worst WC setup +197.3 ps in bcy_horner, worst BC hold +5.1 ps in bcy_locate). bcy_post was routed with no router violation, +150.9 ps setup and +8.1 ps hold after global routing, but its report at both corners was not run. bcy_junction failed BC hold by 4.5 ps and bcy_regs by 39.2 ps in their first release 1.3 layouts. bcy_traj was not laid out from the release 1.3 RTL. bcy_seq and bcy_ttl are unchanged (known issues) | no | `make pnr` |
+| Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
+| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +39.1 ps in the timing report (a reciprocal product of bcy_locate), 0 failing endpoints, 1,829,500 cells; bcy_post +49.0 ps (gain product), its mixing stage +54.9 ps; worst path between units +274.4 ps, and all 28 unit outputs driven through logic timed, worst +313.5 ps | yes | `make synth` |
+| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit but bcy_regs. The nine units changed by release 1.3 were laid out from its RTL; bcy_post meets setup by +168.7 ps (WC) and hold by +6.7 ps (BC), 940,255 cells placed, no router violation. bcy_regs fails BC hold by 44.4 ps on register-driven output ports in both of its layouts (known issues). Worst WC setup +55.0 ps in bcy_traj, worst BC hold of the clean units +5.1 ps in bcy_locate. bcy_seq and bcy_ttl are unchanged | no | `make pnr` |
 | Routed unit netlists proved equal to the RTL | every unit | the five units laid out clean from the release 1.3 RTL, each with the x of the RTL free; the layouts of bcy_post, bcy_junction, bcy_regs and bcy_traj from the release 1.3 RTL were not proved (known issues) | no | `make equiv` |
-| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | not run on the release 1.3 RTL (known issues) | not measured | `make gl` |
+| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,670 checks passed, 0 failed, in 156 s | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
 
 ## Known issues
 
-The release has no known data corruption or hang. It misses the
-implementation closure below, and the other known limitations follow, each
-with its reason.
+The release has no known data corruption or hang. It misses one layout
+figure, and the other known limitations follow, each with its reason.
 
-- Not every unit was laid out clean from the release 1.3 RTL in the
-  release run (syn/README.rst section 4). bcy_post was routed with no
-  router violation and met setup by 150.9 ps and hold by 8.1 ps after
-  global routing, but its report at both corners after extraction and its
-  equivalence proof were not run before the run ended. Its first layout
-  run was ended in placement when the machine ran out of memory beside
-  other jobs. bcy_junction failed hold at the fast corner by 4.5 ps with
-  the default repair margin, and a second layout with a margin of 20 ps
-  did not finish. bcy_regs failed hold at the fast corner by 39.2 ps in a
-  layout run beside test runs, from a netlist that differs from its release
-  1.2 layout (hold met by 13.0 ps) only in the ID constant. bcy_traj was not
-  laid out from the release 1.3 RTL. These rows of syn/README.rst keep
-  their earlier releases.
-- `make synth` and `make gl` were not run on the release 1.3 RTL. The
-  synthesis of the top was started and stopped to keep memory for the test
-  run, so the paths between units are not timed for this release (release
-  1.2: +261.9 ps). bcy_post alone meets the clock by 104.1 ps in synthesis.
+- bcy_regs fails hold at the fast corner in both of its release 1.3 layouts,
+  by 39.2 ps with the default repair margin and by 44.4 ps (total
+  -82,860.3 ps) with 20 ps (syn/README.rst section 4). Every failing
+  endpoint is one of about 3,000 output ports driven straight from a
+  register. The layout times ports against a port clock whose latency
+  follows the tree's arrival at the slow corner (301.9 ps) at both corners,
+  while the tree reaches the registers after about 161 ps at the fast
+  corner, and the hold repair reached its buffer limit before it could pad
+  every such port. Paths between registers of the unit meet hold at the
+  fast corner by 14.9 ps, and the routed netlist is proved equal to the RTL.
+  The release 1.2 layout of the same netlist but for the ID constant met
+  hold by 13.0 ps.
 
 - The full top is synthesized and timed as one netlist but laid out unit by
   unit, because it has over a million cells. The paths between units are
   therefore timed only by the synthesis of the top (`make synth`, worst
-  +261.9 ps).
+  +274.4 ps).
 - The netlist run of `make gl` checks at the ports only. It cannot see
   decision ticks, lane starts, positions or latencies, has no line-filter
   check (the pole is read from a table write probe) and runs without
@@ -275,7 +269,7 @@ with its reason.
   cells (syn/README.rst section 5.1).
 - Slack in the synthesis of the top moves by up to about 70 ps between runs
   with unrelated RTL changes. In the release run the worst endpoints are in
-  bcy_horner (+57.2 ps) and bcy_post (+64.1 ps).
+  bcy_locate (+39.1 ps) and bcy_post (+49.0 ps).
 - `late_owed` fills the sequencer's allowance of 248 owed late faults for
   TTL commands only. Its lane releases have their faults accepted first and
   never owe more than a few, and it issues no window, so a block that let
@@ -336,7 +330,29 @@ with its reason.
   lane's bank reference. A load into that bank waits for the next sample
   point and then for its host reads, so it writes later still. The margin
   is not derived, and `a_cal_write_unread` of bcy_post, which never fired,
-  is its only check.
+  is its only check. `cal_edge_couple` starts such loads in the first tick
+  allowed, with their first words on the lane's own electrodes, but the
+  testbench can hold back the last beat of an instruction load only, so no
+  top-level case places the last beat of a calibration load at the latest
+  cycle before its swap. The testbench also checks the start tick of one
+  waiting load a case.
+- The model places a swap queued behind loads between their earliest
+  completion, from the specification's load timing, and their latest, from
+  the testbench's bound on its host memory, closed further by the case's
+  own reads of the queue and of `STATUS.BANK` (dv/README.rst). In
+  `swap_poles`, `swap_same_frame` and `swap_tick_after` a lane takes a
+  command inside that window and no read closes it, so each counts one
+  timing ambiguity. They pass because the host memory of the testbench
+  completes those loads early enough in every run, which no check makes
+  sure of. `arm_lost_wait` counts one ambiguity of another kind, in the
+  order of two descriptor requests three ticks apart.
+- The formal proof of the carry-save tree (formal/README.rst) covers its
+  operand counts at small widths and the two trees of bcy_post_calc at
+  their own width (62 bits), but not the 18-operand tree of
+  bcy_post_hist at 59 bits or the 36-operand tree of bcy_post_mix_sum at
+  54 bits. Those two are checked in simulation (`unit:post` and the
+  coupled runs). Its two mutant rows, M58 and M59, are loop-bound faults
+  proved equivalent, so no killed row lies in the tree's logic.
 - `abort_load_coef` kills mutant M56 through the assertion
   `a_no_read_write_collision` of bcy_horner. The mutant's reads of a
   coefficient bank during an abort change no code, so the testbench's own
