@@ -8,7 +8,7 @@ module bcy_csa_tree_env #(
     parameter int unsigned POINT_N[N_POINTS] = '{2, 3, 4, 5, 7, 18, 36, 4, 7},
     parameter int unsigned POINT_FIRST = 0,
     parameter int unsigned POINT_LAST = N_POINTS - 1,
-    localparam int unsigned TOTAL_W = total_bits(POINT_W, POINT_N)
+    localparam int unsigned TOTAL_W = bits_before(POINT_W, POINT_N, N_POINTS)
 ) (
     input logic [TOTAL_W-1:0] i_ops
 );
@@ -17,19 +17,13 @@ module bcy_csa_tree_env #(
   // Operand layout
   // ==========================================================================
 
-  function automatic int unsigned total_bits(input int unsigned widths[N_POINTS],
-                                             input int unsigned counts[N_POINTS]);
-    int unsigned bits = 0;
-    for (int p = 0; p < N_POINTS; p++) begin
-      bits += widths[p] * counts[p];
-    end
-    return bits;
-  endfunction
-
-  function automatic int unsigned point_offset(input int unsigned last);
+  // Operand bits of the points before point last
+  function automatic int unsigned bits_before(input int unsigned widths[N_POINTS],
+                                              input int unsigned counts[N_POINTS],
+                                              input int unsigned last);
     int unsigned bits = 0;
     for (int p = 0; p < last; p++) begin
-      bits += POINT_W[p] * POINT_N[p];
+      bits += widths[p] * counts[p];
     end
     return bits;
   endfunction
@@ -41,7 +35,7 @@ module bcy_csa_tree_env #(
   for (genvar p = POINT_FIRST; p <= POINT_LAST; p++) begin : g_point
     localparam int unsigned W = POINT_W[p];
     localparam int unsigned N_IN = POINT_N[p];
-    localparam int unsigned OFFSET = point_offset(p);
+    localparam int unsigned OFFSET = bits_before(POINT_W, POINT_N, p);
 
     logic [N_IN-1:0][W-1:0] ops;
 
