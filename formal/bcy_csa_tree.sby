@@ -3,7 +3,9 @@
 # ============================================================================
 
 [tasks]
-sum
+few
+hist
+mix
 
 [options]
 mode bmc
@@ -13,7 +15,9 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top bcy_csa_tree_env rtl/bcy_csa_tree.sv formal/bcy_csa_tree_props.sv formal/bcy_csa_tree_env.sv
+few:  read_slang -DFORMAL -G POINT_FIRST=0 -G POINT_LAST=6 --top bcy_csa_tree_env rtl/bcy_csa_tree.sv formal/bcy_csa_tree_props.sv formal/bcy_csa_tree_env.sv
+hist: read_slang -DFORMAL -G POINT_FIRST=7 -G POINT_LAST=7 --top bcy_csa_tree_env rtl/bcy_csa_tree.sv formal/bcy_csa_tree_props.sv formal/bcy_csa_tree_env.sv
+mix:  read_slang -DFORMAL -G POINT_FIRST=8 -G POINT_LAST=8 --top bcy_csa_tree_env rtl/bcy_csa_tree.sv formal/bcy_csa_tree_props.sv formal/bcy_csa_tree_env.sv
 prep -flatten -top bcy_csa_tree_env
 
 [files]

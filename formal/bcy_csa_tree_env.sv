@@ -4,8 +4,8 @@
 
 module bcy_csa_tree_env #(
     parameter int unsigned N_POINTS = 9,
-    parameter int unsigned POINT_W[N_POINTS] = '{8, 8, 8, 8, 8, 8, 4, 62, 62},
-    parameter int unsigned POINT_N[N_POINTS] = '{2, 3, 4, 5, 7, 18, 36, 4, 7},
+    parameter int unsigned POINT_W[N_POINTS] = '{8, 8, 8, 8, 8, 62, 62, 8, 4},
+    parameter int unsigned POINT_N[N_POINTS] = '{2, 3, 4, 5, 7, 4, 7, 18, 36},
     parameter int unsigned POINT_FIRST = 0,
     parameter int unsigned POINT_LAST = N_POINTS - 1,
     localparam int unsigned TOTAL_W = bits_before(POINT_W, POINT_N, N_POINTS)

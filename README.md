@@ -216,11 +216,11 @@ cycles later.
 | Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
 | Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run | yes | `make test` |
-| RTL line coverage (after exclusions) | at least 90% | 99.4% (3,980 of 4,006 lines); every line of bcy_post, bcy_post_nbr, bcy_post_mix, bcy_post_pipe, bcy_post_hist, bcy_post_calc, bcy_traj_play and bcy_junction_play, and 90.1% of bcy_post_mix_sum | yes | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | 98.0% (1,407 of 1,435 branches); every branch of the bcy_post modules, bcy_traj_play and bcy_junction_play | yes | `make coverage` |
-| Test plan cover points hit | every one | every one, with the crosstalk points (neighbor kinds, offset classes, slot crossings, resting electrodes, rest values beside a restarted lane, a swap while resting). The swap while resting is hit only by `rest_couple`, which failed in that coverage run until the NaN test of the testbench was fixed. Its rerun hits the point 192 times, and the whole coverage run was not repeated | yes | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most two waived | 43 of 50 killed (M48 to M57 drawn from the lines changed by release 1.3; M55 and M56 by the new cases `split_refuse_hold` and `abort_load_coef`), 7 proved equivalent (M15, M16, M32, M34, M42, M54, M57), none waived; M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
-| Formal proofs | every job | 12 of 12 jobs pass: ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, and a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17) | yes | `make formal` |
+| RTL line coverage (after exclusions) | at least 90% | 99.3% (3,910 of 3,936 lines); every line of bcy_post, bcy_post_nbr, bcy_post_mix, bcy_post_pipe, bcy_post_hist, bcy_post_calc, bcy_csa_tree, bcy_traj_play and bcy_junction_play, and 82.5% of bcy_post_mix_sum, whose seven lines left are the constant function of its bias, evaluated at elaboration | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 98.0% (1,401 of 1,429 branches); every branch of the bcy_post modules, bcy_traj_play and bcy_junction_play | yes | `make coverage` |
+| Test plan cover points hit | every one | every one of the 40, with the crosstalk points (neighbor kinds, offset classes, slot crossings, resting electrodes, rest values beside a restarted lane, a swap while resting, hit 960 times) | yes | `make coverage` |
+| Mutants killed or proved equivalent | every one, at most two waived | 43 of 52 killed (M48 to M59 drawn from the lines changed by release 1.3; M55 and M56 by the new cases `split_refuse_hold` and `abort_load_coef`), 9 proved equivalent (M15, M16, M32, M34, M42, M54, M57, M58, M59), none waived; M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
+| Formal proofs | every job | 15 of 15 jobs pass: ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), and the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits) | yes | `make formal` |
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +39.1 ps in the timing report (a reciprocal product of bcy_locate), 0 failing endpoints, 1,829,500 cells; bcy_post +49.0 ps (gain product), its mixing stage +54.9 ps; worst path between units +274.4 ps, and all 28 unit outputs driven through logic timed, worst +313.5 ps | yes | `make synth` |
 | Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit but bcy_regs. The nine units changed by release 1.3 were laid out from its RTL; bcy_post meets setup by +168.7 ps (WC) and hold by +6.7 ps (BC), 940,255 cells placed, no router violation. bcy_regs fails BC hold by 44.4 ps on register-driven output ports in both of its layouts (known issues). Worst WC setup +55.0 ps in bcy_traj, worst BC hold of the clean units +5.1 ps in bcy_locate. bcy_seq and bcy_ttl are unchanged | no | `make pnr` |
