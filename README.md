@@ -97,22 +97,22 @@ which tool runs each step.
 
 The targets are listed below. The run times of the CI targets are those of
 the release's `.ci/run` from a fresh clone, with `JOBS` at its default of
-one per core, and those of the implementation targets come from the release
-runs, all on an 8-core machine shared with other jobs. They were measured
-for release 1.2, whose whole `.ci/run` took 33 minutes. Release 1.3 adds
-12 top-level runs, and its `.ci/run` was not timed in one piece.
+one per core, on an 8-core machine with no other jobs. The whole `.ci/run`
+of release 1.3 took 37 minutes (2,201 s), against 33 minutes for release
+1.2, with 16 more top-level runs and 3 more formal jobs. The run times of
+the implementation targets come from the release runs, beside other jobs.
 
 | Target | Runs | Run time |
 |---|---|---|
 | `make setup` | NumPy and SciPy installed into `build/venv` | 15 s |
 | `make lint` | Verilator `-Wall` and slang on the shipped RTL | 11 s |
 | `make elab` | Elaboration with chip rules (no latch, loop, undriven or multiply driven net) | 7 s |
-| `make test` | Unit and top-level tests in the simulator, and the testbench built in Verilator | 15 min |
-| `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) | 9 min |
-| `make formal` | SymbiYosys proofs of ownership, ordering, single counting, progress and exact jumps (formal/README.rst) | 5 min |
-| `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test | 4 min |
-| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 25 min |
-| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 32 min a unit |
+| `make test` | Unit and top-level tests in the simulator, and the testbench built in Verilator | 18 min |
+| `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) | 8 min |
+| `make formal` | SymbiYosys proofs of ownership, ordering, single counting, progress, exact jumps and the carry-save sums (formal/README.rst) | 4 min |
+| `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test | 9 min |
+| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 30 min |
+| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 3 to 53 min a unit |
 | `make equiv` | Each routed unit netlist proved equal to its RTL | under 14 min a unit |
 | `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | 3 min after `make synth` |
 
