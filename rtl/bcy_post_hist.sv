@@ -30,7 +30,6 @@ module bcy_post_hist
   // Parameters and types
   // ==========================================================================
 
-
   // Each history value is cut into eight 4-bit pieces and a signed top piece
   // of 5 bits, so that every product is a 21x5 array
   localparam int unsigned N_PIECES = 9;

@@ -29,7 +29,6 @@ module bcy_post_nbr
   // Parameters and types
   // ==========================================================================
 
-
   // The coupled flag is worked out at the calibration write and kept with
   // the terms, so that it survives a reset as the tables do
   typedef struct packed {

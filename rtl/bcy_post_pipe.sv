@@ -46,7 +46,6 @@ module bcy_post_pipe
   // Parameters and types
   // ==========================================================================
 
-
   // Stages and output width of bcy_post_calc
   localparam int unsigned CALC_LAT = 6;
   localparam int unsigned R_W = GAIN_W + FIR_W + WVAL_W + 3 - FIR_FRAC - GAIN_FRAC - GUARD_BITS;
