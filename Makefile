@@ -70,7 +70,8 @@ ARGS.reset_couple.187 := +reset_mid=1
 # The formal checkers, bound into their units as concurrent assertions
 FORMAL_CHECKERS := formal/bcy_junction_props.sv formal/bcy_fb_props.sv \
                    formal/bcy_ttl_props.sv formal/bcy_dacout_props.sv \
-                   formal/bcy_readout_props.sv formal/bcy_traj_jump_props.sv
+                   formal/bcy_readout_props.sv formal/bcy_traj_jump_props.sv \
+                   formal/bcy_traj_props.sv
 ARGS.lanes8.43       := $(FORMAL_CHECKERS)
 ARGS.junction_tie.44 := $(FORMAL_CHECKERS)
 ARGS.split_merge.45  := $(FORMAL_CHECKERS)
@@ -79,6 +80,7 @@ ARGS.acquire_timeout.47 := $(FORMAL_CHECKERS)
 ARGS.collision.48    := $(FORMAL_CHECKERS)
 ARGS.photon_gate.49  := $(FORMAL_CHECKERS)
 ARGS.rate_change.172 := $(FORMAL_CHECKERS)
+ARGS.rate_refill.174 := $(FORMAL_CHECKERS)
 
 # Runs that fail today and are listed in the README's known issues; they
 # run and are reported, but do not fail the suite
@@ -229,7 +231,8 @@ FORMAL_JOBS    := bcy_fb:fault bcy_fb:result bcy_ttl:prove bcy_dacout:prove \
                   bcy_readout:prove bcy_junction:prove bcy_junction:cover \
                   bcy_traj_jump:formula_a bcy_traj_jump:formula_b \
                   bcy_traj_jump:formula_c bcy_traj_jump:formula_d bcy_traj_jump:jump \
-                  bcy_csa_tree:few bcy_csa_tree:hist bcy_csa_tree:mix
+                  bcy_csa_tree:few bcy_csa_tree:hist bcy_csa_tree:mix \
+                  bcy_traj:refill bcy_traj:cover
 
 FORMAL_RCS     := $(foreach j,$(FORMAL_JOBS),$(BUILD)/formal/$(subst :,.,$(j)).rc)
 

@@ -957,7 +957,8 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        segments in a row that start in the same frame for every lane
      - Positions and codes against the model while every lane refills in
        the same cycles, one ``SHORT_SEGMENT`` per lane, no
-       ``a_ahead_in_time`` failure
+       ``a_ahead_in_time`` or ``a_refill_wait`` failure. The refill wait is
+       also proved by ``bcy_traj:refill`` (formal/README.rst)
      - 4.2, 10
      - Passes
    * - ``rate_gate``
@@ -1068,9 +1069,10 @@ faults, TTL edges, lane starts, endpoints and register state compared.
    * - Formal checkers in simulation
      - ``lanes8``, ``junction_tie``, ``split_merge``, ``abort_pass``,
        ``acquire_timeout``, ``collision``, ``photon_gate`` and
-       ``rate_change`` at a second seed, with the property modules of the
-       formal proofs bound into bcy_junction, bcy_fb, bcy_ttl, bcy_dacout,
-       bcy_readout_chan and bcy_traj_jump
+       ``rate_change`` at a second seed, and ``rate_refill``, with the
+       property modules of the formal proofs bound into bcy_junction,
+       bcy_fb, bcy_ttl, bcy_dacout, bcy_readout_chan, bcy_traj_jump and
+       bcy_traj
      - No assertion of the bound property modules fires, at full size
      - 3.3, 4.2, 8.2, 8.4, 8.5, 8.6, 10, 11
      - Passes

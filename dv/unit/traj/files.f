@@ -14,3 +14,4 @@ rtl/sim/fakeram7_256x256.sv
 dv/unit/traj/traj_ref.c
 dv/unit/traj/tb_bcy_traj.sv
 formal/bcy_traj_jump_props.sv
+formal/bcy_traj_props.sv
