@@ -364,6 +364,58 @@ effect takes no steps, and a short frame computed ahead that never plays (the
 candidate of an arm that is not taken, or a frame at or after an abort)
 posts nothing.
 
+The segments that a frame at ``r > 1`` may use are counted by an allowance.
+The go sets it to the number of segments read while the primitive was
+staged, and each frame's jump lowers it by the segments it leaves and
+raises it by one, up to two. A frame never crosses beyond the allowance, so
+the frames a lane takes do not depend on when its segment reads are
+served. The allowance is safe because each segment it counts is in the
+lane's buffer by the time the frame is planned. The segment port of a bank
+serves the lanes' reads in round-robin order ahead of every staging read,
+and no table write goes to a bank that a lane reads (section 7.4). A lane's
+read is therefore granted at most 7 cycles after it is requested, whatever
+the other lanes and the stagings request. This bound is proved formally
+(Boracay-ISS Formal Proofs, section 4.8). The reads of a frame ``F`` take
+place at the ticks given in the table below.
+
+.. list-table:: Segment reads of a lane at r > 1 in frame F
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Tick
+     - Event
+   * - ``16F + 1``
+     - The frame is planned with the allowance ``A`` and the ``C`` segments
+       in the buffer
+   * - ``16F + 2``
+     - The jump starts and takes ``p`` segments from the buffer. The
+       allowance becomes at most ``A - p + 1``. A lane that has room in its
+       buffer, has a segment left to read and no read granted since tick
+       ``16F`` requests one
+   * - ``16F + 3``
+     - The request reaches the segment port
+   * - ``16F + 10``
+     - Latest grant, after 7 cycles of waiting
+   * - ``16F + 11``
+     - Latest read into the buffer
+   * - ``16F + 17``
+     - Frame ``F + 1`` is planned
+
+At every plan, ``C`` is at least ``A``, unless every segment still to be
+played is already in the buffer. This holds at the first plan, because the
+go sets the buffer and the allowance together, and it carries over from
+each plan to the next. After the jump the buffer keeps ``C - p`` segments
+and those read at ticks ``16F + 1`` and ``16F + 2``. Since ``C`` is at least
+``A``, one more segment is needed only when ``C`` equals ``A``, no segment
+was read at those two ticks and a segment is left to read. The buffer then
+keeps at most one segment, so it has room. No read was granted at tick
+``16F`` or ``16F + 1``, because it would have been read at one of those two
+ticks. A lane holds back a second read in a frame only after such a grant,
+so either a read is pending or the lane requests one at tick ``16F + 2``.
+Either request reaches the port by tick ``16F + 3`` and is read into the
+buffer by tick ``16F + 11``, six ticks before the plan of frame ``F + 1``. A
+wait of up to 12 cycles would still be in time.
+
 When the last step of the last segment has been taken, the position must
 equal the endpoint bit for bit. A mismatch raises ``ENDPOINT`` (section 10).
 The position is never corrected. The velocity of frame ``F`` is

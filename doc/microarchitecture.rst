@@ -589,12 +589,15 @@ The plan uses only the entries of an allowance that bcy_traj_ahead keeps:
 the go sets it to the entries that staging left, and each play job lowers it
 by the entries the jump takes and raises it by one, up to two. A frame that
 would cross beyond the allowance stops at the end of its segment instead
-(interface specification, section 4.2). One refill a frame is always served
-in time, because the prefetches of the eight lanes take a bank in
-round-robin order ahead of staging reads, so the frames a lane takes never
-depend on when its refills come. ``a_ahead_in_time`` checks that no jump
-starts without its segments, and ``a_pop_allowed`` that no jump takes more
-than the allowance.
+(interface specification, section 4.2). The prefetches of the eight lanes
+take a bank in round-robin order ahead of staging reads, and a refill is
+granted after at most 7 cycles of waiting. ``a_refill_wait`` proves this
+bound with free lanes and staging reads, and section 4.2 of the interface
+specification shows from it that one refill a frame is always in the
+buffer before the next plan, so the frames a lane takes never depend on
+when its refills come. ``a_ahead_in_time`` checks that no jump starts
+without its segments, and ``a_pop_allowed`` that no jump takes more than the
+allowance.
 
 A frame that takes fewer than ``r`` steps and does not complete the
 trajectory is marked short by the plan. The lane raises ``SHORT_SEGMENT`` in
