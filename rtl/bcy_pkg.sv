@@ -525,6 +525,58 @@ package bcy_pkg;
   } result_rec_t;
 
   // ==========================================================================
+  // Camera correction
+  // ==========================================================================
+
+  // Measured position m in Q16.32, widened to the position format by 16 bits
+  localparam int unsigned CAM_M_W = 48;
+  localparam int unsigned CAM_M_SHIFT = POS_FRAC - 32;
+  localparam int unsigned CAM_RESERVED_W = 4;
+  localparam int unsigned CAM_REC_W = 64;
+  localparam int unsigned CAM_FIFO_DEPTH = 8;
+  // ERR_MAX, TRIM_MAX and TRIM_STEP registers: unsigned Q4.28, widened by 20 bits
+  localparam int unsigned CAM_LIMIT_W = 32;
+  localparam int unsigned CAM_LIMIT_SHIFT = POS_FRAC - 28;
+  localparam logic [CAM_LIMIT_W-1:0] CAM_TRIM_MAX_CAP = 32'h8000_0000;
+  localparam logic [GAIN_W-1:0] CAM_GAIN_ONE = 16'h8000;
+  localparam int unsigned CAM_GAIN_FRAC = 15;
+  localparam int unsigned CAM_DROP_W = 4;
+
+  typedef struct packed {
+    logic [CAM_RESERVED_W-1:0] reserved;
+    logic                      found;
+    lane_t                     lane;
+    win_num_t                  window;
+    logic signed [CAM_M_W-1:0] m;
+  } cam_rec_t;
+
+  // Correction window from the sequencer; a length of zero acts as one frame
+  typedef struct packed {
+    lane_t                lane;
+    win_num_t             window;
+    logic [WIN_LEN_W-1:0] length;
+  } cam_win_t;
+
+  // Lane result codes share the 3-bit result code with the readout, so
+  // TIMEOUT and ABORTED keep the readout values
+  typedef enum logic [2:0] {
+    CAM_NONE     = 3'd0,
+    CAM_PENDING  = 3'd1,
+    CAM_APPLIED  = 3'd2,
+    CAM_CLAMPED  = 3'd3,
+    CAM_REJECTED = 3'd4,
+    CAM_TIMEOUT  = 3'd5,
+    CAM_ABORTED  = 3'd6,
+    CAM_REFUSED  = 3'd7
+  } cam_outcome_e;
+
+  typedef struct packed {
+    lane_t        lane;
+    win_num_t     window;
+    cam_outcome_e outcome;
+  } cam_result_t;
+
+  // ==========================================================================
   // Shadowed configuration
   // ==========================================================================
 
@@ -568,7 +620,11 @@ package bcy_pkg;
     FLT_READOUT_TIMEOUT = 5'd16,
     FLT_LATE_TTL        = 5'd17,
     FLT_LATE_START      = 5'd18,
-    FLT_SHORT_SEGMENT   = 5'd19
+    FLT_SHORT_SEGMENT   = 5'd19,
+    FLT_CAM_REJECTED    = 5'd20,
+    FLT_CAM_REFUSED     = 5'd21,
+    FLT_CAM_TIMEOUT     = 5'd22,
+    FLT_CAM_STRAY       = 5'd23
   } fault_e;
 
   localparam int unsigned FAULT_INDEX_W = 8;
