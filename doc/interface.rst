@@ -2507,3 +2507,577 @@ the table below.
      - Its electrodes offer ``hl`` while they hold or rest and ``h`` once
        evaluated again, so the moving lane's compensation does not jump
        (section 4.5)
+   * - A camera record and a start or release of its lane that takes effect
+       at the sample point at which the record is decided
+     - The record is REFUSED, and a record processed after that sample point
+       is stray (section 14.7)
+   * - A camera record and a bank swap applied at the sample point at which
+       it is decided
+     - The swap clears the lane's bank-current bit, so the record is REFUSED.
+       A swap waits for a correcting lane as for a moving one (section 14.4)
+   * - A correction window and an abort
+     - The window ends ABORTED at the sample point at which the abort takes
+       effect, and ``T`` and ``T*`` are frozen (section 14.8)
+   * - A software write of ``T*`` during a correction play
+     - Applied at the next sample point, the play moves ``T`` toward the new
+       ``T*``, and the window posts its record's outcome when the play ends
+       (section 14.8)
+   * - A software write of ``T*`` and a camera record decided at the same
+       sample point
+     - The record's ``T*``, written later in that frame, replaces the written
+       value (section 14.8)
+   * - A camera record processed in the last tick of its window
+     - Taken and decided, and the window does not time out. A record one tick
+       later is stray (section 14.7)
+   * - A command for a lane between the sample point that decides its record
+       and the next one
+     - The command is staged, and the correction plays at the lane's next
+       rest (section 14.7)
+   * - A ``MERGE`` whose donor is correcting
+     - Waits until the donor's play and settle frames end (section 14.4)
+
+14 Camera correction
+====================
+
+The RTL of release 1.3 does not contain camera correction yet, and the
+block's ports, register map and fault codes are those of the sections
+before this one until it is added.
+
+14.1 Loop
+---------
+
+A stray field puts a resting ion a little off the position that its
+waveform is planned for. To correct it, the program ends a transport, lets
+the lane settle, fires the camera through a TTL output and opens a
+correction window on the lane. A camera processor outside the block finds
+the ion's centroid and sends it to the block as one record. The camera unit
+(bcy_cam) compares the measured position with the lane's planned position
+``x``, sets the lane's target trim ``T*``, and the lane plays its endpoint
+again at ``x + T`` while its trim ``T`` moves to ``T*``. The lane then settles
+and the window posts its result, on which the program can wait or branch
+as it does on a readout result.
+
+14.2 Camera port
+----------------
+
+The camera port is a valid/ready stream of 64-bit records on its own clock
+and reset. Its ports are listed in the table below. The port is added to
+the ports of section 2.1.
+
+.. list-table:: Camera ports
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_cam_clk``
+     - in
+     - 1
+     - Camera clock, up to 250 MHz, asynchronous to ``i_clk``
+   * - ``i_cam_rst_n``
+     - in
+     - 1
+     - Synchronous reset of the camera side, active low
+   * - ``i_cam_valid``
+     - in
+     - 1
+     - Record valid
+   * - ``o_cam_ready``
+     - out
+     - 1
+     - Record ready. A record is accepted at a rising edge of
+       ``i_cam_clk`` with both ``i_cam_valid`` and ``o_cam_ready`` high
+   * - ``i_cam_data``
+     - in
+     - 64
+     - Record (``cam_rec_t``)
+
+A record that has been offered must stay valid with unchanged data until
+it is accepted. The fields of a record are listed below.
+
+.. list-table:: Camera record
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 47:0
+     - ``m``
+     - Measured position, signed Q16.32 um
+   * - 55:48
+     - ``window``
+     - Correction window number
+   * - 58:56
+     - ``lane``
+     - Lane, 0 to 7
+   * - 59
+     - ``found``
+     - Set when the camera found the ion
+   * - 63:60
+     - 
+     - Reserved, written as zero and ignored
+
+Records cross into ``i_clk`` through an asynchronous FIFO of 8 entries.
+bcy_cam reads one record per cycle whenever one is there, so ``o_cam_ready``
+is low only while the FIFO is full or a side is in reset (section 14.11).
+
+14.3 Trim
+---------
+
+Each lane has a trim ``T`` and a target ``T*``, both signed in the position
+format (Q16.48 um) and limited to ``|T| <= TRIM_MAX`` and
+``|T*| <= TRIM_MAX``. Both are zero after reset.
+
+bcy_locate locates ``x + T`` in place of ``x`` in every frame that the lane
+evaluates, and locates ``start + T`` for the start position of a staged
+candidate. The add is made in the slack of the hand-off from bcy_traj to
+bcy_locate, in which the position is handed over in phase 3 and accepted up
+to phase 5, so the frame schedule of section 3.3, every tick of it and the
+63 cycles of the armed start (section 12) are unchanged. Everything else
+uses ``x``: the forward differences, the endpoint check, the velocity and the
+readout gating (section 8.4). A trimmed position outside the grid is clamped
+and raises ``OUTSIDE_GRID`` as in section 4.3.
+
+``T`` moves toward ``T*`` only in the frames of a correction play (section
+14.4), during which no command of the lane is staged. ``T`` is therefore
+constant from the staging of a candidate to its start, and a located start
+position never goes stale.
+
+``T`` stays with the lane across starts. Every primitive that a lane plays
+with a trim must therefore extend its grid by at least ``TRIM_MAX`` beyond
+its trajectory start, its endpoint and, for a split, the partner end
+position. For each such position ``p`` of the descriptor (section 5.4)::
+
+    x0 <= p - TRIM_MAX    and    p + TRIM_MAX <= x0 + L
+
+A descriptor without this margin is legal, and a trimmed position beyond
+its grid is clamped and faulted.
+
+14.4 Correction play
+--------------------
+
+A lane can be corrected when it is in HOLD (so its last settle frame has
+ended), has no command queued or staged, is not already correcting, has
+tables that are still current and has a primitive of its own. The tables
+are current while no bank swap has been applied since the lane staged its
+primitive. Each lane keeps a bank-current bit for this, which staging sets
+and every applied swap clears. A comparison of the latched bank with ``P``
+is not used, because it matches again after a second swap, by which time
+the DMA may have rewritten the bank. An IDLE lane, and a split partner
+before its first start, has no primitive of its own.
+
+At every sample point, a lane that can be corrected and whose ``T`` differs
+from ``T*`` starts a correction play. In each frame of the play the lane
+evaluates its window at ``x + T``, with its planned endpoint as ``x``, and
+references its latched bank as a moving lane does (section 7.4). In each
+frame of the play in which ``T`` differs from ``T*``, ``T`` moves first::
+
+    T = T*                   when |T* - T| <= TRIM_STEP
+    T = T + TRIM_STEP        when T* - T > TRIM_STEP
+    T = T - TRIM_STEP        otherwise
+
+so a play of ``n = ceil(|T* - T| / TRIM_STEP)`` step frames is followed by two
+settle frames at ``T = T*``, after which the lane rests again. A play that
+starts at sample point ``S1`` moves ``T`` at sample points ``S1`` to
+``S1 + 16(n - 1)`` and ends at sample point ``S1 + 16(n + 2)``. The lane shows
+HOLD in ``LANE_STATE`` throughout.
+
+A command that reaches a correcting lane waits in the lane's queue and is
+taken only after the play and its settle frames end. A ``MERGE`` whose donor
+is correcting waits in the same way before its check (section 8.3). A window
+whose record was taken therefore always reaches its result. A ``T*`` that is
+written while the lane moves, or while its tables are not current, waits
+until the lane can be corrected again. For a lane without current tables
+that is after it has staged and played a primitive.
+
+14.5 Correction windows and instructions
+----------------------------------------
+
+Correction windows are opened by the instructions listed below. They use
+opcodes that are undefined in release 1.3, so a program of release 1.3 that
+runs without ``ILLEGAL_INSTR`` runs unchanged, and every encoding of
+section 6.3 is kept.
+
+.. list-table:: Correction instructions
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Code
+     - Name
+     - Operation
+   * - 0x09
+     - CAM_WAIT
+     - Wait until lane ``a[2:0]``'s correction window ``back = c`` has a result
+   * - 0x0A
+     - CAM_BRANCH
+     - As CAM_WAIT, then jump to ``target`` if bit ``result`` of ``d`` is set
+   * - 0x1C
+     - CAM_WINDOW
+     - Open the next correction window on lane ``a[2:0]`` for ``imm[15:0]``
+       frames (at least 1)
+
+The sequencer numbers the correction windows of each lane modulo 256 and
+resolves back-references exactly as for the windows of a channel (section
+6.2), with the first window of a lane after reset numbered 1. The camera
+processor numbers its records in the same way. The eight lanes are eight
+more result sources of the result file, the result queue and the broadcast
+(section 8.5). Each has four result entries, indexed by the low two bits of
+the window number. A correction window takes its entry as pending when
+bcy_cam accepts it, and the rules of section 6.2 for lost windows and
+``RESULT_LOST`` apply with the lane as index.
+
+A lane holds at most one correction window at a time, from its acceptance
+until its result is posted. A CAM_WINDOW for a lane that still holds one
+waits in the sequencer and holds up the instructions behind it, as a lane
+command for a full lane queue does. A window accepted in tick ``W`` opens at
+the first sample point ``S_o`` after ``W`` and ends at
+``S_e = S_o + 16n`` for a length of ``n`` frames. A length of zero acts as
+one. The window takes the first record with its lane and number that is
+processed in ticks ``S_o + 1`` to ``S_e``.
+
+The result codes of a lane are listed below. TIMEOUT and ABORTED have the
+codes of the readout results, and the other codes are read by source, so a
+BRANCH mask ``d`` serves both kinds of source.
+
+.. list-table:: Correction outcomes
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Code
+     - Outcome
+     - Posted when
+   * - 2
+     - APPLIED
+     - The lane has settled at the new ``T*``, at once when ``T*`` equals ``T``
+   * - 3
+     - CLAMPED
+     - As APPLIED, when ``T*`` was limited to ``TRIM_MAX``
+   * - 4
+     - REJECTED
+     - The found flag was clear, or ``|e| > ERR_MAX``
+   * - 5
+     - TIMEOUT
+     - The window ended with no record
+   * - 6
+     - ABORTED
+     - An abort ended the window
+   * - 7
+     - REFUSED
+     - The lane could not be corrected when its record was decided, or a
+       lane start or release ended the window (section 14.7)
+
+``RESULT_POP`` shows a lane's record with bit 29 (``SOURCE``) set and the
+lane in bits 26:24. Bit 29 is reserved and reads zero in release 1.3, so
+every readout record keeps its encoding.
+
+14.6 Records and arithmetic
+---------------------------
+
+A processed record whose lane has an open window of the same number that
+has taken no record closes that window, and is decided as given below.
+Every other record is stray. A stray record is dropped, counted in
+``CAM_COUNT`` and raises ``CAM_STRAY``. Strays include a record for a lane
+with no window, a record with another number, a second record in one window
+and every record processed during an abort.
+
+A record taken by a window is decided against the lane's status in the
+order listed below, and the first rule that applies gives the outcome.
+
+.. list-table:: Decision order
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - Order
+     - Condition
+     - Outcome
+   * - 1
+     - The lane cannot be corrected (section 14.4), including a lane that
+       started or was released at the decision's sample point
+     - REFUSED, raises ``CAM_REFUSED``
+   * - 2
+     - ``found`` is clear
+     - REJECTED, raises ``CAM_REJECTED``
+   * - 3
+     - ``|e| > ERR_MAX``
+     - REJECTED, raises ``CAM_REJECTED``
+   * - 4
+     - Otherwise
+     - ``T*`` is written, then APPLIED or CLAMPED
+
+The arithmetic is exact and is defined by the steps below, with ``x`` the
+lane's planned position::
+
+    m_pos = m <<< 16                         (sign-extended to Q16.48)
+    e     = m_pos - x                        (65-bit signed)
+    p     = floor(K * e / 2^15)              (arithmetic shift of the exact product)
+    t     = T - p
+    T*    = min(max(t, -TRIM_MAX), TRIM_MAX)
+
+``K`` is the gain of ``CAM_GAIN`` (unsigned, Q1.15, at most 1.0). At
+``K = 0x8000``, ``p`` equals ``e``. The outcome is CLAMPED when
+``|t| > TRIM_MAX`` and APPLIED otherwise. Because ``|e| <= ERR_MAX < 16`` um
+for every record that reaches step 4, the product has at most 16 by 53 bits.
+
+14.7 Decision timing
+--------------------
+
+Let ``E0`` be the first rising edge of ``i_clk`` after the edge of
+``i_cam_clk`` at which a record was accepted, and let the cycle that starts
+at ``E0`` be cycle ``E0``. A record is processed in cycle ``E0 + 2`` at the
+earliest and ``E0 + 3`` at the latest, because the synchronizers add one
+cycle of uncertainty. This holds when the FIFO holds no earlier record and
+neither side is in reset. Otherwise the record is processed in the cycle
+after the record ahead of it at the earliest. A test that needs one
+outcome keeps a record's completion away from a cycle in which the two
+cases decide differently, or accepts both.
+
+A record processed in tick ``Q`` is decided at the first sample point ``D``
+at or after ``Q`` (``D = Q`` when ``Q`` is a sample point), against the status
+of the lane in frame ``D / 16``. The status includes every start, release,
+staging and swap that takes effect at ``D``. The steps of lane ``l`` after
+``D`` take fixed ticks, whatever the other lanes do, as listed below.
+
+.. list-table:: Decision schedule of lane l
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Tick
+     - Step
+   * - ``D + 1 + l``
+     - ``e`` is formed from ``x`` of this tick
+   * - ``D + 2 + l``
+     - REFUSED or REJECTED is made
+   * - ``D + 5 + l``
+     - ``T*`` is written, and APPLIED or CLAMPED is made when ``T*`` equals ``T``
+   * - ``D + 6 + l``
+     - The new ``T*`` shows in ``CAM_TARGET`` and to the lane control
+   * - ``D + 16``
+     - The correction play starts when ``T*`` differs from ``T``
+
+The window's other endings are made in the same slot. TIMEOUT is made in
+tick ``S_e + 1 + l``. A lane start or release that takes effect at sample
+point ``S`` ends the lane's window as REFUSED in tick ``S + 1 + l`` when the
+window is open, waiting to open or settling. A window whose record is
+decided at ``S`` is REFUSED by the decision instead, in tick ``S + 2 + l``.
+APPLIED or CLAMPED after a play
+that ends at sample point ``G`` is made in tick ``G + 1 + l``, with the code
+that the record's arithmetic gave. An outcome made in tick ``n`` is posted
+in tick ``n + 1``, or later when other lanes post first, one lane per tick
+and the lowest lane first. Each outcome that raises a fault requests it in
+the tick it is made, and a stray record requests ``CAM_STRAY`` in the tick
+it is processed.
+
+A record processed in the last tick of its window, ``S_e``, is taken and
+decided at ``S_e``, so the window does not time out. A record processed in
+tick ``S_e + 1`` is stray.
+
+The bound from a record to the update strobe of the first frame evaluated
+with the moved trim is 81 cycles of ``i_clk`` for a record that finds the
+FIFO empty, within the limit of 128 cycles. The worst case is processing
+in cycle ``E0 + 3``, a decision 15 ticks later at ``D = E0 + 18``, the play
+starting at ``D + 16`` and the strobe of that frame 46 ticks after it
+(section 3.3), which is ``E0 + 80``. ``E0`` follows the camera edge by less
+than one cycle of ``i_clk``. The earliest strobe is at ``E0 + 64``. A record
+behind ``j`` others in the FIFO adds at most ``j`` cycles. The bound holds
+when no command reaches the lane between ``D`` and ``D + 16``. A command
+taken in that interval is staged, and the play waits for the lane's next
+rest, as for any ``T*`` written while a lane moves (section 14.4).
+
+14.8 Trim rules
+---------------
+
+The trim and target of a lane follow the events listed below. Each takes
+effect at the sample point of the event, or in the tick in which the lane
+becomes IDLE for a clear, and shows from the next tick.
+
+.. list-table:: Trim rules
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event
+     - ``T`` and ``T*``
+   * - Reset, and every IDLE lane
+     - Both zero
+   * - A frame of a correction play
+     - ``T`` moves toward the ``T*`` held before the sample point (section 14.4)
+   * - ``LANE_RELEASE``, and the clear of an abort
+     - Both set to zero. The electrodes then hold, so nothing jumps
+   * - ``SPLIT``
+     - The partner takes the splitting lane's ``T`` as its ``T`` and its ``T*``
+       at the boundary of section 8.3. The splitting lane keeps its own
+   * - ``MERGE``
+     - The survivor keeps its own. The donor becomes IDLE and takes zero
+   * - Abort
+     - Both frozen from the sample point at which the abort takes effect
+   * - Software write of ``CAM_TARGET_SET``
+     - ``T*`` takes the written value, clamped, at the first sample point after
+       the write is performed, unless an abort is active then. A record's
+       ``T*`` written later in that frame replaces it
+   * - ``TRIM_MAX`` lowered below ``|T|`` or ``|T*|``
+     - Both kept. The new limit applies to the next write of ``T*``
+
+A software write of ``T*`` opens no window and posts no result. A write
+during a correction play is applied at the next sample point, the play then
+moves ``T`` toward the new ``T*``, and a window that is settling posts the
+outcome its record gave when the play ends.
+
+An abort ends every correction window that a lane holds as ABORTED. For an
+abort that takes effect at sample point ``S``, the outcomes are made in tick
+``S + 1``, the first tick in which the abort is active, and posted one lane
+per tick, lowest lane first. Arithmetic in flight is discarded. A
+CAM_WINDOW accepted during the abort ends ABORTED in the tick it is
+accepted.
+
+14.9 Registers
+--------------
+
+The camera registers are placed at free addresses of the register map of
+section 9.2 and are listed below. ``CAM_GAIN``, ``CAM_ERR_MAX``,
+``CAM_TRIM_MAX`` and ``CAM_TRIM_STEP`` are shadowed and take effect at the
+commit copy (section 9.1). The three limits are unsigned Q4.28 um and are
+extended to the position format with 20 zero bits.
+
+.. list-table:: Camera registers
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value zero unless given)
+   * - 0x0100
+     - CAM_GAIN
+     - RW Sh
+     - 15:0 ``K``, unsigned Q1.15. A write above 0x8000 stores 0x8000
+   * - 0x0104
+     - CAM_ERR_MAX
+     - RW Sh
+     - 31:0 ``ERR_MAX``
+   * - 0x0108
+     - CAM_TRIM_MAX
+     - RW Sh
+     - 31:0 ``TRIM_MAX``. A write above 0x8000_0000 (8 um) stores 0x8000_0000
+   * - 0x010C
+     - CAM_TRIM_STEP
+     - RW Sh
+     - 31:0 ``TRIM_STEP`` (reset 1). A write of zero stores 1
+   * - 0x0110
+     - CAM_COUNT
+     - RO
+     - 15:0 stray records, 31:16 records dropped by a camera-side reset, each
+       saturating at 65,535 and cleared only by reset
+   * - 0x0140 + 16l
+     - CAM_TRIM_LO, _HI (+0x04)
+     - RO
+     - ``T`` of lane ``l``, bits 31:0 and 63:32
+   * - 0x0148 + 16l
+     - CAM_TARGET_LO, _HI (+0x04)
+     - RO
+     - ``T*`` of lane ``l``, bits 31:0 and 63:32
+   * - 0x01C0 + 4l
+     - CAM_TARGET_SET
+     - WO
+     - 31:0 ``T*`` of lane ``l``, signed Q4.28 um, shifted left by 20 bits
+       and clamped to ``TRIM_MAX`` when applied
+
+A read of a ``_LO`` register latches bits 63:32 of the same value for the
+``_HI`` register, as ``TICK_LO`` does, so a pair read across a sample point
+is not torn. A ``TRIM_STEP`` of at least one ulp keeps every play finite.
+
+14.10 Faults
+------------
+
+The camera faults take free codes of the 5-bit fault code of section 10 and
+are listed below. Each has its bit in ``ABORT_ENABLE``, and the index is the
+lane.
+
+.. list-table:: Camera fault codes
+   :header-rows: 1
+   :widths: 6 22 18 54
+
+   * - Code
+     - Name
+     - Index
+     - Raised when
+   * - 20
+     - CAM_REJECTED
+     - lane
+     - A window ends REJECTED
+   * - 21
+     - CAM_REFUSED
+     - lane
+     - A window ends REFUSED
+   * - 22
+     - CAM_TIMEOUT
+     - lane
+     - A window ends TIMEOUT
+   * - 23
+     - CAM_STRAY
+     - lane of the record
+     - A stray record is processed
+
+bcy_cam keeps one waiting fault per lane and code. A fault requested while
+the same lane and code still waits is merged into it, so a burst of stray
+records raises at least one ``CAM_STRAY`` and ``CAM_COUNT`` counts every
+record. A fault requested in tick ``n`` waits from tick ``n + 1`` and is
+offered to the fault arbiter from tick ``n + 2`` at the earliest. Waiting
+faults are offered lowest code first and then lowest lane first, and each
+is held until the arbiter accepts it.
+
+14.11 Resets
+------------
+
+Each side of the camera FIFO has its own reset. A reset of one side is
+carried to the other side through the synchronizers, so neither side takes
+a reset pointer for a step of the other. While either side is in reset, or
+until both have left reset with equal pointers and the other side has
+acknowledged it, ``o_cam_ready`` is low. No port accepts a transfer while
+the logic behind it is in reset. The actions of each reset alone are listed
+below.
+
+.. list-table:: Camera resets
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Reset
+     - Action
+   * - ``i_cam_rst_n`` alone
+     - The records that the core side had not yet read are dropped and
+       counted in ``CAM_COUNT``. Open windows keep running and end TIMEOUT
+       unless a record arrives after the reset. ``T`` and ``T*`` are kept
+   * - ``i_rst_n`` alone
+     - The whole core is reset as in section 2.2, with ``T``, ``T*``, the
+       windows and the counts cleared. The camera side drops the records it
+       held, uncounted because the counts are reset with the core
+
+A record offered in the first cycle in which ``o_cam_ready`` is high again
+is accepted normally.
+
+14.12 Convergence
+-----------------
+
+Let a lane's ion sit at ``x + T + s`` with a stray offset ``s``, and let the
+camera report ``m = x + T_n + s + v_n`` for the ``n``-th record, where ``v_n``
+is the measurement noise together with the quantization of ``m`` to Q16.32.
+The trim that puts the ion at ``x`` is ``T_opt = -s``. Without clamping or
+rejection, ``e_n = T_n + s + v_n`` and the floor adds ``d_n``, with
+``0 <= d_n < 2^-48`` um, so the error ``E_n = T_n - T_opt`` follows::
+
+    E_(n+1) = (1 - K) * E_n - K * v_n + d_n
+
+For ``0 < K <= 1`` and ``|v_n| <= V`` for every ``n``::
+
+    |E_n| <= (1 - K)^n * |E_0| + (1 - (1 - K)^n) * (V + 2^-48 / K)
+
+so every ``|E_n|`` is at most ``max(|E_0|, V + 2^-48 / K)``, and the error
+converges to within ``V + 2^-48 / K`` um. At ``K = 1`` the floor is exact, so
+one record gives ``E_1 = -v_0``, and with no noise the ion sits at ``x``
+within the quantization of ``m`` (``2^-32`` um). The bound holds while no
+record is clamped or rejected, which is the case when
+``|s| + max(|E_0|, V + 2^-48 / K) <= TRIM_MAX`` and
+``max(|E_0|, V + 2^-48 / K) + V <= ERR_MAX``. Each record is taken only
+after the previous play has settled, so every record sees ``T_n`` equal to
+the ``T*`` of the record before it.
