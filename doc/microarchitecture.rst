@@ -1578,3 +1578,138 @@ the pre-emphasis products of bcy_post. With both poles at 0.5 and a swing of
 1,024 codes per segment, two more bits of ``u`` lower the mean error before
 rounding from 0.00075 to 0.00047 codes, and two more guard bits with them
 lower it to 0.00019 codes.
+
+14 Camera correction unit
+=========================
+
+bcy_cam is not instantiated in ``bcy_top`` of release 1.3. It is built and
+tested as a unit, and its connections to bcy_regs, bcy_seq, bcy_junction,
+bcy_traj, bcy_locate and bcy_fb are made with the rest of the feature
+(interface specification, section 14).
+
+14.1 Modules
+------------
+
+The modules of bcy_cam are listed in the table below.
+
+.. list-table:: Camera modules
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Holds
+   * - bcy_cam
+     - 1
+     - Record match, stray and drop counts, decision slots, result and fault
+       ports, trim sources for splits
+   * - bcy_cam_fifo
+     - 1
+     - Eight-entry asynchronous FIFO with Gray pointers through bcy_sync,
+       reset hand-shake between the two clock domains
+   * - bcy_cam_calc
+     - 1
+     - Arithmetic pipeline shared by the eight lanes
+   * - bcy_cam_lane
+     - 8
+     - Window state, the taken record, ``T``, ``T*`` and the pending target
+       write of one lane
+
+Everything except the write side of bcy_cam_fifo runs on ``i_clk``. The
+FIFO's read side is always ready, so a record is taken from the FIFO in the
+cycle in which ``o_rd_valid`` first shows it.
+
+14.2 Match and decision slots
+-----------------------------
+
+A popped record is compared in its pop cycle with the window of its lane.
+It is taken when that lane's window is open, has taken no record and has
+the record's number, and no abort is active. The lane then keeps ``m`` and
+``found`` and waits for the next sample point. Every other record is
+counted as stray and requests ``CAM_STRAY`` for its lane.
+
+At a sample point each lane latches its status from bcy_junction and moves
+a taken record, or one taken in the same cycle, to decision. Lane ``l`` owns
+phase ``1 + l`` of the frame, in which it hands its record and the position
+``x`` of that cycle to bcy_cam_calc. The same slot makes the endings that a
+sample point causes (TIMEOUT, REFUSED after a start or release, and APPLIED
+or CLAMPED after a play). A fixed slot per lane needs no arbitration, and
+the eight slots end by phase 13, so every ``T*`` is written before the next
+sample point, at which bcy_junction reads ``o_trim_differs``.
+
+14.3 Arithmetic pipeline
+------------------------
+
+bcy_cam_calc takes one lane per cycle over five stages, as listed below.
+No stage holds a multiply wider than 8 by 14 bits, because a 16 by 16
+multiply takes most of the 1,739 ps cycle at the slow corner.
+
+.. list-table:: Calculation stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Check
+     - ``e = (m <<< 16) - x`` in 65 bits
+   * - Product
+     - Refusal, found flag and ``|e| > ERR_MAX`` decided. Eight partial
+       products of the two bytes of ``K`` and four pieces of the low 53 bits
+       of ``e`` (13, 13, 13 and a signed 14)
+   * - Sum
+     - The four products of each byte of ``K`` summed
+   * - Shift
+     - The two sums joined and shifted right by 15 (floor)
+   * - Write
+     - ``t = T - p``, clamp to ``TRIM_MAX``, ``T*`` written into the lane
+
+The low 53 bits of ``e`` hold it exactly whenever ``|e| <= ERR_MAX``, because
+``ERR_MAX`` is below 2^52 in the position format. A rejected record carries a
+truncated ``e`` down the pipeline, and its result is ignored by the lane.
+An abort makes the lane drop any result of the pipeline, so ``T*`` stays
+frozen.
+
+14.4 Results and faults
+-----------------------
+
+Each lane keeps one result register. bcy_cam shows the lowest lane with a
+full register on ``o_result`` and empties it in that cycle, so a result
+leaves in the cycle after it is made when no lower lane waits. A lane does
+not accept a window while its window is in progress or its result register
+is full, so no result can be overwritten.
+
+Faults wait in one bit per lane and code. The lowest code with a waiting
+bit, and within it the lowest lane, is loaded into the output register when
+that is empty or accepted. A request for a bit that is already set is
+merged, which bounds the storage for stray records that arrive every cycle.
+
+14.5 Assertions
+---------------
+
+The assertions listed below check the rules of the unit in simulation.
+
+.. list-table:: Camera assertions
+   :header-rows: 1
+
+   * - Assertion
+     - Placed in
+     - Checks
+   * - ``a_pulse_at_sample``
+     - bcy_cam
+     - Step, leave, play-done and split pulses come only in sample-point
+       cycles
+   * - ``a_gain_range``
+     - bcy_cam
+     - ``K`` is at most 0x8000
+   * - ``a_result_held``, ``a_fault_held``
+     - bcy_cam
+     - A result is never made into a full register, and an offered fault is
+       held until accepted
+   * - ``a_trim_limit``
+     - bcy_cam_lane
+     - A ``T*`` written by a record or a software write is within
+       ``TRIM_MAX``
+   * - ``a_step_toward``
+     - bcy_cam_lane
+     - A step never moves ``T`` past ``T*``
+   * - ``a_one_issue``
+     - bcy_cam_calc
+     - At most one lane is issued per cycle, and only in its own slot
