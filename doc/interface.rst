@@ -2826,9 +2826,10 @@ for every record that reaches step 4, the product has at most 16 by 53 bits.
 
 Let ``E0`` be the first rising edge of ``i_clk`` after the edge of
 ``i_cam_clk`` at which a record was accepted, and let the cycle that starts
-at ``E0`` be cycle ``E0``. A record is processed in cycle ``E0 + 2`` at the
-earliest and ``E0 + 3`` at the latest, because the synchronizers add one
-cycle of uncertainty. This holds when the FIFO holds no earlier record and
+at ``E0`` be cycle ``E0``. A record is processed in cycle ``E0 + 1`` at the
+earliest and ``E0 + 2`` at the latest, because the synchronizers add one
+cycle of uncertainty. The record is processed in the cycle in which the
+FIFO first shows it to bcy_cam, which takes it in that cycle. This holds when the FIFO holds no earlier record and
 neither side is in reset. Otherwise the record is processed in the cycle
 after the record ahead of it at the earliest. A test that needs one
 outcome keeps a record's completion away from a cycle in which the two
@@ -2875,12 +2876,12 @@ decided at ``S_e``, so the window does not time out. A record processed in
 tick ``S_e + 1`` is stray.
 
 The bound from a record to the update strobe of the first frame evaluated
-with the moved trim is 81 cycles of ``i_clk`` for a record that finds the
+with the moved trim is 80 cycles of ``i_clk`` for a record that finds the
 FIFO empty, within the limit of 128 cycles. The worst case is processing
-in cycle ``E0 + 3``, a decision 15 ticks later at ``D = E0 + 18``, the play
+in cycle ``E0 + 2``, a decision 15 ticks later at ``D = E0 + 17``, the play
 starting at ``D + 16`` and the strobe of that frame 46 ticks after it
-(section 3.3), which is ``E0 + 80``. ``E0`` follows the camera edge by less
-than one cycle of ``i_clk``. The earliest strobe is at ``E0 + 64``. A record
+(section 3.3), which is ``E0 + 79``. ``E0`` follows the camera edge by less
+than one cycle of ``i_clk``. The earliest strobe is at ``E0 + 63``. A record
 behind ``j`` others in the FIFO adds at most ``j`` cycles. The bound holds
 when no command reaches the lane between ``D`` and ``D + 16``. A command
 taken in that interval is staged, and the play waits for the lane's next
