@@ -1699,10 +1699,15 @@ The assertions listed below check the rules of the unit in simulation.
    * - ``a_gain_range``
      - bcy_cam
      - ``K`` is at most 0x8000
-   * - ``a_result_held``, ``a_fault_held``
+   * - ``a_one_issue``
      - bcy_cam
-     - A result is never made into a full register, and an offered fault is
-       held until accepted
+     - At most one lane issues per cycle, and only in its own slot
+   * - ``a_fault_held``
+     - bcy_cam
+     - An offered fault is held until accepted
+   * - ``a_result_held``
+     - bcy_cam_lane
+     - A result is never made into a full result register
    * - ``a_trim_limit``
      - bcy_cam_lane
      - A ``T*`` written by a record or a software write is within
@@ -1710,6 +1715,9 @@ The assertions listed below check the rules of the unit in simulation.
    * - ``a_step_toward``
      - bcy_cam_lane
      - A step never moves ``T`` past ``T*``
-   * - ``a_one_issue``
+   * - ``a_accepted_error_fits``
      - bcy_cam_calc
-     - At most one lane is issued per cycle, and only in its own slot
+     - The low 53 bits of ``e`` hold every accepted error exactly
+   * - ``a_exact_product``
+     - bcy_cam_calc
+     - The partial products sum to the full product ``K * e``
