@@ -2829,9 +2829,10 @@ Let ``E0`` be the first rising edge of ``i_clk`` after the edge of
 at ``E0`` be cycle ``E0``. A record is processed in cycle ``E0 + 1`` at the
 earliest and ``E0 + 2`` at the latest, because the synchronizers add one
 cycle of uncertainty. The record is processed in the cycle in which the
-FIFO first shows it to bcy_cam, which takes it in that cycle. This holds when the FIFO holds no earlier record and
-neither side is in reset. Otherwise the record is processed in the cycle
-after the record ahead of it at the earliest. A test that needs one
+FIFO first shows it to bcy_cam, which takes it in that cycle. This holds
+when the FIFO holds no earlier record and neither side is in reset.
+Otherwise the record is processed in the cycle after the record ahead of
+it at the earliest. A test that needs one
 outcome keeps a record's completion away from a cycle in which the two
 cases decide differently, or accepts both.
 
