@@ -213,9 +213,6 @@ module bcy_cam_lane
             state_nxt    = ST_IDLE;
           end
         end
-        default: begin
-          state_nxt = ST_IDLE;
-        end
       endcase
     end
   end
