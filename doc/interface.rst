@@ -1194,7 +1194,8 @@ posts no fault and is not counted in ``DMA_STATUS``.
 -----------------------------------
 
 Every word of a load passes a fixed pipeline of registers on its way to
-its table memory, and is written there at most 4 cycles after its read beat
+its table memory, one at the DMA and at least one at its table, and is
+written there at the earliest 3 and at most 4 cycles after its read beat
 is accepted. A load of any table is complete 5 cycles after its last read
 beat is accepted, once every stage of the pipeline is empty. Only then does it
 leave the queue and count in ``DMA_STATUS``, so ``STATUS.DMA_BUSY`` falls and
@@ -1283,6 +1284,45 @@ has waited at the head of the queue for such a reference starts in exactly
 that tick, and a load offers the address of its first burst on
 ``o_m_araddr`` with ``o_m_arvalid`` two ticks after the tick in which it
 starts.
+
+The codes of a frame read their calibration until 19 cycles after the
+sample point that ends the frame, because the mixing and the pre-emphasis
+follow the Horner evaluation. A lane's last frame on its bank therefore
+reads calibration from that bank until 19 cycles after the sample point
+that ends its reference, ``R``, whether the reference ends with a last
+settle frame or an abort. A load that waited for the reference can write
+that bank no earlier than the steps below allow.
+
+.. list-table:: Earliest calibration write after a bank reference ends
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Event
+     - Tick
+     - Cycles after ``R``
+   * - Sample point that ends the reference
+     - ``R``
+     - 0
+   * - The waiting load starts
+     - ``R + 17``
+     - 17
+   * - Last calibration read of the lane's last frame
+     - ``R + 19``
+     - 19
+   * - First address offered
+     - ``R + 19``
+     - 19
+   * - First read beat accepted, at the earliest in the tick after its
+       address
+     - ``R + 20``
+     - 20
+   * - First word written, at the earliest 3 cycles after its beat
+     - ``R + 23``
+     - 23
+
+A calibration write into the bank therefore comes at least 4 cycles after
+its last calibration read. For a last settle frame ``F``, ``R`` is
+``16(F + 1)``.
 
 The calibration-valid flag (``STATUS.CAL_VALID``) is set by the first swap
 whose new playing bank has received a calibration load since reset that

@@ -1341,7 +1341,11 @@ A lane's last settle frame is still in the post pipelines until 19 cycles
 after the sample point that ends its reference, and its last calibration reads
 come from the lane's bank. A load therefore treats a bank as referenced
 until the first sample point at which no lane references it
-(``ref_hold_r``). The assertion ``a_cal_write_unread`` in bcy_post checks
+(``ref_hold_r``). Such a load starts 17 cycles after that sample point,
+and its first calibration word, which passes the DMA's register, the
+bus stage and the write register of bcy_post, is written 23 cycles after
+it at the earliest, 4 cycles after the last read (interface specification,
+section 7.4). The assertion ``a_cal_write_unread`` in bcy_post checks
 that no calibration write reaches a bank that a record in flight still
 reads, between its coupling read and its limit read.
 
