@@ -174,9 +174,17 @@ A case can ask for a testbench feature with an optional key of its
      - The first read beat at this host address is answered SLVERR
    * - ``dac_ready_tick``
      - Every DAC stream holds ready low from reset until this tick
-   * - ``dma_hold_addr``, ``dma_hold_tick``
-     - The first read request at this host address must come at this tick
-       or later, and must come
+   * - ``dma_hold_addr_N``, ``dma_hold_tick_N``
+     - One pair for each load whose start the specification fixes. The
+       first read request at the host address must come two ticks after
+       the tick, and must come
+   * - ``dma_fast_addr``
+     - The burst at this host address finds ``arready`` high and is
+       answered in the next tick, so its first beat must be accepted three
+       ticks after its load's start
+   * - ``cal_margin``
+     - A calibration write into a bank must come at least this many cycles
+       after the last calibration read of that bank in bcy_post
    * - ``run_by``
      - The set-up must write ``CTRL.RUN`` by this tick, or the test fails
    * - ``branch_lanes``
@@ -1042,8 +1050,9 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        words
      - Codes and frames against the model across every swap, resting
        electrodes on bank ``P``'s new terms and rest values, ``STATUS.BANK``
-       after each swap, the DMA queue empty before each swap, and the start
-       tick of the first waiting load
+       after each swap, the DMA queue empty before each swap, the start
+       tick of every waiting load, and a calibration write at least 4
+       cycles after a read of its bank
      - 4.5, 5.5, 7.4
      - Passes
    * - ``swap_behind_load_couple``

@@ -1434,6 +1434,7 @@ class Case:
                                                        self.run_at)
 
         # timed operations, each group at its tick
+        holds = []
         for tick, items in sorted(self.timed, key=lambda t: t[0]):
             script.append("T %d" % tick)
             for item in items:
@@ -1448,11 +1449,15 @@ class Case:
                     self.keys["dma_err_addr"] = "0x%x" % (
                         HOST_BASE + 32 * (offset + item["err"]))
                 if item.get("hold") is not None:
-                    self.keys["dma_hold_addr"] = "0x%x" % (
+                    holds.append((HOST_BASE + 32 * offset, item["hold"]))
+                if item.get("fast"):
+                    self.keys["dma_fast_addr"] = "0x%x" % (
                         HOST_BASE + 32 * offset)
-                    self.keys["dma_hold_tick"] = item["hold"]
                 script += push(item["table"], item["bank"], item["first"],
                                offset, len(item["data"]))
+        for i, (addr, start) in enumerate(holds):
+            self.keys["dma_hold_addr_%d" % i] = "0x%x" % addr
+            self.keys["dma_hold_tick_%d" % i] = start
         return words, loads, script
 
     def setup_ticks(self, n_words, n_ops):

@@ -967,10 +967,13 @@ static int read_case_txt(void)
     } else if (!strcmp(key, "frames")) {
       M->frames = strtoll(val, NULL, 10);
     }
-    if (M->n_params < 32) {
-      snprintf(M->param_key[M->n_params], 32, "%.31s", key);
-      M->param_val[M->n_params++] = strtoll(val, NULL, 0);
+    if (M->n_params == 32) {
+      set_error("case.txt holds more than 32 keys");
+      fclose(fp);
+      return -1;
     }
+    snprintf(M->param_key[M->n_params], 32, "%.31s", key);
+    M->param_val[M->n_params++] = strtoll(val, NULL, 0);
   }
   fclose(fp);
   if (M->frames <= 0) {
@@ -1077,6 +1080,11 @@ static int read_regs(void)
         r.addr = (int)a;
         r.mask = (int)b;
         r.data = (int)c;
+        r.value = v;
+        break;
+      case 'D':
+        if (sscanf(line, " D %lld", &v) != 1) goto bad;
+        r.kind = BCY_OP_BEAT_AT;
         r.value = v;
         break;
       case 'I':
@@ -1486,6 +1494,26 @@ static int64_t script_swap_by(int push, int bank, int64_t after)
   return NEVER;
 }
 
+/* Tick of the D line that places the last beat of the load pushed at
+ * script line push, or -1. The line belongs to the last load pushed
+ * before it. */
+static int64_t script_beat_at(int push)
+{
+  int j;
+  for (j = push + 1; j < M->n_regs; j++) {
+    const reg_op_t *r = &M->regs[j];
+    if (r->kind == BCY_OP_BEAT_AT) {
+      return r->value;
+    }
+    if (r->kind == BCY_OP_LOAD_END ||
+        (r->kind == BCY_OP_WRITE && r->addr == REG_DMA_PUSH &&
+         !(r->data & 1))) {
+      return -1;
+    }
+  }
+  return -1;
+}
+
 /* Completion window of a load of words words that starts between start_lo
  * and start_hi. Its first address leaves two ticks after the start, its
  * first beat is accepted a tick after that at the earliest and the rest one
@@ -1494,6 +1522,23 @@ static int64_t script_swap_by(int push, int bank, int64_t after)
 static void load_done(int64_t start_lo, int64_t start_hi, int64_t words,
                       int push)
 {
+  int64_t beat = script_beat_at(push);
+
+  /* A last beat placed by the script must come after the host memory's
+     bound on the beats before it, so that it is the one that ends the
+     load */
+  if (beat >= 0 && words > 0) {
+    int64_t before = start_hi + DMA_ADDR_TICKS + DMA_SLACK +
+                     DMA_TICKS * (words - 1);
+    if (beat <= before) {
+      set_error("the last beat of the load at script line %d is placed in "
+                "tick %lld, not after tick %lld", push, (long long)beat,
+                (long long)before);
+    }
+    M->dma_free_lo = beat + DMA_DONE_TICKS;
+    M->dma_free_hi = beat + DMA_DONE_TICKS;
+    return;
+  }
   if (words == 0) {
     M->dma_free_lo = start_lo;
     M->dma_free_hi = start_hi;
@@ -1710,23 +1755,17 @@ static void tick_load_due(int64_t limit)
 
 /* The model does not time the DMA, so a RUN written while an instruction
  * load is queued is only judged when the testbench holds that load's last
- * beat for a later L line. Any other such RUN fails the case. */
+ * beat for a later L or D line. Any other such RUN fails the case. */
 static int imem_load_held(void)
 {
-  int dest = TBL_IMEM;
   int j;
   for (j = M->imem_push_op + 1; j < M->n_regs; j++) {
     const reg_op_t *r = &M->regs[j];
-    if (r->kind == BCY_OP_LOAD_END) {
+    if (r->kind == BCY_OP_LOAD_END || r->kind == BCY_OP_BEAT_AT) {
       return 1;
     }
-    if (r->kind != BCY_OP_WRITE) {
-      continue;
-    }
-    if (r->addr == REG_DMA_DEST) {
-      dest = r->data & 7;
-    } else if (r->addr == REG_DMA_PUSH && !(r->data & 1) &&
-               dest == TBL_IMEM) {
+    if (r->kind == BCY_OP_WRITE && r->addr == REG_DMA_PUSH &&
+        !(r->data & 1)) {
       return 0;
     }
   }

@@ -31,6 +31,7 @@ extern "C" {
 #define BCY_OP_READ_AT       7            /* Y tick addr mask               */
 #define BCY_OP_LOAD_END      8            /* L offset addr data             */
 #define BCY_OP_RANGE         9            /* B addr mask low high           */
+#define BCY_OP_BEAT_AT       10           /* D tick                         */
 
 /* ============================================================================
  * Case

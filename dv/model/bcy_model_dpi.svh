@@ -23,6 +23,7 @@ localparam int BCY_OP_WRITE_AT = 6;
 localparam int BCY_OP_READ_AT = 7;
 localparam int BCY_OP_LOAD_END = 8;
 localparam int BCY_OP_RANGE = 9;
+localparam int BCY_OP_BEAT_AT = 10;
 
 // ============================================================================
 // Case

@@ -670,9 +670,14 @@ module tb;
   logic            [31:0] dma_dest;
   longint unsigned        dma_words_pushed;
   longint                 run_by;
-  longint                 dma_hold_addr;
-  longint                 dma_hold_tick;
-  longint                 dma_hold_seen;
+  longint                 dma_hold_addr    [$];
+  longint                 dma_hold_tick    [$];
+  longint                 dma_hold_seen    [$];
+  longint                 dma_fast_addr;
+  longint                 dma_fast_seen;
+  longint                 cal_margin;
+  longint                 cal_margin_seen;
+  longint                 cal_read_last    [N_TABLE_BANKS];
 
   result_rec_t            popped_results   [$];
   fault_rec_t             popped_faults    [$];
@@ -715,20 +720,64 @@ module tb;
     end
     run_by = bcy_model_param("run_by");
     line_check = bcy_model_param("line_check") > 0;
-    dma_hold_addr = bcy_model_param("dma_hold_addr");
-    dma_hold_tick = bcy_model_param("dma_hold_tick");
+    dma_hold_addr.delete();
+    dma_hold_tick.delete();
+    for (int i = 0; bcy_model_param($sformatf("dma_hold_addr_%0d", i)) >= 0; i++) begin
+      dma_hold_addr.push_back(bcy_model_param($sformatf("dma_hold_addr_%0d", i)));
+      dma_hold_tick.push_back(bcy_model_param($sformatf("dma_hold_tick_%0d", i)));
+    end
+    dma_fast_addr = bcy_model_param("dma_fast_addr");
+    cal_margin = bcy_model_param("cal_margin");
   endfunction
 
-  // First read request at the held load's address, two ticks after its start
+  // First read request at each held load's address, two ticks after its start
   always @(posedge clk) begin
-    if (rst_n && case_running && dma_hold_addr >= 0 && dma_hold_seen < 0 && m_arvalid &&
-        m_araddr == 64'(dma_hold_addr)) begin
-      dma_hold_seen = longint'(tick);
-      check(dma_hold_seen == dma_hold_tick + 2, $sformatf(
-            "load at 0x%016h requested at tick %0d, not two ticks after its start at %0d",
-            dma_hold_addr, dma_hold_seen, dma_hold_tick));
+    if (rst_n && case_running && m_arvalid) begin
+      foreach (dma_hold_addr[i]) begin
+        if (dma_hold_seen[i] < 0 && m_araddr == 64'(dma_hold_addr[i])) begin
+          dma_hold_seen[i] = longint'(tick);
+          check(dma_hold_seen[i] == dma_hold_tick[i] + 2, $sformatf(
+                "load at 0x%016h requested at tick %0d, not two ticks after its start at %0d",
+                dma_hold_addr[i], dma_hold_seen[i], dma_hold_tick[i]));
+        end
+      end
     end
   end
+
+  // The fast burst's first beat, accepted in the tick after its address
+  always @(posedge clk) begin
+    if (rst_n && case_running && dma_fast_seen < 0 && u_host.fast_accept_cycle >= 0 &&
+        m_rvalid && m_rready) begin
+      dma_fast_seen = longint'(tick);
+      foreach (dma_hold_addr[i]) begin
+        if (dma_hold_addr[i] == dma_fast_addr) begin
+          check(dma_fast_seen == dma_hold_tick[i] + 3, $sformatf(
+                "first beat at 0x%016h accepted in tick %0d, not three ticks after its start at %0d",
+                dma_fast_addr, dma_fast_seen, dma_hold_tick[i]));
+        end
+      end
+    end
+  end
+
+`ifndef TB_PORTS_ONLY
+  // Calibration read to write margin
+  always @(posedge clk) begin
+    if (rst_n && case_running) begin
+      if (u_dut.u_post.cal_wr_valid_r && cal_read_last[u_dut.u_post.cal_wr_bank_r] >= 0) begin
+        longint gap;
+        gap = longint'(tick) - cal_read_last[u_dut.u_post.cal_wr_bank_r];
+        if (cal_margin_seen < 0 || gap < cal_margin_seen) begin
+          cal_margin_seen = gap;
+        end
+      end
+      for (int b = 0; b < N_TABLE_BANKS; b++) begin
+        if (u_dut.u_post.bank_in_flight[b]) begin
+          cal_read_last[b] = longint'(tick);
+        end
+      end
+    end
+  end
+`endif
 
   // Planned endpoints from the generator's plan, independent of the model
   function automatic void read_plan();
@@ -903,47 +952,72 @@ module tb;
           write_performed_tick(), at));
   endtask
 
-  // Hold the last beat of an instruction load that a later L line waits
-  // for, before the push can start the load
+  // Hold the last beat of a load that a later L or D line waits for,
+  // before the push can start the load
   function automatic void hold_for_load_end(input int line, input logic [31:0] push);
-    logic [31:0] dest;
-    int          words;
-    int          kind;
-    int          addr;
-    int          data;
-    int          mask;
-    longint      value;
-    if (field(push, "BCY_DMA_PUSH_SWAP") != 0 ||
-        field(dma_dest, "BCY_DMA_DEST_TABLE") != 32'(header("BCY_TABLE_IMEM"))) begin
+    int     words;
+    int     kind;
+    int     addr;
+    int     data;
+    int     mask;
+    longint value;
+    if (field(push, "BCY_DMA_PUSH_SWAP") != 0) begin
       return;
     end
-    dest = dma_dest;
     for (int j = line + 1; j < bcy_model_reg_count(); j++) begin
       void'(bcy_model_reg_op(j, kind, addr, data, mask, value));
-      if (kind == BCY_OP_LOAD_END) begin
+      if (kind == BCY_OP_LOAD_END || kind == BCY_OP_BEAT_AT) begin
         words = int'(field(dma_length, "BCY_DMA_LENGTH_WORDS"));
         check(words > 0, $sformatf("script line %0d: an L line waits for a load of no word", j));
         u_host.hold_addr = longint'({dma_addr_hi, dma_addr_lo} & ~64'h1f) + 32 * longint'(words - 1);
         u_host.hold_release = 1'b0;
+        u_host.hold_at = -1;
         u_host.hold_waiting = 1'b0;
         u_host.hold_accept_cycle = -1;
         return;
       end
-      if (kind != BCY_OP_WRITE) begin
-        continue;
-      end
-      if (REG_ADDR_W'(addr) == REG_DMA_DEST) begin
-        dest = data;
-      end else if (REG_ADDR_W'(addr) == REG_DMA_PUSH && field(data, "BCY_DMA_PUSH_SWAP") == 0 &&
-                   field(dest, "BCY_DMA_DEST_TABLE") == 32'(header("BCY_TABLE_IMEM"))) begin
+      if (kind == BCY_OP_WRITE && REG_ADDR_W'(addr) == REG_DMA_PUSH &&
+          field(data, "BCY_DMA_PUSH_SWAP") == 0) begin
         return;
       end
     end
   endfunction
 
-  // L line: releases the held last beat of the instruction load and writes
-  // so that the write is performed in tick C + offset, where C is 5 cycles
-  // after that beat is accepted
+  // D line: the held last beat is offered so that it is accepted in tick at
+  task automatic beat_at(input int line, input longint at, input int unsigned epoch);
+    longint          held;
+    longint          accept;
+    longint unsigned limit;
+
+    held = u_host.hold_addr;
+    if (held < 0) begin
+      fail($sformatf("script line %0d: no load is held for it", line));
+      return;
+    end
+    check(longint'(tick) + 1 < at, $sformatf(
+          "script line %0d: last beat due in tick %0d, script at tick %0d", line, at, tick));
+    u_host.hold_at = at + (longint'(cycles) - longint'(tick));
+    limit = cycles + POLL_LIMIT;
+    while (u_host.hold_accept_cycle < 0 && reset_count == epoch && cycles <= limit) begin
+      @(posedge clk);
+    end
+    if (reset_count != epoch) begin
+      return;
+    end
+    if (u_host.hold_accept_cycle < 0) begin
+      fail($sformatf("script line %0d: the last beat at 0x%016h was never accepted", line, held));
+      return;
+    end
+    accept = u_host.hold_accept_cycle - (longint'(cycles) - longint'(tick));
+    check(accept == at, $sformatf(
+          "script line %0d: last beat at 0x%016h accepted in tick %0d, due in tick %0d", line,
+          held, accept, at));
+    $display("load end: script line %0d, last beat accepted in tick %0d", line, accept);
+  endtask
+
+  // L line: releases the held last beat of the load and writes so that the
+  // write is performed in tick C + offset, where C is 5 cycles after that
+  // beat is accepted
   task automatic load_end_write(input int line, input logic [REG_ADDR_W-1:0] addr,
                                 input logic [31:0] data, input longint offset,
                                 input int unsigned epoch);
@@ -951,7 +1025,7 @@ module tb;
     longint          accept;
 
     if (u_host.hold_addr < 0) begin
-      fail($sformatf("script line %0d: no instruction load is held for it", line));
+      fail($sformatf("script line %0d: no load is held for it", line));
       return;
     end
     limit = cycles + POLL_LIMIT;
@@ -1057,6 +1131,10 @@ module tb;
         end
         BCY_OP_LOAD_END: begin
           load_end_write(i, REG_ADDR_W'(addr), data, value, epoch);
+        end
+        BCY_OP_BEAT_AT: begin
+          timed = 1'b1;
+          beat_at(i, value, epoch);
         end
         BCY_OP_IDLE: begin
           repeat (int'(value)) @(posedge clk);
@@ -1261,8 +1339,34 @@ module tb;
     $display("dma: %0d bursts, %0d beats, at most %0d outstanding", u_host.bursts, u_host.beats,
              u_host.max_outstanding);
 
-    if (dma_hold_addr >= 0) begin
-      check(dma_hold_seen >= 0, $sformatf("load at 0x%016h never requested", dma_hold_addr));
+    foreach (dma_hold_addr[i]) begin
+      check(dma_hold_seen[i] >= 0, $sformatf("load at 0x%016h never requested", dma_hold_addr[i]));
+    end
+    if (dma_hold_addr.size() > 0) begin
+      $display("dma: %0d loads started in the tick their bank reference allows",
+               dma_hold_addr.size());
+    end
+`ifndef TB_PORTS_ONLY
+    if (cal_margin_seen >= 0) begin
+      $display("cal margin: a calibration write at least %0d cycles after a read of its bank",
+               cal_margin_seen);
+    end
+    if (cal_margin >= 0) begin
+      check(cal_margin_seen >= cal_margin, $sformatf(
+            "calibration written %0d cycles after a read of its bank, %0d at the least",
+            cal_margin_seen, cal_margin));
+    end
+`endif
+    if (dma_fast_addr >= 0) begin
+      bit timed_start;
+      timed_start = 1'b0;
+      foreach (dma_hold_addr[i]) begin
+        timed_start |= dma_hold_addr[i] == dma_fast_addr;
+      end
+      check(timed_start, $sformatf(
+            "burst at 0x%016h answered at once is not a load with a start tick", dma_fast_addr));
+      check(dma_fast_seen >= 0, $sformatf("first beat at 0x%016h never accepted", dma_fast_addr));
+      $display("dma: first beat at 0x%016h accepted in tick %0d", dma_fast_addr, dma_fast_seen);
     end
     check_zone_counts(reset_count, "end of case");
     $write("zone counts: %0d reads, %0d in the tick a pulse is seen, %0d in the tick after, ",
@@ -1542,9 +1646,18 @@ module tb;
     completed        = 1'b0;
     case_running     = 1'b1;
     dma_words_pushed = 0;
-    dma_hold_seen    = -1;
+    dma_hold_seen.delete();
+    foreach (dma_hold_addr[i]) begin
+      dma_hold_seen.push_back(-1);
+    end
+    dma_fast_seen = -1;
+    cal_margin_seen = -1;
+    foreach (cal_read_last[b]) begin
+      cal_read_last[b] = -1;
+    end
     popped_results.delete();
     u_host.restart();
+    u_host.fast_addr = dma_fast_addr;
     u_sb.arm(1'b1);
     read_plan();
     load_pulses();
@@ -1631,9 +1744,10 @@ module tb;
     dac_ready_tick  = -1;
     line_check      = 1'b0;
     run_by          = -1;
-    dma_hold_addr   = -1;
-    dma_hold_tick   = -1;
-    dma_hold_seen   = -1;
+    dma_fast_addr   = -1;
+    dma_fast_seen   = -1;
+    cal_margin      = -1;
+    cal_margin_seen = -1;
     cycle_budget    = 2_000_000;
 
     if (!$value$plusargs("seed=%d", seed)) begin

@@ -57,12 +57,19 @@ module tb_host_mem
   longint                       err_addr = -1;
   logic            [       1:0] err_resp = RESP_SLVERR;
 
-  // The beat at hold_addr is offered only after hold_release, with no gap,
-  // so the testbench can place the end of a load on a tick of its choice
+  // The beat at hold_addr is offered only after hold_release, or from
+  // cycle hold_at on, with no gap, so the testbench can place the end of a
+  // load on a tick of its choice
   longint                       hold_addr = -1;
   bit                           hold_release = 1'b0;
+  longint                       hold_at = -1;
   bit                           hold_waiting = 1'b0;
   longint                       hold_accept_cycle = -1;
+
+  // The burst at fast_addr finds arready high and has its first beat
+  // offered in the cycle after its address is accepted
+  longint                       fast_addr = -1;
+  longint                       fast_accept_cycle = -1;
 
   // Statistics
   int unsigned                  bursts;
@@ -155,8 +162,11 @@ module tb_host_mem
     range_hi.delete();
     hold_addr         = -1;
     hold_release      = 1'b0;
+    hold_at           = -1;
     hold_waiting      = 1'b0;
     hold_accept_cycle = -1;
+    fast_addr         = -1;
+    fast_accept_cycle = -1;
     bursts          = 0;
     beats           = 0;
     error_beats     = 0;
@@ -190,7 +200,25 @@ module tb_host_mem
     burst.addr        = i_araddr;
     burst.beats       = int'(i_arlen) + 1;
     burst.ready_cycle = cycle + 1 + longint'(rnd(r_latency_max + 1));
-    pending.push_back(burst);
+
+    // A fast burst skips the data channel's own turn, so it must find the
+    // channel idle
+    if (fast_addr >= 0 && longint'(i_araddr) == fast_addr) begin
+      fast_addr = -1;
+      burst.ready_cycle = cycle;
+      if (pending.size() == 0) begin
+        pending.push_back(burst);
+        beat_index = 0;
+        offer_beat(burst.addr);
+        fast_accept_cycle = longint'(cycle) + 1;
+      end else begin
+        fail($sformatf("DMA burst 0x%016h meant to be answered at once waits behind another",
+                       i_araddr));
+        pending.push_back(burst);
+      end
+    end else begin
+      pending.push_back(burst);
+    end
     outstanding++;
     bursts++;
     if (outstanding > max_outstanding) begin
@@ -227,35 +255,38 @@ module tb_host_mem
     end
     due  = pending.size() > 0 && pending[0].ready_cycle <= cycle;
     held = due && longint'(pending[0].addr + longint'(beat_index) * BEAT_BYTES) == hold_addr;
-    if (held && !hold_release) begin
+    if (held && !hold_release && !(hold_at >= 0 && longint'(cycle) + 1 >= hold_at)) begin
       hold_waiting = 1'b1;
       o_rvalid <= 1'b0;
       o_rlast  <= 1'b0;
     end else if (due && (held || !chance(r_gap_pct))) begin
-      longint unsigned addr;
-      addr = pending[0].addr + longint'(beat_index) * BEAT_BYTES;
-      offered_addr = longint'(addr);
-      o_rvalid <= 1'b1;
-      o_rdata  <= word_at(addr);
-      o_rlast  <= (beat_index == pending[0].beats - 1);
-      o_rid    <= '0;
-      if ((err_beat >= 0 && beats == longint'(err_beat)) ||
-          (err_addr >= 0 && addr == longint'(err_addr))) begin
-        err_addr = -1;
-        o_rresp <= err_resp;
-        error_beats++;
-      end else begin
-        o_rresp <= RESP_OKAY;
-      end
-      if (range_lo.size() > 0 && !inside_range(addr)) begin
-        outside_beats++;
-        fail($sformatf("DMA read 0x%016h outside every pushed descriptor", addr));
-      end
-      beats++;
+      offer_beat(pending[0].addr + longint'(beat_index) * BEAT_BYTES);
     end else begin
       o_rvalid <= 1'b0;
       o_rlast  <= 1'b0;
     end
+  endtask
+
+  // Beat beat_index of the burst at the head, offered in the next cycle
+  task automatic offer_beat(input longint unsigned addr);
+    offered_addr = longint'(addr);
+    o_rvalid <= 1'b1;
+    o_rdata  <= word_at(addr);
+    o_rlast  <= (beat_index == pending[0].beats - 1);
+    o_rid    <= '0;
+    if ((err_beat >= 0 && beats == longint'(err_beat)) ||
+        (err_addr >= 0 && addr == longint'(err_addr))) begin
+      err_addr = -1;
+      o_rresp <= err_resp;
+      error_beats++;
+    end else begin
+      o_rresp <= RESP_OKAY;
+    end
+    if (range_lo.size() > 0 && !inside_range(addr)) begin
+      outside_beats++;
+      fail($sformatf("DMA read 0x%016h outside every pushed descriptor", addr));
+    end
+    beats++;
   endtask
 
   // Data first, so a burst that ends in this cycle frees its slot before
@@ -279,7 +310,7 @@ module tb_host_mem
       if (i_arvalid && o_arready) begin
         take_address();
       end
-      o_arready <= chance(ar_ready_pct);
+      o_arready <= fast_addr >= 0 || chance(ar_ready_pct);
     end
   end
 
