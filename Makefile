@@ -58,7 +58,8 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   split_merge_couple.186 reset_couple.187 arm_phases.188 \
                   split_refuse_hold.190 abort_load_coef.191 \
                   cal_edge_couple.192 cal_edge_couple.193 \
-                  swap_behind_load_couple.194 swap_behind_load_couple.195
+                  swap_behind_load_couple.194 swap_behind_load_couple.195 \
+                  cal_late_couple.196 cal_early_couple.197
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs

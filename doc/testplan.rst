@@ -1055,6 +1055,29 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        cycles after a read of its bank
      - 4.5, 5.5, 7.4
      - Passes
+   * - ``cal_late_couple``
+     - A 24-word calibration load into the bank of a lane that plays it
+       across a swap waits for the lane's last settle frame, with a swap
+       pushed behind it. The host memory holds the load's last beat until
+       6 ticks before the first sample point after its bound, the latest
+       beat for a swap there
+     - The load's start tick, its last beat in its tick, codes and frames
+       against the model with the swap at that sample point, the lane
+       resting on the last word written from that frame, ``STATUS.BANK``
+       on both sides of the swap, and a calibration write at least 4
+       cycles after a read of its bank
+     - 4.5, 7.4
+     - Passes
+   * - ``cal_early_couple``
+     - As ``cal_late_couple`` with a 16-word load of the last slot's
+       electrodes whose first burst is answered at once, so that its first
+       word is written 23 cycles after the sample point that ends the
+       lane's reference, the earliest tick the specification allows
+     - As ``cal_late_couple``, with the first beat accepted three ticks
+       after the load's start and the least margin from a read to a write
+       of the bank printed
+     - 4.5, 7.4
+     - Passes
    * - ``swap_behind_load_couple``
      - Three rounds of a coupled calibration load of 24, 96 and 192 words
        into the bank that is not playing, each with a swap pushed directly

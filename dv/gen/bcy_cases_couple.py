@@ -572,6 +572,82 @@ def build_cal_edge_couple(case):
 
 
 # ============================================================================
+# Calibration load ends placed by the testbench
+# ============================================================================
+
+def cal_placed(case, first, fast):
+    """Lane 7 plays bank 0 across a swap, and a load of electrodes first to
+    191 into bank 0 waits for its last settle frame, with a swap pushed
+    behind it. The testbench accepts the load's last beat 6 ticks before
+    the first sample point that the host memory's bound allows, the latest
+    beat for a swap there. With fast, the first burst is answered at once,
+    so the first word is written at the earliest tick after the reference
+    ends."""
+    g = case.f0 + 10
+    x = G.elec_x
+    case.keys["line_check"] = 1
+    case.keys["cal_margin"] = CAL_MARGIN
+    base = more.two_pole_cal(case)
+    cals = [redrawn(base, couple_rng(case, 30 + k)) for k in range(3)]
+    case.cal = cals[0]
+    case.bank_sets = [dict(bank=1, cal=cals[1], descs=None),
+                      dict(bank=0, cal=cals[0], descs=None)]
+
+    for lane in (0, 2, 4, 7):
+        lo = 24 * lane
+        _, rest = more.rest_lane(case, lane, lo, lo + 23, lo + 11)
+        case.lane_cmd(lane, "LANE_START", 16 * g, desc=rest, start=g,
+                      cal=cals[0])
+    edge = G.span_shape(case, "edge7", 168, 191, 168, 191)
+    moves = (G.prim(case, edge, "linear",
+                    G.glide(x(179), x(186), EDGE_MOVE_STEPS)),
+             G.prim(case, edge, "linear",
+                    G.glide(x(186), x(179), EDGE_MOVE_STEPS)))
+
+    # Bank 1 plays from the first swap, and lane 7 takes its move on bank 0
+    # before it
+    first_swap = g + 30
+    case.at_tick(16 * (first_swap - 1) + 2, more.push_swap())
+    case.swaps.append((first_swap, cals[1]))
+    free = case.lane_cmd(7, "LANE_START", 16 * (first_swap - 4),
+                         desc=moves[0], start=first_swap - 4, cal=cals[0])
+
+    # The load starts in the tick after the sample point that follows the
+    # one ending lane 7's reference
+    words = G.cal_words(cals[2])[first:]
+    begin = 16 * (free + 1) + 1
+    before = begin + 2 + 48 + 3 * (len(words) - 1)
+    swap = -(-(before + 1 + 6) // 16)
+    beat = 16 * swap - 6
+    merged = list(cals[0][:first]) + list(cals[2][first:])
+    case.at_tick(16 * (first_swap + 4) + 2,
+                 dict(table=G.TBL_CAL, bank=0, first=first, data=words,
+                      hold=begin, fast=fast),
+                 more.push_swap())
+    case.at_tick(16 * (swap - 2) + 2, more.read_bank(1), "D %d" % beat)
+    case.swaps.append((swap, merged))
+    case.at_tick(16 * (swap + 1) + 2, more.read_bank(0))
+    case.notes.append("load starts in tick %d, last beat in tick %d, swap "
+                      "at frame %d" % (begin, beat, swap))
+
+    # lane 7 rests on the new words through the swap and then moves on them
+    done = case.lane_cmd(7, "LANE_START", 16 * (swap + 16), desc=moves[1],
+                         start=swap + 16, cal=merged)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in (0, 2, 4, 7)})
+    return done + 30
+
+
+def build_cal_late_couple(case):
+    return cal_placed(case, EDGE_FIRST, False)
+
+
+def build_cal_early_couple(case):
+    return cal_placed(case, 176, True)
+
+
+# ============================================================================
 # Swaps queued directly behind calibration loads
 # ============================================================================
 
@@ -681,6 +757,8 @@ CASES = {
     "arm_phases": build_arm_phases,
     "cal_edge_couple": build_cal_edge_couple,
     "swap_behind_load_couple": build_swap_behind_load_couple,
+    "cal_late_couple": build_cal_late_couple,
+    "cal_early_couple": build_cal_early_couple,
 }
 
 RANDOM_CASES = {
