@@ -45,7 +45,9 @@ The testbench is made of the modules listed below.
    * - ``tb_host_mem``
      - AXI4 host memory slave. Sparse 256-bit words fetched from the model's
        host image, random ``arready``, first-beat latency and gaps, and one
-       beat answered SLVERR or DECERR on request
+       beat answered SLVERR or DECERR on request. On request it holds a
+       load's last beat for the script, and answers one burst in the tick
+       after its address
    * - ``tb_dac_stream``
      - One DAC array (12 instances). Ready profile, beat loading by
        ``o_dac_pair``, transfer on ``o_dac_update``, the board's line filter
@@ -87,7 +89,7 @@ random values.
 ----------
 
 Codes, records and TTL edges are taken at the pins and through the
-registers. A few nets of ``bcy_top`` are read as well, for quantities that
+registers. A few nets inside ``bcy_top`` are read as well, for quantities that
 the pins do not show. They are listed below.
 
 .. list-table:: Nets read inside ``bcy_top``
@@ -108,6 +110,10 @@ the pins do not show. They are listed below.
    * - ``bank``, ``abort``, ``tbl_wr``
      - Calibration snoop for the ramp check and line filter, swap and abort
        coverage
+   * - ``u_post.bank_in_flight``, ``u_post.cal_wr_valid_r``,
+       ``u_post.cal_wr_bank_r``
+     - Cycles from the last calibration read of a bank to a calibration
+       write into it, against ``cal_margin``
 
 2 Running
 =========
@@ -1273,6 +1279,14 @@ The checks of a case run are listed below.
    * - The DMA reads as many words as the pushed loads hold, each inside one
        of them
      - 7.1
+   * - Every load whose start the specification fixes offers its first
+       address two ticks after that start, a burst answered at once has its
+       first beat accepted a tick later, and a last beat placed by a ``D``
+       line is accepted in the line's tick
+     - 7.4
+   * - With ``cal_margin``, every calibration write into a bank at least
+       that many cycles after the last calibration read of that bank
+     - 7.4
    * - Read bursts: ``arsize`` 5, INCR, at most 16 beats, 32-byte aligned,
        no 4 KB crossing, at most four outstanding, ID 0, ``arcache`` and
        ``arprot`` 0, ``rready`` high whenever ``rvalid`` is
