@@ -1320,9 +1320,9 @@ that bank no earlier than the steps below allow.
      - ``R + 23``
      - 23
 
-A calibration write into the bank therefore comes at least 4 cycles after
-its last calibration read. For a last settle frame ``F``, ``R`` is
-``16(F + 1)``.
+The margin from the last calibration read of the lane's last frame to the
+first calibration write of the load into that bank is therefore at least 4
+cycles. For a last settle frame ``F``, ``R`` is ``16(F + 1)``.
 
 The calibration-valid flag (``STATUS.CAL_VALID``) is set by the first swap
 whose new playing bank has received a calibration load since reset that
