@@ -323,7 +323,8 @@ faults, TTL edges, lane starts, endpoints and register state compared.
    * - ``swap_mid``, ``dma_error`` (case)
      - A swap while a lane plays, loads and a swap behind it, a load whose
        17th beat fails
-     - Lanes keep their bank, ``DMA_ERROR``, ``SWAP_CANCELLED``
+     - Lanes keep their bank, the start tick of the load that waits for
+       the playing lane, ``DMA_ERROR``, ``SWAP_CANCELLED``
      - 7.3, 7.4
      - Passes
    * - ``abort_pass``

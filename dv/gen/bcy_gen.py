@@ -2236,7 +2236,8 @@ def build_swap_mid(case):
     # Loads into bank 0 and a swap, queued while lane 0 still plays bank 0.
     # The loads wait until lane 0's settle frame ends, the swap after them.
     case.at_tick(16 * (move + 70) + 2,
-                 dict(table=TBL_CAL, bank=0, first=0, data=cal_words(cal_b)),
+                 dict(table=TBL_CAL, bank=0, first=0, data=cal_words(cal_b),
+                      hold=16 * (settle + 1) + 1),
                  dict(table=TBL_DESC, bank=0, first=0,
                       data=case.desc_words(descs_b)),
                  "W %04x %08x" % (REG_DMA_PUSH, 1))
