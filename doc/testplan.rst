@@ -324,7 +324,8 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - A swap while a lane plays, loads and a swap behind it, a load whose
        17th beat fails
      - Lanes keep their bank, the start tick of the load that waits for
-       the playing lane, ``DMA_ERROR``, ``SWAP_CANCELLED``
+       the playing lane and a calibration write at least 4 cycles after a
+       read of its bank, ``DMA_ERROR``, ``SWAP_CANCELLED``
      - 7.3, 7.4
      - Passes
    * - ``abort_pass``
@@ -627,7 +628,8 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        ``16(F + 1) + 1`` for an abort at ``16F``. ``DMA_STATUS`` queue count
        and completed loads just before and after the abort and once the
        load must be done, still during the ramp. A lane after the clear
-       and a swap plays the loaded calibration
+       and a swap plays the loaded calibration, and every calibration write
+       comes at least 4 cycles after a read of its bank
      - 7.3, 7.4, 11
      - Passes
    * - ``abort_load_coef``
@@ -848,8 +850,9 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        sequencer at the sample point after the lane's last settle frame
        ends
      - The second lane's codes from the calibration of the bank that
-       played before the swap, and the load's first read request in the
-       frame that starts one tick after that sample point
+       played before the swap, the load's first read request in the
+       frame that starts one tick after that sample point, and a
+       calibration write at least 4 cycles after a read of its bank
      - 7.3, 7.4
      - Passes
    * - ``accuracy_two_pole``

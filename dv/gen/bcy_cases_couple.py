@@ -405,13 +405,6 @@ EDGE_ROUNDS = 4
 EDGE_MOVE_STEPS = 60
 EDGE_FIRST = 168
 
-# Ticks from the sample point that ends a lane's bank reference to the last
-# calibration read of its last settle frame, and to the earliest write of a
-# load that waited for it: start 17, address 2, beat 1 and table stages 3
-LAST_CAL_READ = 19
-EARLIEST_CAL_WRITE = 17 + 2 + 1 + 3
-CAL_MARGIN = EARLIEST_CAL_WRITE - LAST_CAL_READ
-
 
 def redrawn(base, rng):
     """base with new coupling and new safe codes, so every rest value moves
@@ -565,7 +558,7 @@ def build_cal_edge_couple(case):
     for (begin, _, _, _), swap in zip(loads, swaps[1:]):
         case.notes.append("load starts in tick %d, swap at frame %d" %
                           (begin, swap))
-    case.keys["cal_margin"] = CAL_MARGIN
+    case.keys["cal_margin"] = G.CAL_MARGIN
     case.end_state.update({lane: G.LANE_HOLD for lane in (0, 1, 2, 3, 4, 5,
                                                           7)})
     return done + 30
@@ -586,7 +579,7 @@ def cal_placed(case, first, fast):
     g = case.f0 + 10
     x = G.elec_x
     case.keys["line_check"] = 1
-    case.keys["cal_margin"] = CAL_MARGIN
+    case.keys["cal_margin"] = G.CAL_MARGIN
     base = more.two_pole_cal(case)
     cals = [redrawn(base, couple_rng(case, 30 + k)) for k in range(3)]
     case.cal = cals[0]

@@ -2258,6 +2258,7 @@ def build_abort_load(case):
         cal_b = G.shifted_cal(cal_a, -35)
         return G.TBL_CAL, 0, G.cal_words(cal_b), cal_b
 
+    case.keys["cal_margin"] = G.CAL_MARGIN
     return abort_load(case, load)
 
 
@@ -2312,6 +2313,7 @@ def build_load_wait(case):
                          issue=16 * (free + 1) - 2, desc=m1, start=free + 3,
                          cal=cal_p)
     case.at_tick(16 * (done + 5) + 2, read_bank(0))
+    case.keys["cal_margin"] = G.CAL_MARGIN
     case.emit_issued()
     case.prog.emit("HALT")
     case.end_state.update({0: G.LANE_HOLD, 1: G.LANE_HOLD})

@@ -151,6 +151,13 @@ INTERVAL_PS = 16 * CLOCK_PS
 SETTLE_FRAMES = 2
 AFTER_STEPS = SETTLE_FRAMES + 1
 
+# Ticks from the sample point that ends a lane's bank reference to the last
+# calibration read of its last frame, and to the earliest write of a load
+# that waited for it: start 17, address 2, beat 1 and table stages 3
+LAST_CAL_READ = 19
+EARLIEST_CAL_WRITE = 17 + 2 + 1 + 3
+CAL_MARGIN = EARLIEST_CAL_WRITE - LAST_CAL_READ
+
 # Line filter check: frames left out from a code at depth below 2 or a
 # clamped code, which enters the filter as an unshaped step
 LINE_SETTLE_FRAMES = 28
@@ -2255,6 +2262,7 @@ def build_swap_mid(case):
     case.emit_issued()
     case.prog.emit("HALT")
     case.notes.append("lane 0 references bank 0 until frame %d" % settle)
+    case.keys["cal_margin"] = CAL_MARGIN
     case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD, 2: LANE_HOLD})
     return done + 20
 
