@@ -45,7 +45,9 @@ The testbench is made of the modules listed below.
    * - ``tb_host_mem``
      - AXI4 host memory slave. Sparse 256-bit words fetched from the model's
        host image, random ``arready``, first-beat latency and gaps, and one
-       beat answered SLVERR or DECERR on request
+       beat answered SLVERR or DECERR on request. On request it holds a
+       load's last beat for the script, and answers one burst in the tick
+       after its address
    * - ``tb_dac_stream``
      - One DAC array (12 instances). Ready profile, beat loading by
        ``o_dac_pair``, transfer on ``o_dac_update``, the board's line filter
@@ -87,7 +89,7 @@ random values.
 ----------
 
 Codes, records and TTL edges are taken at the pins and through the
-registers. A few nets of ``bcy_top`` are read as well, for quantities that
+registers. A few nets inside ``bcy_top`` are read as well, for quantities that
 the pins do not show. They are listed below.
 
 .. list-table:: Nets read inside ``bcy_top``
@@ -108,6 +110,10 @@ the pins do not show. They are listed below.
    * - ``bank``, ``abort``, ``tbl_wr``
      - Calibration snoop for the ramp check and line filter, swap and abort
        coverage
+   * - ``u_post.bank_in_flight``, ``u_post.cal_wr_valid_r``,
+       ``u_post.cal_wr_bank_r``
+     - Cycles from the last calibration read of a bank to a calibration
+       write into it, against ``cal_margin``
 
 2 Running
 =========
@@ -174,9 +180,17 @@ A case can ask for a testbench feature with an optional key of its
      - The first read beat at this host address is answered SLVERR
    * - ``dac_ready_tick``
      - Every DAC stream holds ready low from reset until this tick
-   * - ``dma_hold_addr``, ``dma_hold_tick``
-     - The first read request at this host address must come at this tick
-       or later, and must come
+   * - ``dma_hold_addr_N``, ``dma_hold_tick_N``
+     - One pair for each load whose start the specification fixes. The
+       first read request at the host address must come two ticks after
+       the tick, and must come
+   * - ``dma_fast_addr``
+     - The burst at this host address finds ``arready`` high and is
+       answered in the next tick, so its first beat must be accepted three
+       ticks after its load's start
+   * - ``cal_margin``
+     - A calibration write into a bank must come at least this many cycles
+       after the last calibration read of that bank in bcy_post
    * - ``run_by``
      - The set-up must write ``CTRL.RUN`` by this tick, or the test fails
    * - ``branch_lanes``
@@ -309,7 +323,9 @@ faults, TTL edges, lane starts, endpoints and register state compared.
    * - ``swap_mid``, ``dma_error`` (case)
      - A swap while a lane plays, loads and a swap behind it, a load whose
        17th beat fails
-     - Lanes keep their bank, ``DMA_ERROR``, ``SWAP_CANCELLED``
+     - Lanes keep their bank, the start tick of the load that waits for
+       the playing lane and a calibration write at least 4 cycles after a
+       read of its bank, ``DMA_ERROR``, ``SWAP_CANCELLED``
      - 7.3, 7.4
      - Passes
    * - ``abort_pass``
@@ -612,7 +628,8 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        ``16(F + 1) + 1`` for an abort at ``16F``. ``DMA_STATUS`` queue count
        and completed loads just before and after the abort and once the
        load must be done, still during the ramp. A lane after the clear
-       and a swap plays the loaded calibration
+       and a swap plays the loaded calibration, and every calibration write
+       comes at least 4 cycles after a read of its bank
      - 7.3, 7.4, 11
      - Passes
    * - ``abort_load_coef``
@@ -833,8 +850,9 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        sequencer at the sample point after the lane's last settle frame
        ends
      - The second lane's codes from the calibration of the bank that
-       played before the swap, and the load's first read request in the
-       frame that starts one tick after that sample point
+       played before the swap, the load's first read request in the
+       frame that starts one tick after that sample point, and a
+       calibration write at least 4 cycles after a read of its bank
      - 7.3, 7.4
      - Passes
    * - ``accuracy_two_pole``
@@ -1043,9 +1061,33 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        words
      - Codes and frames against the model across every swap, resting
        electrodes on bank ``P``'s new terms and rest values, ``STATUS.BANK``
-       after each swap, the DMA queue empty before each swap, and the start
-       tick of the first waiting load
+       after each swap, the DMA queue empty before each swap, the start
+       tick of every waiting load, and a calibration write at least 4
+       cycles after a read of its bank
      - 4.5, 5.5, 7.4
+     - Passes
+   * - ``cal_late_couple``
+     - A 24-word calibration load into the bank of a lane that plays it
+       across a swap waits for the lane's last settle frame, with a swap
+       pushed behind it. The host memory holds the load's last beat until
+       6 ticks before the first sample point after its bound, the latest
+       beat for a swap there
+     - The load's start tick, its last beat in its tick, codes and frames
+       against the model with the swap at that sample point, the lane
+       resting on the last word written from that frame, ``STATUS.BANK``
+       on both sides of the swap, and a calibration write at least 4
+       cycles after a read of its bank
+     - 4.5, 7.4
+     - Passes
+   * - ``cal_early_couple``
+     - As ``cal_late_couple`` with a 16-word load of the last slot's
+       electrodes whose first burst is answered at once, so that its first
+       word is written 23 cycles after the sample point that ends the
+       lane's reference, the earliest tick the specification allows
+     - As ``cal_late_couple``, with the first beat accepted three ticks
+       after the load's start and the least margin from a read to a write
+       of the bank printed
+     - 4.5, 7.4
      - Passes
    * - ``swap_behind_load_couple``
      - Three rounds of a coupled calibration load of 24, 96 and 192 words
@@ -1243,6 +1285,14 @@ The checks of a case run are listed below.
    * - The DMA reads as many words as the pushed loads hold, each inside one
        of them
      - 7.1
+   * - Every load whose start the specification fixes offers its first
+       address two ticks after that start, a burst answered at once has its
+       first beat accepted a tick later, and a last beat placed by a ``D``
+       line is accepted in the line's tick
+     - 7.4
+   * - With ``cal_margin``, every calibration write into a bank at least
+       that many cycles after the last calibration read of that bank
+     - 7.4
    * - Read bursts: ``arsize`` 5, INCR, at most 16 beats, 32-byte aligned,
        no 4 KB crossing, at most four outstanding, ID 0, ``arcache`` and
        ``arprot`` 0, ``rready`` high whenever ``rvalid`` is

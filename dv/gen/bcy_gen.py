@@ -151,6 +151,13 @@ INTERVAL_PS = 16 * CLOCK_PS
 SETTLE_FRAMES = 2
 AFTER_STEPS = SETTLE_FRAMES + 1
 
+# Ticks from the sample point that ends a lane's bank reference to the last
+# calibration read of its last frame, and to the earliest write of a load
+# that waited for it: start 17, address 2, beat 1 and table stages 3
+LAST_CAL_READ = 19
+EARLIEST_CAL_WRITE = 17 + 2 + 1 + 3
+CAL_MARGIN = EARLIEST_CAL_WRITE - LAST_CAL_READ
+
 # Line filter check: frames left out from a code at depth below 2 or a
 # clamped code, which enters the filter as an unshaped step
 LINE_SETTLE_FRAMES = 28
@@ -1434,6 +1441,7 @@ class Case:
                                                        self.run_at)
 
         # timed operations, each group at its tick
+        holds = []
         for tick, items in sorted(self.timed, key=lambda t: t[0]):
             script.append("T %d" % tick)
             for item in items:
@@ -1448,11 +1456,15 @@ class Case:
                     self.keys["dma_err_addr"] = "0x%x" % (
                         HOST_BASE + 32 * (offset + item["err"]))
                 if item.get("hold") is not None:
-                    self.keys["dma_hold_addr"] = "0x%x" % (
+                    holds.append((HOST_BASE + 32 * offset, item["hold"]))
+                if item.get("fast"):
+                    self.keys["dma_fast_addr"] = "0x%x" % (
                         HOST_BASE + 32 * offset)
-                    self.keys["dma_hold_tick"] = item["hold"]
                 script += push(item["table"], item["bank"], item["first"],
                                offset, len(item["data"]))
+        for i, (addr, start) in enumerate(holds):
+            self.keys["dma_hold_addr_%d" % i] = "0x%x" % addr
+            self.keys["dma_hold_tick_%d" % i] = start
         return words, loads, script
 
     def setup_ticks(self, n_words, n_ops):
@@ -2231,7 +2243,8 @@ def build_swap_mid(case):
     # Loads into bank 0 and a swap, queued while lane 0 still plays bank 0.
     # The loads wait until lane 0's settle frame ends, the swap after them.
     case.at_tick(16 * (move + 70) + 2,
-                 dict(table=TBL_CAL, bank=0, first=0, data=cal_words(cal_b)),
+                 dict(table=TBL_CAL, bank=0, first=0, data=cal_words(cal_b),
+                      hold=16 * (settle + 1) + 1),
                  dict(table=TBL_DESC, bank=0, first=0,
                       data=case.desc_words(descs_b)),
                  "W %04x %08x" % (REG_DMA_PUSH, 1))
@@ -2249,6 +2262,7 @@ def build_swap_mid(case):
     case.emit_issued()
     case.prog.emit("HALT")
     case.notes.append("lane 0 references bank 0 until frame %d" % settle)
+    case.keys["cal_margin"] = CAL_MARGIN
     case.end_state.update({0: LANE_HOLD, 1: LANE_HOLD, 2: LANE_HOLD})
     return done + 20
 
