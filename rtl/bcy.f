@@ -4,6 +4,8 @@ rtl/bcy_ram_1rw.sv
 rtl/bcy_ram_1r1w.sv
 rtl/bcy_sync.sv
 rtl/bcy_fifo.sv
+rtl/bcy_ram_2c.sv
+rtl/bcy_cam_fifo.sv
 rtl/bcy_lane_fault.sv
 rtl/bcy_tbl_stage.sv
 rtl/bcy_regs_pkg.sv
