@@ -229,23 +229,25 @@ module bcy_cam_fifo #(
   logic             rgray_one_step;
 
   assign cam_used       = wptr_r - from_gray(cam_rgray);
-  assign cam_waiting    = i_cam_valid && !o_cam_ready;
+  assign cam_waiting    = i_cam_rst_n && i_cam_valid && !o_cam_ready;
   assign rd_waiting     = o_rd_valid && !i_rd_ready;
   assign wgray_one_step = $countones(wgray_r ^ to_gray(wptr_nxt)) <= 1;
   assign rgray_one_step = $countones(rgray_r ^ to_gray(rptr_nxt)) <= 1;
 
-  // Camera port protocol
+  // Camera port protocol. A camera reset may withdraw an offered record.
   property p_cam_held;
-    @(posedge i_cam_clk) disable iff (!i_cam_rst_n) cam_waiting |=> i_cam_valid && $stable(
+    @(posedge i_cam_clk) disable iff (!i_cam_rst_n)
+    cam_waiting |=> !i_cam_rst_n || (i_cam_valid && $stable(
         i_cam_data
-    );
+    ));
   endproperty
   a_cam_held :
   assert property (p_cam_held);
 
   // An offered record stays until taken, unless a camera reset drops it
   property p_rd_held;
-    @(posedge i_clk) disable iff (!i_rst_n) rd_waiting |=> core_lost || (o_rd_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n)
+    rd_waiting |=> !i_rst_n || core_lost || (o_rd_valid && $stable(
         o_rd_data
     ));
   endproperty
