@@ -22,7 +22,7 @@ MODEL_SRC      := dv/model/bcy_model.c dv/model/bcy_regs_dpi.c
 # ----------------------------------------------------------------------------
 
 # Unit testbenches in dv/unit/<name>/ with top tb_bcy_<name>
-UNIT_TESTS     := locate horner post traj
+UNIT_TESTS     := locate horner post traj cam_fifo
 
 # Top-level runs as case.seed; plusargs of a run in ARGS.<case>.<seed>
 TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke.7 \
