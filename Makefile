@@ -22,7 +22,7 @@ MODEL_SRC      := dv/model/bcy_model.c dv/model/bcy_regs_dpi.c
 # ----------------------------------------------------------------------------
 
 # Unit testbenches in dv/unit/<name>/ with top tb_bcy_<name>
-UNIT_TESTS     := locate horner post traj
+UNIT_TESTS     := locate horner post traj cam_fifo
 
 # Top-level runs as case.seed; plusargs of a run in ARGS.<case>.<seed>
 TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke.7 \
@@ -233,7 +233,8 @@ FORMAL_JOBS    := bcy_fb:fault bcy_fb:result bcy_ttl:prove bcy_dacout:prove \
                   bcy_traj_jump:formula_a bcy_traj_jump:formula_b \
                   bcy_traj_jump:formula_c bcy_traj_jump:formula_d bcy_traj_jump:jump \
                   bcy_csa_tree:few bcy_csa_tree:hist bcy_csa_tree:mix \
-                  bcy_traj:refill bcy_traj:cover
+                  bcy_traj:refill bcy_traj:cover \
+                  bcy_cam_fifo:idle bcy_cam_fifo:reset
 
 FORMAL_RCS     := $(foreach j,$(FORMAL_JOBS),$(BUILD)/formal/$(subst :,.,$(j)).rc)
 
