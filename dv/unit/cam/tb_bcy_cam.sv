@@ -67,6 +67,9 @@ module tb_bcy_cam;
 
   localparam int SETTLE_FRAMES = 2;
 
+  // Cycles a lane thread waits for its window to end
+  localparam int WAIT_BUDGET = 20_000;
+
   // Camera cycles from an i_rst_n edge until the camera side has seen it
   localparam int RESET_SEEN = 4;
 
@@ -130,7 +133,7 @@ module tb_bcy_cam;
   endfunction
 
   // Cycle watchdog, so that a unit that never finishes fails the run
-  localparam longint CYCLE_BUDGET = 400_000;
+  localparam longint CYCLE_BUDGET = 2_000_000;
 
   always @(posedge clk) begin
     if (now == CYCLE_BUDGET) begin
@@ -294,6 +297,7 @@ module tb_bcy_cam;
   fault_wait_t  fault_waits [$];
   stray_wait_t  stray_waits [$];
   longint       stray_seen;
+  int           reset_strays;
   longint       drop_seen;
   longint       last_pop_min;
   longint       last_pop_max;
@@ -523,6 +527,7 @@ module tb_bcy_cam;
   endfunction
 
   always @(posedge cam_clk) begin
+    int gap;
     if (cam_valid && (cam_queue.size() == 0 || cam_data != cam_queue[0].rec)) begin
       $fatal(1, "tb_bcy_cam: camera driver lost its record");
     end
@@ -566,8 +571,13 @@ module tb_bcy_cam;
         record_crossed(cam_queue[0]);
       end
       cam_queue.pop_front();
-      cam_valid <= 1'b0;
-      gap_left  <= (gap_max == 0) ? 0 : $urandom_range(0, gap_max);
+      gap = (gap_max == 0) ? 0 : $urandom_range(0, gap_max);
+      if (gap == 0 && cam_queue.size() != 0) begin
+        cam_data <= cam_queue[0].rec;
+      end else begin
+        cam_valid <= 1'b0;
+      end
+      gap_left <= gap;
     end else if (!cam_rst_n && !hold_valid) begin
       cam_valid <= 1'b0;
     end else if (!cam_valid && gap_left > 0) begin
@@ -656,9 +666,11 @@ module tb_bcy_cam;
 
   // What the unit must do in sample-point cycle S
   function automatic void model_sample(input longint sample);
-    pos_t trim_before [N_LANES];
+    pos_t trim_before   [N_LANES];
+    pos_t target_before [N_LANES];
     pos_t split_trim;
-    trim_before = model_trim;
+    trim_before   = model_trim;
+    target_before = model_target;
     split_trim  = model_trim[split_from];
     if (write_pending && !abort) begin
       set_target(int'(write_pending_lane), tb_cam_clamp(write_pending_value, cfg_trim_max),
@@ -667,7 +679,7 @@ module tb_bcy_cam;
     write_pending = 1'b0;
     for (int l = 0; l < N_LANES; l++) begin
       if (lane_step[l] && !abort) begin
-        model_trim[l] = tb_cam_step(trim_before[l], model_target[l], cfg_trim_step);
+        model_trim[l] = tb_cam_step(trim_before[l], target_before[l], cfg_trim_step);
         steps_made++;
       end
       if (lane_leave[l] && windows[l].state != WIN_NONE) begin
@@ -843,6 +855,7 @@ module tb_bcy_cam;
       end else begin
         for (longint n = stray_seen; n < longint'(stray_count); n++) begin
           record_done[stray_waits[0].record] = 1'b1;
+          reset_strays += stray_waits[0].optional;
           stray_waits.pop_front();
           strays_counted++;
           passed++;
@@ -858,9 +871,23 @@ module tb_bcy_cam;
         stray_seen++;
       end
     end
+    // A camera reset drops what the FIFO still held, the youngest records,
+    // and their strays are never counted
     if (longint'(drop_count) != drop_seen) begin
-      if (longint'(drop_count) < drop_seen) begin
-        fail($sformatf("drop count fell from %0d to %0d", drop_seen, drop_count));
+      int left;
+      left = 0;
+      for (int i = stray_waits.size() - 1; i >= 0; i--) begin
+        if (stray_waits[i].optional) begin
+          record_done[stray_waits[i].record] = 1'b1;
+          stray_waits.delete(i);
+          left++;
+        end
+      end
+      if (longint'(drop_count) - drop_seen != longint'(left)) begin
+        fail($sformatf("drop count from %0d to %0d with %0d records left in the FIFO", drop_seen,
+                       drop_count, left));
+      end else begin
+        passed++;
       end
       drops_counted += int'(longint'(drop_count) - drop_seen);
       drop_seen = longint'(drop_count);
@@ -997,13 +1024,19 @@ module tb_bcy_cam;
 
   // Issues a window and waits until it is open; returns its number
   task automatic open_window(input int lane, input int frames, output int number);
+    int spent;
     window_number[lane] = (window_number[lane] + 1) % 256;
     number = window_number[lane];
     @(posedge clk);
     queue_window(lane, number, frames);
+    spent = 0;
     while (!(windows[lane].state != WIN_NONE && windows[lane].number == number &&
-             now > windows[lane].opens + 1)) begin
+             now > windows[lane].opens + 1) && spent < WAIT_BUDGET) begin
       @(posedge clk);
+      spent++;
+    end
+    if (spent >= WAIT_BUDGET) begin
+      $fatal(1, "tb_bcy_cam: window %0d of lane %0d never taken", number, lane);
     end
   endtask
 
@@ -1123,7 +1156,7 @@ module tb_bcy_cam;
         rec.m = rec.m ^ 48'h1;
         id = send(rec);
         wait_record(id, 400);
-        wait_lane_done(lane, 2000);
+        wait_lane_done(lane, WAIT_BUDGET);
       end
       KIND_WRONG: begin
         id = send(rec);
@@ -1133,7 +1166,7 @@ module tb_bcy_cam;
       end
       default: begin
         id = send(rec);
-        wait_lane_done(lane, 3000);
+        wait_lane_done(lane, WAIT_BUDGET);
       end
     endcase
     set_mode(lane, LANE_REST);
@@ -1153,6 +1186,15 @@ module tb_bcy_cam;
       join_none
     end
     wait fork;
+  endtask
+
+  // Clear pulse on every lane, so that T = T* = 0 before new limits
+  task automatic clear_lanes();
+    @(posedge clk);
+    while (sample_at(now + 1) != now + 1) @(posedge clk);
+    clear_next = '1;
+    wait_sample();
+    wait_sample();
   endtask
 
   // ==========================================================================
@@ -1232,8 +1274,7 @@ module tb_bcy_cam;
 
   // Records still in the FIFO at a camera reset are dropped and counted,
   // the rest are strays, and none comes twice
-  task automatic cam_reset_mid(input int burst);
-    longint strays_before;
+  task automatic cam_reset_mid(input int burst, input int keep);
     longint drops_before;
     int     in_flight;
     int     number;
@@ -1245,27 +1286,31 @@ module tb_bcy_cam;
     set_position(5, x);
     set_mode(5, LANE_REST);
     open_window(5, 200, number);
+    // back to back, so that a faster camera fills the FIFO before the reset
+    gap_max = 0;
     stray_burst(burst);
     first = send(make_record(5, number, 1'b1, x, 0));
-    while (cam_queue.size() > burst / 2) @(posedge cam_clk);
+    while (cam_queue.size() > keep) @(posedge cam_clk);
     recovering = 1'b1;
     ready_fell = 1'b0;
     hold_valid = 1'b1;
     cam_rst_n <= 1'b0;
     @(posedge cam_clk);
-    strays_before = stray_seen;
+    reset_strays  = 0;
     drops_before  = drop_seen;
     in_flight     = stray_waits.size();
     foreach (stray_waits[i]) stray_waits[i].optional = 1'b1;
     foreach (fault_waits[i]) fault_waits[i].optional = 1'b1;
     repeat ($urandom_range(1, 6)) @(posedge cam_clk);
     cam_rst_n <= 1'b1;
+    @(posedge cam_clk);
     hold_valid = 1'b0;
     wait_record(first, 4000);
+    gap_max = 3;
     wait_cycles(40);
-    if ((stray_seen - strays_before) + (drop_seen - drops_before) != in_flight) begin
+    if (reset_strays + (drop_seen - drops_before) != in_flight) begin
       fail($sformatf("%0d records in flight at a camera reset, %0d counted strays and %0d drops",
-                     in_flight, stray_seen - strays_before, drop_seen - drops_before));
+                     in_flight, reset_strays, drop_seen - drops_before));
     end else begin
       passed++;
     end
@@ -1273,7 +1318,7 @@ module tb_bcy_cam;
       if (stray_waits[i].optional) stray_waits.delete(i);
     end
     $display("tb_bcy_cam: camera reset with %0d in flight, %0d strays, %0d dropped", in_flight,
-             stray_seen - strays_before, drop_seen - drops_before);
+             reset_strays, drop_seen - drops_before);
   endtask
 
   // ==========================================================================
@@ -1300,6 +1345,95 @@ module tb_bcy_cam;
     end
   endtask
 
+  // One record with a measured position m (Q16.32) against x, on a resting lane
+  task automatic edge_record(input int lane, input pos_t x, input longint m, input logic found);
+    int       number;
+    int       id;
+    cam_rec_t rec;
+    set_position(lane, x);
+    set_mode(lane, LANE_REST);
+    open_window(lane, 40, number);
+    rec        = '0;
+    rec.lane   = lane_t'(lane);
+    rec.window = win_num_t'(number);
+    rec.found  = found;
+    rec.m      = m[47:0];
+    id = send(rec);
+    wait_lane_done(lane, WAIT_BUDGET);
+  endtask
+
+  // x for a record of m to give the error e, exactly
+  function automatic pos_t x_for(input longint m, input pos_t e);
+    pos_t m_pos;
+    m_pos = pos_t'(m) <<< 16;
+    return m_pos - e;
+  endfunction
+
+  // Sets T* by a software write and plays to it
+  task automatic move_trim(input int lane, input pos_t value);
+    write_target(lane, value);
+    wait_sample();
+    wait_sample();
+    wait_rest(lane, WAIT_BUDGET);
+  endtask
+
+  // Records at the ends of m, x, ERR_MAX, TRIM_MAX and the gain
+  task automatic run_edges();
+    localparam longint M_TOP = (longint'(1) <<< 47) - 1;
+    localparam longint M_LOW = -(longint'(1) <<< 47);
+    pos_t err_top;
+    begin_step("records at the limits");
+    clear_lanes();
+    err_top = pos_t'(64'hffff_ffff) << REG_SHIFT;
+    set_config(16'h8000, err_top, TRIM_SAT, err_top);
+
+    // a 64-bit difference would wrap to a small error
+    edge_record(0, 64'sh8000_0000_0000_0000, M_TOP, 1'b1);
+    edge_record(1, 64'sh7fff_ffff_ffff_ffff, M_LOW, 1'b1);
+    edge_record(2, 64'sh8000_0000_0000_0000, M_LOW, 1'b1);
+    edge_record(3, x_for(M_TOP, 0), M_TOP, 1'b1);
+
+    // e at ERR_MAX and one beyond, both signs
+    edge_record(4, x_for(M_TOP, err_top), M_TOP, 1'b1);
+    edge_record(5, x_for(M_TOP, err_top + 1), M_TOP, 1'b1);
+    edge_record(6, x_for(M_LOW, -err_top), M_LOW, 1'b1);
+    edge_record(7, x_for(M_LOW, -err_top - 1), M_LOW, 1'b1);
+    edge_record(0, x_for(0, err_top + 1), 0, 1'b0);
+
+    // T at +TRIM_MAX and -TRIM_MAX, then one ulp past it
+    move_trim(1, TRIM_SAT);
+    edge_record(1, x_for(5, 0), 5, 1'b1);
+    edge_record(1, x_for(5, -1), 5, 1'b1);
+    move_trim(2, -TRIM_SAT);
+    edge_record(2, x_for(-5, 0), -5, 1'b1);
+    edge_record(2, x_for(-5, 1), -5, 1'b1);
+
+    // gain of one ulp and just under one
+    set_config(16'h0001, err_top, TRIM_SAT, err_top);
+    edge_record(3, x_for(9, -1), 9, 1'b1);
+    edge_record(3, x_for(9, 32768), 9, 1'b1);
+    edge_record(3, x_for(9, -32769), 9, 1'b1);
+    set_config(16'h7fff, err_top, TRIM_SAT, err_top);
+    edge_record(4, x_for(-9, 32768), -9, 1'b1);
+    edge_record(4, x_for(-9, -1), -9, 1'b1);
+    edge_record(4, x_for(-9, -32768), -9, 1'b1);
+
+    // ERR_MAX and TRIM_MAX of zero
+    clear_lanes();
+    set_config(16'h8000, '0, '0, UM);
+    edge_record(5, x_for(3, 0), 3, 1'b1);
+    edge_record(5, x_for(3, 1), 3, 1'b1);
+    edge_record(5, x_for(3, -1), 3, 1'b1);
+    set_config(16'h8000, UM, '0, UM);
+    edge_record(6, x_for(3, 12345), 3, 1'b1);
+
+    // TRIM_STEP larger than the distance, and of one ulp
+    set_config(16'h8000, err_top, TRIM_SAT, err_top);
+    edge_record(7, x_for(M_TOP, UM), M_TOP, 1'b1);
+    set_config(16'h8000, err_top, TRIM_SAT, pos_t'(1) << REG_SHIFT);
+    edge_record(0, x_for(0, -(pos_t'(5) << REG_SHIFT) - 3), 0, 1'b1);
+  endtask
+
   // Software targets, clamped, then played without a window
   task automatic run_writes();
     begin_step("software targets");
@@ -1318,8 +1452,10 @@ module tb_bcy_cam;
     while (sample_at(now + 4) != now + 4) @(posedge clk);
     write_target(4, 5 * UM);
     write_target(4, -UM / 3);
+    wait_sample();
+    wait_sample();
     for (int l = 0; l < 5; l++) begin
-      wait_rest(l, 20_000);
+      wait_rest(l, WAIT_BUDGET);
     end
   endtask
 
@@ -1412,7 +1548,8 @@ module tb_bcy_cam;
   // ==========================================================================
 
   initial begin
-    int self_errors;
+    int   self_errors;
+    pos_t random_max;
     passed          = 0;
     failed          = 0;
     prints          = 0;
@@ -1472,6 +1609,7 @@ module tb_bcy_cam;
     all_lanes(3);
 
     begin_step("eight lanes, K = 0x7fff, small limits");
+    clear_lanes();
     set_config(16'h7fff, pos_t'(64'h0300_0000) << REG_SHIFT, pos_t'(64'h0100_0000) << REG_SHIFT,
                pos_t'(64'h0010_0000) << REG_SHIFT);
     all_lanes(5);
@@ -1487,12 +1625,13 @@ module tb_bcy_cam;
 
     begin_step("eight lanes, random gain, no gaps");
     gap_max = 0;
-    set_config($urandom_range(0, 16'h8000), pos_t'($urandom()) << REG_SHIFT,
-               pos_t'($urandom_range(0, 32'h8000_0000)) << REG_SHIFT,
-               pos_t'($urandom_range(0, 32'h0100_0000)) << REG_SHIFT);
+    random_max = pos_t'($urandom_range(0, 32'h8000_0000)) << REG_SHIFT;
+    set_config($urandom_range(0, 16'h8000), pos_t'($urandom()) << REG_SHIFT, random_max,
+               (random_max >> $urandom_range(0, 5)) + (pos_t'(1) << REG_SHIFT));
     all_lanes(4);
     gap_max = 3;
 
+    run_edges();
     set_config(16'h8000, UM, TRIM_SAT, UM / 16);
     run_writes();
     run_split_clear();
@@ -1505,11 +1644,11 @@ module tb_bcy_cam;
     wait_cycles(400);
     gap_max = 3;
 
-    cam_reset_mid(24);
-    cam_reset_mid(12);
+    cam_reset_mid(40, 4);
+    cam_reset_mid(12, 6);
     core_reset_mid(24);
     wait_cycles(100);
-    cam_reset_mid(20);
+    cam_reset_mid(40, 2);
 
     begin_step("eight lanes after the resets");
     set_config(16'h4000, UM, TRIM_SAT, UM / 8);
