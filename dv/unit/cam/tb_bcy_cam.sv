@@ -51,19 +51,19 @@ module tb_bcy_cam;
   localparam pos_t UM        = pos_t'(1) << 48;
 
   // Pop cycle after the camera edge of the handshake, counted from the core
-  // cycle in progress at that edge. The FIFO gives 2 or 3; one more covers
-  // edges that meet.
+  // cycle in progress at that edge. A camera edge at the same time as a core
+  // edge belongs to the cycle before it, so it pops one cycle later.
   localparam int POP_MIN = 2;
-  localparam int POP_MAX = 4;
+  localparam int POP_MAX = 3;
 
   // Decision slots after the sample point D, plus lane
   localparam int SLOT_OUTCOME = 2;
   localparam int SLOT_TARGET  = 5;
 
-  // A made outcome is on o_result from the next cycle, behind up to seven
-  // lower lanes
-  localparam int RESULT_WAIT = 1 + N_LANES;
-  localparam int FAULT_WAIT  = 64;
+  // A made outcome is on o_result from the next cycle, one cycle later for
+  // each lower lane that waits; a fault from the second cycle after it is asked
+  localparam int FAULT_LAT  = 2;
+  localparam int FAULT_WAIT = 64;
 
   localparam int SETTLE_FRAMES = 2;
 
@@ -315,6 +315,8 @@ module tb_bcy_cam;
   lane_mode_e   lane_mode    [N_LANES];
   int           settle_left  [N_LANES];
   lane_mode_e   mode_request [N_LANES];
+  logic         leave_planned[N_LANES];
+  longint       leave_at     [N_LANES];
   logic         mode_change  [N_LANES];
 
   // Configuration in use
@@ -349,6 +351,8 @@ module tb_bcy_cam;
   int unsigned  full_cycles;
   int unsigned  drops_counted;
   int unsigned  faults_taken;
+  int unsigned  leaves_decided;
+  int unsigned  second_windows;
 
   function automatic void fail(input string what);
     failed++;
@@ -406,7 +410,7 @@ module tb_bcy_cam;
     entry.window   = window;
     entry.outcome  = code;
     entry.earliest = made_min + 1;
-    entry.latest   = made_max + RESULT_WAIT;
+    entry.latest   = made_max + 1 + lane;
     entry.record   = record;
     result_waits.push_back(entry);
     case (code)
@@ -441,6 +445,10 @@ module tb_bcy_cam;
 
     pop_min = now + POP_MIN;
     pop_max = now + POP_MAX;
+    if (($time - CORE_LOW) % (CORE_LOW + CORE_HIGH) == 0) begin
+      pop_min++;
+      pop_max++;
+    end
     if (pop_min <= last_pop_min) pop_min = last_pop_min + 1;
     if (pop_max <= last_pop_max) pop_max = last_pop_max + 1;
     last_pop_min = pop_min;
@@ -479,6 +487,20 @@ module tb_bcy_cam;
 
     decide_min = sample_at(pop_min);
     decide_max = sample_at(pop_max);
+
+    // a leave in the decision frame refuses the record
+    if (leave_planned[lane] && decide_min == decide_max) begin
+      leave_at[lane]      = decide_min;
+      leave_planned[lane] = 1'b0;
+      windows[lane].state  = WIN_DECIDE;
+      windows[lane].record = entry.id;
+      end_window(lane, REF_REFUSED, decide_min + SLOT_OUTCOME + lane,
+                 decide_max + SLOT_OUTCOME + lane);
+      leaves_decided++;
+      return;
+    end
+    leave_planned[lane] = 1'b0;
+
     begin
       int   code;
       pos_t new_target;
@@ -514,6 +536,7 @@ module tb_bcy_cam;
   logic        recovering;
   logic        ready_fell;
   logic        lose_crossing;
+  realtime     cross_times [$];
   int unsigned lost_records;
 
   function automatic int send(input cam_rec_t rec);
@@ -550,8 +573,19 @@ module tb_bcy_cam;
     if (cam_period > CORE_HIGH + CORE_LOW && !recovering && !cam_ready) begin
       fail("o_cam_ready low with a slower camera clock off_window a reset");
     end
-    if (cam_valid && !cam_ready && !recovering) begin
-      full_cycles++;
+    // ready may fall for a full FIFO only: eight records taken recently
+    // enough that their pops have not come back to the camera side yet
+    while (cross_times.size() != 0 &&
+           cross_times[0] < $realtime - (POP_MAX + 2) * (CORE_LOW + CORE_HIGH) - 4 * cam_period) begin
+      void'(cross_times.pop_front());
+    end
+    if (!cam_ready && !recovering && cam_rst_n && rst_n) begin
+      if (cross_times.size() < CAM_FIFO_DEPTH) begin
+        fail($sformatf("o_cam_ready low with %0d records in the FIFO at most",
+                       cross_times.size()));
+      end else if (cam_valid) begin
+        full_cycles++;
+      end
     end
 
     // the first edge with ready after a reset takes the waiting record
@@ -564,6 +598,7 @@ module tb_bcy_cam;
     end
 
     if (cam_valid && cam_ready) begin
+      cross_times.push_back($realtime);
       if (lose_crossing || !rst_n) begin
         record_done[cam_queue[0].id] = 1'b1;
         lost_records++;
@@ -597,6 +632,9 @@ module tb_bcy_cam;
     if (win_valid && win_ready) begin
       int lane;
       lane = int'(win.lane);
+      if (windows[lane].state != WIN_NONE || result_pending(lane)) begin
+        fail($sformatf("window %0d taken while lane %0d still has one", win.window, lane));
+      end
       windows[lane].state  = WIN_WAIT;
       windows[lane].number = int'(win.window);
       windows[lane].taken  = now;
@@ -697,12 +735,6 @@ module tb_bcy_cam;
       model_trim[split_to] = split_trim;
       set_target(int'(split_to), split_trim, sample);
     end
-    for (int l = 0; l < N_LANES; l++) begin
-      if (lane_clear[l]) begin
-        model_trim[l] = '0;
-        set_target(l, '0, sample);
-      end
-    end
   endfunction
 
   function automatic void model_cycle();
@@ -717,6 +749,17 @@ module tb_bcy_cam;
       if (frame_time.sample) begin
         model_sample(now);
       end
+
+      // a clear acts in any cycle and drops a waiting write of its lane
+      for (int l = 0; l < N_LANES; l++) begin
+        if (lane_clear[l]) begin
+          model_trim[l] = '0;
+          set_target(l, '0, now);
+          if (write_pending && int'(write_pending_lane) == l) begin
+            write_pending = 1'b0;
+          end
+        end
+      end
       if (target_wr_valid) begin
         write_pending       = 1'b1;
         write_pending_lane  = target_wr_lane;
@@ -730,21 +773,23 @@ module tb_bcy_cam;
       write_next = 1'b0;
       abort      <= abort_next;
       fault_ready <= fault_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+      lane_clear <= clear_next;
+      clear_next = '0;
       if (sample_at(now + 1) == now + 1) begin
         junction_frame(now + 1);
+        for (int l = 0; l < N_LANES; l++) begin
+          if (leave_at[l] == now + 1) leave_next[l] = 1'b1;
+        end
         lane_leave  <= leave_next;
-        lane_clear  <= clear_next;
         split_valid <= split_next;
         split_from  <= split_from_next;
         split_to    <= split_to_next;
         leave_next = '0;
-        clear_next = '0;
         split_next = 1'b0;
       end else begin
         lane_step      <= '0;
         lane_play_done <= '0;
         lane_leave     <= '0;
-        lane_clear     <= '0;
         split_valid    <= 1'b0;
       end
     end
@@ -809,7 +854,8 @@ module tb_bcy_cam;
     found = -1;
     foreach (fault_waits[i]) begin
       if (found < 0 && fault_waits[i].code == fault.code &&
-          fault_waits[i].index == int'(fault.index) && fault_waits[i].req_min < now) begin
+          fault_waits[i].index == int'(fault.index) &&
+          fault_waits[i].req_min + FAULT_LAT <= now) begin
         found = i;
       end
     end
@@ -950,15 +996,16 @@ module tb_bcy_cam;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // a result shown in this cycle still holds its register
+      if (!win_ready && win_valid && windows[int'(win.lane)].state == WIN_NONE &&
+          !result_pending(int'(win.lane))) begin
+        fail($sformatf("o_win_ready low for idle lane %0d", win.lane));
+      end
       check_results();
       check_faults();
       check_counts();
       check_lanes();
       check_waits();
-      if (!win_ready && win_valid && windows[int'(win.lane)].state == WIN_NONE &&
-          !result_pending(int'(win.lane))) begin
-        fail($sformatf("o_win_ready low for idle lane %0d", win.lane));
-      end
       tick_base = now - longint'(tick);
       drive_windows();
       model_cycle();
@@ -1095,6 +1142,7 @@ module tb_bcy_cam;
     KIND_WRONG,
     KIND_LATE,
     KIND_LEAVE,
+    KIND_LEAVE_RECORD,
     KIND_COUNT
   } kind_e;
 
@@ -1119,6 +1167,13 @@ module tb_bcy_cam;
 
     frames = (kind == KIND_TIMEOUT) ? $urandom_range(0, 3) : $urandom_range(12, 40);
     open_window(lane, frames, number);
+
+    // a second window for the lane waits for the first to end
+    if (kind == KIND_TIMEOUT && $urandom_range(0, 1) == 0) begin
+      window_number[lane] = (window_number[lane] + 1) % 256;
+      queue_window(lane, window_number[lane], $urandom_range(0, 2));
+      second_windows++;
+    end
 
     offset = random_long() % (cfg_err_max + 1);
     case (kind)
@@ -1156,6 +1211,11 @@ module tb_bcy_cam;
         rec.m = rec.m ^ 48'h1;
         id = send(rec);
         wait_record(id, 400);
+        wait_lane_done(lane, WAIT_BUDGET);
+      end
+      KIND_LEAVE_RECORD: begin
+        leave_planned[lane] = 1'b1;
+        id = send(rec);
         wait_lane_done(lane, WAIT_BUDGET);
       end
       KIND_WRONG: begin
@@ -1427,6 +1487,13 @@ module tb_bcy_cam;
     set_config(16'h8000, UM, '0, UM);
     edge_record(6, x_for(3, 12345), 3, 1'b1);
 
+    // TRIM_MAX lowered below T keeps T and T*, and limits the next record
+    set_config(16'h8000, err_top, TRIM_SAT, err_top);
+    move_trim(3, TRIM_SAT);
+    set_config(16'h8000, err_top, UM, UM / 4);
+    wait_cycles(3 * FRAME_CYCLES);
+    edge_record(3, x_for(7, 0), 7, 1'b1);
+
     // TRIM_STEP larger than the distance, and of one ulp
     set_config(16'h8000, err_top, TRIM_SAT, err_top);
     edge_record(7, x_for(M_TOP, UM), M_TOP, 1'b1);
@@ -1474,6 +1541,9 @@ module tb_bcy_cam;
     while (sample_at(now + 1) != now + 1) @(posedge clk);
     clear_next = 8'b0000_0101;
     wait_sample();
+    wait_cycles(5);
+    // and one between sample points
+    clear_next = 8'b0100_0000;
     wait_cycles(2);
   endtask
 
@@ -1498,9 +1568,17 @@ module tb_bcy_cam;
     @(posedge clk);
     abort_next = 1'b1;
     wait_cycles(3 * FRAME_CYCLES);
-    // a record and a window during the abort
+    // a record, a window, a write and a split during the abort
     void'(send(make_record(1, number, 1'b1, x, 0)));
     queue_window(4, 9, 50);
+    write_target(3, UM);
+    wait_sample();
+    @(posedge clk);
+    while (sample_at(now + 1) != now + 1) @(posedge clk);
+    split_next      = 1'b1;
+    split_from_next = lane_t'(0);
+    split_to_next   = lane_t'(5);
+    wait_sample();
     wait_cycles(4 * FRAME_CYCLES);
     @(posedge clk);
     while (sample_at(now + 1) != now + 1) @(posedge clk);
@@ -1562,7 +1640,11 @@ module tb_bcy_cam;
     ready_fell      = 1'b0;
     lose_crossing   = 1'b0;
     lost_records    = 0;
-    for (int l = 0; l < N_LANES; l++) mode_change[l] = 1'b0;
+    for (int l = 0; l < N_LANES; l++) begin
+      mode_change[l]   = 1'b0;
+      leave_planned[l] = 1'b0;
+      leave_at[l]      = -1;
+    end
     core_reset_age  = 0;
     fault_random    = 1'b1;
     leave_next      = '0;
@@ -1676,10 +1758,12 @@ module tb_bcy_cam;
              drops_counted, faults_taken);
     $display("tb_bcy_cam: %0d trim steps, %0d first transfers after a reset", steps_made,
              first_transfers);
+    $display("tb_bcy_cam: %0d records refused by a leave in their decision frame",
+             leaves_decided);
     if (outcomes_seen[int'(CAM_APPLIED)] == 0 || outcomes_seen[int'(CAM_CLAMPED)] == 0 ||
         outcomes_seen[int'(CAM_REJECTED)] == 0 || outcomes_seen[int'(CAM_TIMEOUT)] == 0 ||
         outcomes_seen[int'(CAM_ABORTED)] == 0 || outcomes_seen[int'(CAM_REFUSED)] == 0 ||
-        strays_counted == 0 || first_transfers < 4 ||
+        strays_counted == 0 || first_transfers < 4 || leaves_decided == 0 ||
         (cam_period < CORE_HIGH + CORE_LOW && drops_counted == 0)) begin
       fail("an outcome, a stray, a drop or a first transfer was never reached");
     end
