@@ -567,6 +567,10 @@ module tb_bcy_cam;
     if (core_reset_age > RESET_SEEN && cam_ready) begin
       fail("o_cam_ready high while the core is in reset");
     end
+    if ((!cam_rst_n || !rst_n) && !recovering) begin
+      recovering = 1'b1;
+      ready_fell = 1'b0;
+    end
     if (recovering && !cam_ready) begin
       ready_fell = 1'b1;
     end
@@ -1381,6 +1385,50 @@ module tb_bcy_cam;
              reset_strays, drop_seen - drops_before);
   endtask
 
+  // One reset during the other or during its recovery. The core reset clears
+  // every count, so nothing of the traffic before it may show afterwards.
+  task automatic both_resets(input logic camera_first);
+    int first;
+    begin_step(camera_first ? "core reset during a camera reset" :
+               "camera reset during the recovery from a core reset");
+    gap_max = 0;
+    stray_burst(30);
+    while (cam_queue.size() > 10) @(posedge cam_clk);
+    recovering = 1'b1;
+    ready_fell = 1'b0;
+    hold_valid = 1'b1;
+    if (camera_first) begin
+      cam_rst_n <= 1'b0;
+      @(posedge cam_clk);
+      foreach (stray_waits[i]) stray_waits[i].optional = 1'b1;
+      foreach (fault_waits[i]) fault_waits[i].optional = 1'b1;
+      repeat ($urandom_range(1, 4)) @(posedge cam_clk);
+      fork
+        core_reset(4 + $urandom_range(0, 8));
+        begin
+          repeat ($urandom_range(0, 6)) @(posedge cam_clk);
+          cam_rst_n <= 1'b1;
+        end
+      join
+    end else begin
+      fork
+        core_reset(4 + $urandom_range(0, 8));
+        begin
+          repeat ($urandom_range(2, 8)) @(posedge cam_clk);
+          cam_rst_n <= 1'b0;
+          repeat ($urandom_range(1, 4)) @(posedge cam_clk);
+          cam_rst_n <= 1'b1;
+        end
+      join
+    end
+    @(posedge cam_clk);
+    hold_valid = 1'b0;
+    first = send(make_record(2, 0, 1'b1, random_long(), 0));
+    wait_record(first, 4000);
+    gap_max = 3;
+    wait_cycles(40);
+  endtask
+
   // ==========================================================================
   // Trim, target and abort scenarios
   // ==========================================================================
@@ -1731,6 +1779,9 @@ module tb_bcy_cam;
     core_reset_mid(24);
     wait_cycles(100);
     cam_reset_mid(40, 2);
+    both_resets(1'b1);
+    both_resets(1'b0);
+    cam_reset_mid(30, 3);
 
     begin_step("eight lanes after the resets");
     set_config(16'h4000, UM, TRIM_SAT, UM / 8);
@@ -1763,7 +1814,7 @@ module tb_bcy_cam;
     if (outcomes_seen[int'(CAM_APPLIED)] == 0 || outcomes_seen[int'(CAM_CLAMPED)] == 0 ||
         outcomes_seen[int'(CAM_REJECTED)] == 0 || outcomes_seen[int'(CAM_TIMEOUT)] == 0 ||
         outcomes_seen[int'(CAM_ABORTED)] == 0 || outcomes_seen[int'(CAM_REFUSED)] == 0 ||
-        strays_counted == 0 || first_transfers < 4 || leaves_decided == 0 ||
+        strays_counted == 0 || first_transfers < 6 || leaves_decided == 0 ||
         (cam_period < CORE_HIGH + CORE_LOW && drops_counted == 0)) begin
       fail("an outcome, a stray, a drop or a first transfer was never reached");
     end
