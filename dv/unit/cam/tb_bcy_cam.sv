@@ -453,6 +453,7 @@ module tb_bcy_cam;
     if (pop_max <= last_pop_max) pop_max = last_pop_max + 1;
     last_pop_min = pop_min;
     last_pop_max = pop_max;
+    cross_times.push_back(CORE_LOW + pop_max * (CORE_LOW + CORE_HIGH) + 4 * cam_period);
     lane   = int'(entry.rec.lane);
     number = int'(entry.rec.window);
     transfers++;
@@ -575,12 +576,11 @@ module tb_bcy_cam;
       ready_fell = 1'b1;
     end
     if (cam_period > CORE_HIGH + CORE_LOW && !recovering && !cam_ready) begin
-      fail("o_cam_ready low with a slower camera clock off_window a reset");
+      fail("o_cam_ready low with a slower camera clock outside a reset");
     end
-    // ready may fall for a full FIFO only: eight records taken recently
-    // enough that their pops have not come back to the camera side yet
-    while (cross_times.size() != 0 &&
-           cross_times[0] < $realtime - (POP_MAX + 2) * (CORE_LOW + CORE_HIGH) - 4 * cam_period) begin
+    // ready may fall for a full FIFO only: eight records whose pops may not
+    // have come back to the camera side yet
+    while (cross_times.size() != 0 && cross_times[0] < $realtime) begin
       void'(cross_times.pop_front());
     end
     if (!cam_ready && !recovering && cam_rst_n && rst_n) begin
@@ -602,7 +602,6 @@ module tb_bcy_cam;
     end
 
     if (cam_valid && cam_ready) begin
-      cross_times.push_back($realtime);
       if (lose_crossing || !rst_n) begin
         record_done[cam_queue[0].id] = 1'b1;
         lost_records++;
