@@ -309,6 +309,8 @@ module tb_bcy_cam;
   longint       target_from  [N_LANES];
   longint       target_until [N_LANES];
   window_t      windows      [N_LANES];
+  longint       target_cross [N_LANES];
+  longint       worst_target;
   int           window_number[N_LANES];
 
   // Junction model
@@ -335,6 +337,8 @@ module tb_bcy_cam;
   lane_t                      write_lane_next;
   pos_t                       write_value_next;
   logic                       abort_next;
+  logic                       abort_planned;
+  longint                     abort_from;
   cam_win_t                   win_queue [$];
   longint                     write_taken;
   logic                       write_pending;
@@ -353,6 +357,8 @@ module tb_bcy_cam;
   int unsigned  faults_taken;
   int unsigned  leaves_decided;
   int unsigned  second_windows;
+  int unsigned  aborts_decided;
+  int unsigned  leaves_settling;
 
   function automatic void fail(input string what);
     failed++;
@@ -489,6 +495,16 @@ module tb_bcy_cam;
     decide_min = sample_at(pop_min);
     decide_max = sample_at(pop_max);
 
+    // an abort from the cycle after the decision discards the arithmetic
+    if (abort_planned && decide_min == decide_max) begin
+      abort_planned        = 1'b0;
+      abort_from           = decide_min + 1;
+      windows[lane].state  = WIN_DECIDE;
+      windows[lane].record = entry.id;
+      aborts_decided++;
+      return;
+    end
+
     // a leave in the decision frame refuses the record
     if (leave_planned[lane] && decide_min == decide_max) begin
       leave_at[lane]      = decide_min;
@@ -516,6 +532,7 @@ module tb_bcy_cam;
       end else if (new_target == model_trim[lane]) begin
         end_window(lane, code, decide_min + SLOT_TARGET + lane, decide_max + SLOT_TARGET + lane);
       end else begin
+        target_cross[lane]  = now;
         old_target[lane]    = model_target[lane];
         model_target[lane]  = new_target;
         target_from[lane]   = decide_min + SLOT_TARGET + lane + 1;
@@ -774,6 +791,10 @@ module tb_bcy_cam;
       target_wr_lane  <= write_lane_next;
       target_wr_value <= write_value_next;
       write_next = 1'b0;
+      if (abort_from == now + 1) begin
+        abort_next = 1'b1;
+        abort_from = -1;
+      end
       abort      <= abort_next;
       fault_ready <= fault_random ? ($urandom_range(0, 3) != 0) : 1'b1;
       lane_clear <= clear_next;
@@ -958,6 +979,10 @@ module tb_bcy_cam;
         model_target[l] = target[l];
         old_target[l]   = target[l];
       end else begin
+        if (target[l] != old_target[l] && now <= target_until[l] &&
+            now - target_cross[l] > worst_target) begin
+          worst_target = now - target_cross[l];
+        end
         old_target[l]   = model_target[l];
         target_until[l] = now - 1;
       end
@@ -1146,6 +1171,7 @@ module tb_bcy_cam;
     KIND_LATE,
     KIND_LEAVE,
     KIND_LEAVE_RECORD,
+    KIND_LEAVE_SETTLE,
     KIND_COUNT
   } kind_e;
 
@@ -1181,7 +1207,8 @@ module tb_bcy_cam;
     offset = random_long() % (cfg_err_max + 1);
     case (kind)
       KIND_ZERO:      offset = 0;
-      KIND_LARGE:     offset = (random_long() % (cfg_err_max + 1)) | (cfg_err_max >>> 1);
+      KIND_LARGE, KIND_LEAVE_SETTLE:
+        offset = (random_long() % (cfg_err_max + 1)) | (cfg_err_max >>> 1);
       KIND_TOO_FAR:   offset = cfg_err_max + 65536 + (random_long() % UM);
       default: ;
     endcase
@@ -1215,6 +1242,22 @@ module tb_bcy_cam;
         id = send(rec);
         wait_record(id, 400);
         wait_lane_done(lane, WAIT_BUDGET);
+      end
+      KIND_LEAVE_SETTLE: begin
+        int spent;
+        id = send(rec);
+        spent = 0;
+        while (windows[lane].state != WIN_NONE && lane_mode[lane] != LANE_PLAY &&
+               spent < 40 * FRAME_CYCLES) begin
+          @(posedge clk);
+          spent++;
+        end
+        if (windows[lane].state == WIN_SETTLE) begin
+          leave_next[lane] = 1'b1;
+          leaves_settling++;
+        end
+        wait_lane_done(lane, WAIT_BUDGET);
+        wait_rest(lane, WAIT_BUDGET);
       end
       KIND_LEAVE_RECORD: begin
         leave_planned[lane] = 1'b1;
@@ -1562,13 +1605,19 @@ module tb_bcy_cam;
     wait_sample();
     write_target(3, random_long() % cfg_trim_max);
     wait_sample();
+    // a second target while the lane plays toward the first
+    write_target(5, 3 * UM);
+    repeat (3) wait_sample();
+    write_target(5, -2 * UM);
+    wait_sample();
+
     // a later write before the sample point replaces an earlier one
     while (sample_at(now + 4) != now + 4) @(posedge clk);
     write_target(4, 5 * UM);
     write_target(4, -UM / 3);
     wait_sample();
     wait_sample();
-    for (int l = 0; l < 5; l++) begin
+    for (int l = 0; l < 6; l++) begin
       wait_rest(l, WAIT_BUDGET);
     end
   endtask
@@ -1637,6 +1686,40 @@ module tb_bcy_cam;
     wait_cycles(4 * FRAME_CYCLES);
   endtask
 
+  // A record decided at the sample point where an abort takes effect ends
+  // ABORTED, with T* untouched and no fault
+  task automatic run_abort_decide(input int lane);
+    int     number;
+    int     id;
+    pos_t   x;
+    begin_step("abort in a record's decision frame");
+    x = random_long();
+    set_position(lane, x);
+    set_mode(lane, LANE_REST);
+    open_window(lane, 40, number);
+    abort_planned = 1'b1;
+    id = send(make_record(lane, number, 1'b1, x, UM / 2));
+    while (cam_queue.size() != 0) @(posedge clk);
+    wait_cycles(2);
+
+    // a record whose decision frame was not certain goes on as usual
+    if (abort_planned) begin
+      abort_planned = 1'b0;
+      wait_lane_done(lane, WAIT_BUDGET);
+      return;
+    end
+    while (!abort) @(posedge clk);
+    wait_cycles(3 * FRAME_CYCLES);
+    @(posedge clk);
+    while (sample_at(now + 1) != now + 1) @(posedge clk);
+    clear_next = '1;
+    for (int l = 0; l < N_LANES; l++) lane_mode[l] = LANE_REST;
+    wait_sample();
+    @(posedge clk);
+    abort_next = 1'b0;
+    wait_cycles(2 * FRAME_CYCLES);
+  endtask
+
   // TRIM_STEP 0 never reaches T*, so the window stays settling until a leave
   task automatic run_step_zero();
     int   number;
@@ -1699,6 +1782,9 @@ module tb_bcy_cam;
     split_next      = 1'b0;
     write_next      = 1'b0;
     abort_next      = 1'b0;
+    abort_planned   = 1'b0;
+    worst_target    = 0;
+    abort_from      = -1;
     cam_valid       = 1'b0;
     cam_data        = '0;
     lane_pos        = '0;
@@ -1766,6 +1852,9 @@ module tb_bcy_cam;
     run_split_clear();
     run_step_zero();
     run_abort();
+    for (int i = 0; i < 4; i++) begin
+      run_abort_decide(i * 2 + 1);
+    end
 
     begin_step("stray burst, no gaps");
     gap_max = 0;
@@ -1808,12 +1897,17 @@ module tb_bcy_cam;
              drops_counted, faults_taken);
     $display("tb_bcy_cam: %0d trim steps, %0d first transfers after a reset", steps_made,
              first_transfers);
+    $display("tb_bcy_cam: T* shown at most %0d cycles after the camera edge of its record",
+             worst_target);
     $display("tb_bcy_cam: %0d records refused by a leave in their decision frame",
              leaves_decided);
+    $display("tb_bcy_cam: %0d windows left while settling, %0d records aborted in their decision frame",
+             leaves_settling, aborts_decided);
     if (outcomes_seen[int'(CAM_APPLIED)] == 0 || outcomes_seen[int'(CAM_CLAMPED)] == 0 ||
         outcomes_seen[int'(CAM_REJECTED)] == 0 || outcomes_seen[int'(CAM_TIMEOUT)] == 0 ||
         outcomes_seen[int'(CAM_ABORTED)] == 0 || outcomes_seen[int'(CAM_REFUSED)] == 0 ||
         strays_counted == 0 || first_transfers < 6 || leaves_decided == 0 ||
+        leaves_settling == 0 || aborts_decided == 0 ||
         (cam_period < CORE_HIGH + CORE_LOW && drops_counted == 0)) begin
       fail("an outcome, a stray, a drop or a first transfer was never reached");
     end
