@@ -82,6 +82,7 @@ module tb_bcy_cam;
   logic        cam_clk;
   logic        cam_rst_n;
   int          cam_period;
+  logic        both_clocks;
   tick_t       tick;
   frame_time_t frame_time;
   longint      now;
@@ -95,9 +96,11 @@ module tb_bcy_cam;
     end
   end
 
+  // Without +cam_mhz the run takes 250 MHz, then 700 MHz
   initial begin
     int mhz;
-    if (!$value$plusargs("cam_mhz=%d", mhz)) begin
+    both_clocks = !$value$plusargs("cam_mhz=%d", mhz);
+    if (both_clocks) begin
       mhz = 250;
     end
     cam_period = 1_000_000 / mhz;
@@ -1752,65 +1755,12 @@ module tb_bcy_cam;
   endtask
 
   // ==========================================================================
-  // Main
+  // One pass of every step at the camera clock in use
   // ==========================================================================
 
-  initial begin
-    int   self_errors;
+  task automatic run_pass();
     pos_t random_max;
-    passed          = 0;
-    failed          = 0;
-    prints          = 0;
-    step_name       = "reset";
-    record_next     = 0;
-    gap_max         = 3;
-    gap_left        = 0;
-    hold_valid      = 1'b0;
-    recovering      = 1'b1;
-    ready_fell      = 1'b0;
-    lose_crossing   = 1'b0;
-    lost_records    = 0;
-    for (int l = 0; l < N_LANES; l++) begin
-      mode_change[l]   = 1'b0;
-      leave_planned[l] = 1'b0;
-      leave_at[l]      = -1;
-    end
-    core_reset_age  = 0;
-    fault_random    = 1'b1;
-    leave_next      = '0;
-    clear_next      = '0;
-    split_next      = 1'b0;
-    write_next      = 1'b0;
-    abort_next      = 1'b0;
-    abort_planned   = 1'b0;
-    worst_target    = 0;
-    abort_from      = -1;
-    cam_valid       = 1'b0;
-    cam_data        = '0;
-    lane_pos        = '0;
-    tick_base       = 0;
-    fault_ready     = 1'b1;
-    cam_rst_n       = 1'b0;
-    gain            = '0;
-    err_max         = '0;
-    trim_max        = '0;
-    trim_step       = '0;
-    win             = '0;
-    split_from      = '0;
-    split_to        = '0;
-    target_wr_lane  = '0;
-    target_wr_value = '0;
-    core_reset(8);
-    cam_rst_n = 1'b1;
-    wait_cycles(60);
-
-    begin_step("reference self-check");
-    self_errors = tb_cam_self_check();
-    if (self_errors != 0) begin
-      fail($sformatf("reference self-check, %0d cases differ", self_errors));
-    end else begin
-      passed++;
-    end
+    $display("tb_bcy_cam: camera clock period %0d ps", cam_period);
 
     begin_step("one lane, K = 1");
     set_config(16'h8000, 12 * UM, 2 * UM, UM / 4);
@@ -1875,6 +1825,89 @@ module tb_bcy_cam;
     set_config(16'h4000, UM, TRIM_SAT, UM / 8);
     all_lanes(2);
     wait_cycles(200);
+  endtask
+
+  // The camera side is held in reset while its clock changes
+  task automatic change_camera_clock(input int mhz);
+    begin_step($sformatf("camera clock to %0d MHz", mhz));
+    while (cam_queue.size() != 0) @(posedge clk);
+    wait_cycles(40);
+    recovering = 1'b1;
+    ready_fell = 1'b0;
+    @(posedge cam_clk);
+    cam_rst_n <= 1'b0;
+    repeat (3) @(posedge cam_clk);
+    cam_period = 1_000_000 / mhz;
+    repeat (3) @(posedge cam_clk);
+    cam_rst_n <= 1'b1;
+    while (recovering) @(posedge cam_clk);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    int   self_errors;
+    passed          = 0;
+    failed          = 0;
+    prints          = 0;
+    step_name       = "reset";
+    record_next     = 0;
+    gap_max         = 3;
+    gap_left        = 0;
+    hold_valid      = 1'b0;
+    recovering      = 1'b1;
+    ready_fell      = 1'b0;
+    lose_crossing   = 1'b0;
+    lost_records    = 0;
+    for (int l = 0; l < N_LANES; l++) begin
+      mode_change[l]   = 1'b0;
+      leave_planned[l] = 1'b0;
+      leave_at[l]      = -1;
+    end
+    core_reset_age  = 0;
+    fault_random    = 1'b1;
+    leave_next      = '0;
+    clear_next      = '0;
+    split_next      = 1'b0;
+    write_next      = 1'b0;
+    abort_next      = 1'b0;
+    abort_planned   = 1'b0;
+    worst_target    = 0;
+    abort_from      = -1;
+    cam_valid       = 1'b0;
+    cam_data        = '0;
+    lane_pos        = '0;
+    tick_base       = 0;
+    fault_ready     = 1'b1;
+    cam_rst_n       = 1'b0;
+    gain            = '0;
+    err_max         = '0;
+    trim_max        = '0;
+    trim_step       = '0;
+    win             = '0;
+    split_from      = '0;
+    split_to        = '0;
+    target_wr_lane  = '0;
+    target_wr_value = '0;
+    core_reset(8);
+    cam_rst_n = 1'b1;
+    wait_cycles(60);
+
+    begin_step("reference self-check");
+    self_errors = tb_cam_self_check();
+    if (self_errors != 0) begin
+      fail($sformatf("reference self-check, %0d cases differ", self_errors));
+    end else begin
+      passed++;
+    end
+
+    run_pass();
+    if (both_clocks) begin
+      change_camera_clock(700);
+      run_pass();
+    end
 
     begin_step("end");
     if (result_waits.size() != 0 || stray_waits.size() != 0) begin
@@ -1887,8 +1920,7 @@ module tb_bcy_cam;
                        fault_waits[i].index));
       end
     end
-    $display("tb_bcy_cam: camera clock period %0d ps, %0d transfers, %0d camera cycles full",
-             cam_period, transfers, full_cycles);
+    $display("tb_bcy_cam: %0d transfers, %0d camera cycles full", transfers, full_cycles);
     $display("tb_bcy_cam: results APPLIED %0d CLAMPED %0d REJECTED %0d TIMEOUT %0d",
              outcomes_seen[int'(CAM_APPLIED)], outcomes_seen[int'(CAM_CLAMPED)],
              outcomes_seen[int'(CAM_REJECTED)], outcomes_seen[int'(CAM_TIMEOUT)]);
@@ -1908,7 +1940,7 @@ module tb_bcy_cam;
         outcomes_seen[int'(CAM_ABORTED)] == 0 || outcomes_seen[int'(CAM_REFUSED)] == 0 ||
         strays_counted == 0 || first_transfers < 6 || leaves_decided == 0 ||
         leaves_settling == 0 || aborts_decided == 0 ||
-        (cam_period < CORE_HIGH + CORE_LOW && drops_counted == 0)) begin
+        ((both_clocks || cam_period < CORE_HIGH + CORE_LOW) && drops_counted == 0)) begin
       fail("an outcome, a stray, a drop or a first transfer was never reached");
     end
     foreach (step_failed[name]) begin
