@@ -863,15 +863,19 @@ module tb_bcy_cam;
 
   fault_t fault_held;
   logic   fault_was_waiting;
+  longint fault_loaded;
 
-  // Requests of one lane and code merge while one waits, so a taken fault
-  // stands for every request made before it and may stand for one made in
-  // the same cycle
+  // Requests of one lane and code merge while they wait. A fault offered from
+  // cycle L was loaded at the end of L - 1 and holds the requests made up to
+  // L - 2; a request made later is offered again after it.
   function automatic void check_faults();
     int found;
     int taken;
     if (fault_was_waiting && (!fault_valid || fault != fault_held)) begin
       fail("fault withdrawn or changed before it was taken");
+    end
+    if (fault_valid && !fault_was_waiting) begin
+      fault_loaded = now - 1;
     end
     fault_was_waiting = fault_valid && !fault_ready;
     fault_held = fault;
@@ -882,7 +886,7 @@ module tb_bcy_cam;
     foreach (fault_waits[i]) begin
       if (found < 0 && fault_waits[i].code == fault.code &&
           fault_waits[i].index == int'(fault.index) &&
-          fault_waits[i].req_min + FAULT_LAT <= now) begin
+          fault_waits[i].req_min + FAULT_LAT <= fault_loaded + 1) begin
         found = i;
       end
     end
@@ -896,10 +900,10 @@ module tb_bcy_cam;
     taken = 0;
     for (int i = fault_waits.size() - 1; i >= 0; i--) begin
       if (fault_waits[i].code == fault.code && fault_waits[i].index == int'(fault.index)) begin
-        if (fault_waits[i].req_max < now) begin
+        if (fault_waits[i].req_max < fault_loaded) begin
           fault_waits.delete(i);
           taken++;
-        end else if (fault_waits[i].req_min < now) begin
+        end else if (fault_waits[i].req_min < fault_loaded) begin
           fault_waits[i].optional = 1'b1;
         end
       end
@@ -1344,7 +1348,15 @@ module tb_bcy_cam;
   task automatic core_reset(input int cycles);
     @(negedge clk);
     rst_n = 1'b0;
+
+    // records taken before the camera side has seen the reset are lost
     lose_crossing = 1'b1;
+    fork
+      begin
+        repeat (RESET_SEEN + 1) @(posedge cam_clk);
+        lose_crossing = 1'b0;
+      end
+    join_none
     foreach (record_done[id]) record_done[id] = 1'b1;
     clear_model();
     win_valid        = 1'b0;
@@ -1359,9 +1371,6 @@ module tb_bcy_cam;
     lane_correcting  = '0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
-    // records taken before the camera side has seen the reset are lost
-    repeat (RESET_SEEN + 1) @(posedge cam_clk);
-    lose_crossing = 1'b0;
   endtask
 
   // Records queued at the camera keep coming through the reset, so one
