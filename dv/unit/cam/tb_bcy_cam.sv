@@ -234,7 +234,6 @@ module tb_bcy_cam;
   typedef struct {
     int       id;
     cam_rec_t rec;
-    longint   crossed;
   } record_t;
 
   typedef struct {
@@ -280,11 +279,11 @@ module tb_bcy_cam;
   } window_t;
 
   typedef enum int {
-    LANE_IDLE,
-    LANE_REST,
-    LANE_MOVING,
-    LANE_PLAY,
-    LANE_SETTLE
+    MODE_IDLE,
+    MODE_REST,
+    MODE_MOVING,
+    MODE_PLAY,
+    MODE_SETTLE
   } lane_mode_e;
 
   int unsigned  passed;
@@ -343,7 +342,6 @@ module tb_bcy_cam;
   logic                       abort_planned;
   longint                     abort_from;
   cam_win_t                   win_queue [$];
-  longint                     write_taken;
   logic                       write_pending;
   lane_t                      write_pending_lane;
   pos_t                       write_pending_value;
@@ -524,7 +522,7 @@ module tb_bcy_cam;
     begin
       int   code;
       pos_t new_target;
-      code = tb_cam_decide(lane_mode[lane] == LANE_REST, entry.rec, lane_pos[lane], cfg_gain,
+      code = tb_cam_decide(lane_mode[lane] == MODE_REST, entry.rec, lane_pos[lane], cfg_gain,
                            cfg_err_max, cfg_trim_max, model_trim[lane], new_target);
       windows[lane].state   = WIN_DECIDE;
       windows[lane].record  = entry.id;
@@ -552,7 +550,6 @@ module tb_bcy_cam;
   int          gap_max;
   int          gap_left;
   logic        hold_valid;
-  logic        core_reset_seen;
   int          core_reset_age;
   logic        recovering;
   logic        ready_fell;
@@ -564,7 +561,6 @@ module tb_bcy_cam;
     record_t entry;
     entry.id      = record_next++;
     entry.rec     = rec;
-    entry.crossed = -1;
     record_done[entry.id] = 1'b0;
     cam_queue.push_back(entry);
     return entry.id;
@@ -678,7 +674,7 @@ module tb_bcy_cam;
 
   // Lane status is looked at in sample-point cycles; this sets it for the
   // next frame from what the lane showed in this one
-  function automatic void junction_frame(input longint sample);
+  function automatic void junction_frame();
     for (int l = 0; l < N_LANES; l++) begin
       lane_step[l] <= 1'b0;
       lane_play_done[l] <= 1'b0;
@@ -690,30 +686,30 @@ module tb_bcy_cam;
         mode_change[l] = 1'b0;
       end
       case (lane_mode[l])
-        LANE_REST: begin
+        MODE_REST: begin
           if (trim_differs[l]) begin
-            lane_mode[l] = LANE_PLAY;
+            lane_mode[l] = MODE_PLAY;
           end
         end
-        LANE_PLAY: begin
+        MODE_PLAY: begin
           if (!trim_differs[l]) begin
-            lane_mode[l]   = LANE_SETTLE;
+            lane_mode[l]   = MODE_SETTLE;
             settle_left[l] = SETTLE_FRAMES;
           end
         end
-        LANE_SETTLE: begin
+        MODE_SETTLE: begin
           settle_left[l]--;
         end
         default: ;
       endcase
-      if (lane_mode[l] == LANE_PLAY) begin
+      if (lane_mode[l] == MODE_PLAY) begin
         lane_step[l] <= 1'b1;
-      end else if (lane_mode[l] == LANE_SETTLE && settle_left[l] == 0) begin
+      end else if (lane_mode[l] == MODE_SETTLE && settle_left[l] == 0) begin
         lane_play_done[l] <= 1'b1;
-        lane_mode[l] = LANE_REST;
+        lane_mode[l] = MODE_REST;
       end
-      lane_correctable[l] <= (lane_mode[l] == LANE_REST);
-      lane_correcting[l]  <= (lane_mode[l] == LANE_PLAY || lane_mode[l] == LANE_SETTLE);
+      lane_correctable[l] <= (lane_mode[l] == MODE_REST);
+      lane_correcting[l]  <= (lane_mode[l] == MODE_PLAY || lane_mode[l] == MODE_SETTLE);
     end
   endfunction
 
@@ -803,7 +799,7 @@ module tb_bcy_cam;
       lane_clear <= clear_next;
       clear_next = '0;
       if (sample_at(now + 1) == now + 1) begin
-        junction_frame(now + 1);
+        junction_frame();
         for (int l = 0; l < N_LANES; l++) begin
           if (leave_at[l] == now + 1) leave_next[l] = 1'b1;
         end
@@ -1196,9 +1192,9 @@ module tb_bcy_cam;
     if (kind == KIND_ZERO) x[15:0] = '0;
     set_position(lane, x);
     case (kind)
-      KIND_REFUSED: set_mode(lane, LANE_MOVING);
-      KIND_IDLE:    set_mode(lane, LANE_IDLE);
-      default:      set_mode(lane, LANE_REST);
+      KIND_REFUSED: set_mode(lane, MODE_MOVING);
+      KIND_IDLE:    set_mode(lane, MODE_IDLE);
+      default:      set_mode(lane, MODE_REST);
     endcase
 
     frames = (kind == KIND_TIMEOUT) ? $urandom_range(0, 3) : $urandom_range(12, 40);
@@ -1254,7 +1250,7 @@ module tb_bcy_cam;
         int spent;
         id = send(rec);
         spent = 0;
-        while (windows[lane].state != WIN_NONE && lane_mode[lane] != LANE_PLAY &&
+        while (windows[lane].state != WIN_NONE && lane_mode[lane] != MODE_PLAY &&
                spent < 40 * FRAME_CYCLES) begin
           @(posedge clk);
           spent++;
@@ -1282,7 +1278,7 @@ module tb_bcy_cam;
         wait_lane_done(lane, WAIT_BUDGET);
       end
     endcase
-    set_mode(lane, LANE_REST);
+    set_mode(lane, MODE_REST);
   endtask
 
   task automatic lane_traffic(input int lane, input int count);
@@ -1330,7 +1326,7 @@ module tb_bcy_cam;
       target_until[l]  = 0;
       windows[l].state = WIN_NONE;
       window_number[l] = 0;
-      lane_mode[l]     = LANE_REST;
+      lane_mode[l]     = MODE_REST;
       settle_left[l]   = 0;
     end
     result_waits.delete();
@@ -1402,7 +1398,7 @@ module tb_bcy_cam;
     wait_cycles(50);
     x = random_long();
     set_position(5, x);
-    set_mode(5, LANE_REST);
+    set_mode(5, MODE_REST);
     open_window(5, 200, number);
     // back to back, so that a faster camera fills the FIFO before the reset
     gap_max = 0;
@@ -1498,7 +1494,7 @@ module tb_bcy_cam;
   task automatic wait_rest(input int lane, input int budget);
     int spent;
     spent = 0;
-    while ((lane_mode[lane] != LANE_REST || trim_differs[lane]) && spent < budget) begin
+    while ((lane_mode[lane] != MODE_REST || trim_differs[lane]) && spent < budget) begin
       @(posedge clk);
       spent++;
     end
@@ -1510,17 +1506,16 @@ module tb_bcy_cam;
   // One record with a measured position m (Q16.32) against x, on a resting lane
   task automatic edge_record(input int lane, input pos_t x, input longint m, input logic found);
     int       number;
-    int       id;
     cam_rec_t rec;
     set_position(lane, x);
-    set_mode(lane, LANE_REST);
+    set_mode(lane, MODE_REST);
     open_window(lane, 40, number);
     rec        = '0;
     rec.lane   = lane_t'(lane);
     rec.window = win_num_t'(number);
     rec.found  = found;
     rec.m      = m[47:0];
-    id = send(rec);
+    void'(send(rec));
     wait_lane_done(lane, WAIT_BUDGET);
   endtask
 
@@ -1607,7 +1602,7 @@ module tb_bcy_cam;
   task automatic run_writes();
     begin_step("software targets");
     for (int l = 0; l < N_LANES; l++) begin
-      set_mode(l, LANE_REST);
+      set_mode(l, MODE_REST);
     end
     write_target(0, TRIM_SAT + 12345);
     wait_sample();
@@ -1658,18 +1653,17 @@ module tb_bcy_cam;
   // Abort with windows waiting, open and settling; then clear every lane
   task automatic run_abort();
     int   number;
-    int   id;
     pos_t x;
     begin_step("abort");
     set_config(16'h8000, pos_t'(64'hffff_ffff) << REG_SHIFT, TRIM_SAT, UM / 64);
     x = random_long();
     set_position(0, x);
-    set_mode(0, LANE_REST);
+    set_mode(0, MODE_REST);
     open_window(0, 100, number);
-    id = send(make_record(0, number, 1'b1, x, UM));
+    void'(send(make_record(0, number, 1'b1, x, UM)));
     while (windows[0].state != WIN_SETTLE) @(posedge clk);
     wait_cycles(6 * FRAME_CYCLES);
-    set_mode(1, LANE_REST);
+    set_mode(1, MODE_REST);
     open_window(1, 100, number);
     queue_window(2, 77, 50);
     wait_cycles(2);
@@ -1691,7 +1685,7 @@ module tb_bcy_cam;
     @(posedge clk);
     while (sample_at(now + 1) != now + 1) @(posedge clk);
     clear_next = '1;
-    for (int l = 0; l < N_LANES; l++) lane_mode[l] = LANE_REST;
+    for (int l = 0; l < N_LANES; l++) lane_mode[l] = MODE_REST;
     wait_sample();
     @(posedge clk);
     abort_next = 1'b0;
@@ -1702,15 +1696,14 @@ module tb_bcy_cam;
   // ABORTED, with T* untouched and no fault
   task automatic run_abort_decide(input int lane);
     int     number;
-    int     id;
     pos_t   x;
     begin_step("abort in a record's decision frame");
     x = random_long();
     set_position(lane, x);
-    set_mode(lane, LANE_REST);
+    set_mode(lane, MODE_REST);
     open_window(lane, 40, number);
     abort_planned = 1'b1;
-    id = send(make_record(lane, number, 1'b1, x, UM / 2));
+    void'(send(make_record(lane, number, 1'b1, x, UM / 2)));
     while (cam_queue.size() != 0) @(posedge clk);
     wait_cycles(2);
 
@@ -1725,7 +1718,7 @@ module tb_bcy_cam;
     @(posedge clk);
     while (sample_at(now + 1) != now + 1) @(posedge clk);
     clear_next = '1;
-    for (int l = 0; l < N_LANES; l++) lane_mode[l] = LANE_REST;
+    for (int l = 0; l < N_LANES; l++) lane_mode[l] = MODE_REST;
     wait_sample();
     @(posedge clk);
     abort_next = 1'b0;
@@ -1735,7 +1728,6 @@ module tb_bcy_cam;
   // TRIM_STEP 0 never reaches T*, so the window stays settling until a leave
   task automatic run_step_zero();
     int   number;
-    int   id;
     pos_t x;
     pos_t trim_held;
     begin_step("TRIM_STEP 0");
@@ -1743,9 +1735,9 @@ module tb_bcy_cam;
     trim_held = trim[2];
     x = random_long();
     set_position(2, x);
-    set_mode(2, LANE_REST);
+    set_mode(2, MODE_REST);
     open_window(2, 40, number);
-    id = send(make_record(2, number, 1'b1, x, UM / 2));
+    void'(send(make_record(2, number, 1'b1, x, UM / 2)));
     wait_cycles(10 * FRAME_CYCLES);
     if (trim[2] != trim_held || target[2] == trim_held || !lane_correcting[2]) begin
       fail("TRIM_STEP 0 moved T or left T* alone");
@@ -1756,7 +1748,7 @@ module tb_bcy_cam;
     @(posedge clk);
     while (sample_at(now + 1) != now + 1) @(posedge clk);
     clear_next = 8'b0000_0100;
-    lane_mode[2] = LANE_REST;
+    lane_mode[2] = MODE_REST;
     wait_sample();
     @(posedge clk);
     abort_next = 1'b0;
