@@ -1148,6 +1148,7 @@ module tb_bcy_cam;
     cam_rec_t rec;
     pos_t     position;
     rec          = '0;
+    if ($urandom_range(0, 3) == 0) rec.reserved = CAM_RESERVED_W'($urandom());
     rec.lane     = lane_t'(lane);
     rec.window   = win_num_t'(number);
     rec.found    = found;
@@ -1755,6 +1756,56 @@ module tb_bcy_cam;
     wait_cycles(2 * FRAME_CYCLES);
   endtask
 
+  // The camera sees the ion at x + T + s with a hidden offset s and noise of
+  // at most V, quantized to Q16.32. Each record after the play of the one
+  // before must bring T to -s within the bound of the convergence rule.
+  task automatic run_converge(input int lane, input int gain_code, input longint noise,
+                              input int records);
+    real      k;
+    real      start_error;
+    real      limit;
+    real      ripple;
+    real      error;
+    pos_t     x;
+    pos_t     offset;
+    pos_t     seen;
+    int       number;
+    cam_rec_t rec;
+    begin_step($sformatf("convergence at K = 0x%04h, noise %0d", gain_code, noise));
+    clear_lanes();
+    set_config(gain_code, 4 * UM, TRIM_SAT, UM / 8);
+    k      = real'(gain_code) / 32768.0;
+    x      = random_long() >>> 4;
+    offset = (random_long() % (2 * UM)) | 1;
+    set_position(lane, x);
+    start_error = (offset < 0) ? -real'(offset) : real'(offset);
+
+    // noise and the quantization of m, in ulps
+    ripple = real'(noise) + 65536.0;
+    for (int n = 1; n <= records; n++) begin
+      seen = x + model_trim[lane] + offset + ((noise == 0) ? 0 : (random_long() % (noise + 1)));
+      set_mode(lane, MODE_REST);
+      open_window(lane, 40, number);
+      rec        = '0;
+      rec.lane   = lane_t'(lane);
+      rec.window = win_num_t'(number);
+      rec.found  = 1'b1;
+      rec.m      = seen[63:16];
+      void'(send(rec));
+      wait_lane_done(lane, WAIT_BUDGET);
+      wait_rest(lane, WAIT_BUDGET);
+      error = real'(trim[lane] + offset);
+      if (error < 0) error = -error;
+      limit = ((1.0 - k) ** n) * start_error + (1.0 - (1.0 - k) ** n) * (ripple + 1.0 / k) + 2.0;
+      if (error > limit) begin
+        fail($sformatf("lane %0d after %0d records T + s is %0.0f ulps, bound %0.0f", lane, n,
+                       error, limit));
+      end else begin
+        passed++;
+      end
+    end
+  endtask
+
   // ==========================================================================
   // One pass of every step at the camera clock in use
   // ==========================================================================
@@ -1798,6 +1849,9 @@ module tb_bcy_cam;
     gap_max = 3;
 
     run_edges();
+    run_converge(1, 16'h8000, 0, 2);
+    run_converge(2, 16'h4000, 64'd1 << 32, 8);
+    run_converge(3, 16'h1234, 64'd1 << 36, 10);
     set_config(16'h8000, UM, TRIM_SAT, UM / 16);
     run_writes();
     run_split_clear();
