@@ -360,6 +360,7 @@ module tb_bcy_cam;
   int unsigned  second_windows;
   int unsigned  aborts_decided;
   int unsigned  leaves_settling;
+  int unsigned  edges_hit [4];
 
   function automatic void fail(input string what);
     failed++;
@@ -1756,6 +1757,73 @@ module tb_bcy_cam;
     wait_cycles(2 * FRAME_CYCLES);
   endtask
 
+  // Core cycle in progress at time t, as now counts it
+  function automatic longint cycle_at(input realtime t);
+    return longint'($floor((t - CORE_LOW) / (CORE_LOW + CORE_HIGH))) + 1;
+  endfunction
+
+  // Queues a record so that it crosses the port in core cycle target, with
+  // the FIFO empty and no gaps. Queued on a falling camera edge, the record
+  // is offered at the next rising edge and taken at the one after.
+  task automatic send_in_cycle(input cam_rec_t rec, input longint target, output logic sent);
+    realtime taken_at;
+    sent = 1'b0;
+    forever begin
+      @(negedge cam_clk);
+      taken_at = $realtime + cam_period / 2 + cam_period;
+      if (cycle_at(taken_at) > target) begin
+        return;
+      end
+      if (cycle_at(taken_at) == target &&
+          (taken_at - CORE_LOW) % (CORE_LOW + CORE_HIGH) != 0) begin
+        void'(send(rec));
+        sent = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // Records popped in the last cycle of a window and the one after, in the
+  // first cycle it is open and the one before
+  task automatic run_window_edges(input int tries);
+    int       number;
+    int       lane;
+    logic     sent;
+    pos_t     x;
+    cam_rec_t rec;
+    begin_step("records at the window edges");
+    set_config(16'h8000, UM, TRIM_SAT, UM / 4);
+    gap_max = 0;
+    wait_cycles(100);
+    for (int i = 0; i < tries; i++) begin
+      for (int edge_kind = 0; edge_kind < 4; edge_kind++) begin
+        lane = (i + edge_kind) % N_LANES;
+        x = random_long();
+        set_position(lane, x);
+        set_mode(lane, MODE_REST);
+        window_number[lane] = (window_number[lane] + 1) % 256;
+        number = window_number[lane];
+        rec = make_record(lane, number, 1'b1, x, random_long() % UM);
+        @(posedge clk);
+        queue_window(lane, number, (edge_kind < 2) ? 2 : 1);
+        while (!(windows[lane].state != WIN_NONE && windows[lane].number == number)) begin
+          @(posedge clk);
+        end
+        case (edge_kind)
+          0: send_in_cycle(rec, windows[lane].ends - 3, sent);
+          1: send_in_cycle(rec, windows[lane].ends - 1, sent);
+          2: send_in_cycle(rec, windows[lane].opens - 1, sent);
+          default: send_in_cycle(rec, windows[lane].opens - 3, sent);
+        endcase
+        edges_hit[edge_kind] += sent;
+        wait_lane_done(lane, WAIT_BUDGET);
+        wait_rest(lane, WAIT_BUDGET);
+        wait_cycles(20);
+      end
+    end
+    gap_max = 3;
+  endtask
+
   // The camera sees the ion at x + T + s with a hidden offset s and noise of
   // at most V, quantized to Q16.32. Each record after the play of the one
   // before must bring T to -s within the bound of the convergence rule.
@@ -1849,6 +1917,7 @@ module tb_bcy_cam;
     gap_max = 3;
 
     run_edges();
+    run_window_edges(10);
     run_converge(1, 16'h8000, 0, 2);
     run_converge(2, 16'h4000, 64'd1 << 32, 8);
     run_converge(3, 16'h1234, 64'd1 << 36, 10);
@@ -1990,11 +2059,14 @@ module tb_bcy_cam;
              leaves_decided);
     $display("tb_bcy_cam: %0d windows left while settling, %0d records aborted in their decision frame",
              leaves_settling, aborts_decided);
+    $display("tb_bcy_cam: records at the window edges: %0d last, %0d after, %0d first, %0d before",
+             edges_hit[0], edges_hit[1], edges_hit[2], edges_hit[3]);
     if (outcomes_seen[int'(CAM_APPLIED)] == 0 || outcomes_seen[int'(CAM_CLAMPED)] == 0 ||
         outcomes_seen[int'(CAM_REJECTED)] == 0 || outcomes_seen[int'(CAM_TIMEOUT)] == 0 ||
         outcomes_seen[int'(CAM_ABORTED)] == 0 || outcomes_seen[int'(CAM_REFUSED)] == 0 ||
         strays_counted == 0 || first_transfers < 6 || leaves_decided == 0 ||
-        leaves_settling == 0 || aborts_decided == 0 ||
+        leaves_settling == 0 || aborts_decided == 0 || edges_hit[0] == 0 || edges_hit[1] == 0 ||
+        edges_hit[2] == 0 || edges_hit[3] == 0 ||
         ((both_clocks || cam_period < CORE_HIGH + CORE_LOW) && drops_counted == 0)) begin
       fail("an outcome, a stray, a drop or a first transfer was never reached");
     end
