@@ -1784,10 +1784,13 @@ module tb_bcy_cam;
   endtask
 
   // Records popped in the last cycle of a window and the one after, in the
-  // first cycle it is open and the one before
-  task automatic run_window_edges(input int tries);
+  // first cycle it is open and the one before. A try that misses its cycle
+  // lets the window time out, and the next one starts after a random wait so
+  // that the camera edges fall elsewhere in the frame.
+  task automatic run_window_edges(input int hits, input int tries);
     int       number;
     int       lane;
+    int       tried;
     logic     sent;
     pos_t     x;
     cam_rec_t rec;
@@ -1795,16 +1798,23 @@ module tb_bcy_cam;
     set_config(16'h8000, UM, TRIM_SAT, UM / 4);
     gap_max = 0;
     wait_cycles(100);
-    for (int i = 0; i < tries; i++) begin
-      for (int edge_kind = 0; edge_kind < 4; edge_kind++) begin
-        lane = (i + edge_kind) % N_LANES;
+    for (int edge_kind = 0; edge_kind < 4; edge_kind++) begin
+      tried = 0;
+      sent  = 1'b0;
+      while (edges_hit[edge_kind] < hits && tried < tries) begin
+        lane = tried % N_LANES;
+        tried++;
         x = random_long();
         set_position(lane, x);
         set_mode(lane, MODE_REST);
+        wait_cycles($urandom_range(0, 2 * FRAME_CYCLES));
         window_number[lane] = (window_number[lane] + 1) % 256;
         number = window_number[lane];
         rec = make_record(lane, number, 1'b1, x, random_long() % UM);
+
+        // a window issued just after a sample point opens a frame later
         @(posedge clk);
+        while (sample_at(now) != now) @(posedge clk);
         queue_window(lane, number, (edge_kind < 2) ? 2 : 1);
         while (!(windows[lane].state != WIN_NONE && windows[lane].number == number)) begin
           @(posedge clk);
@@ -1818,7 +1828,6 @@ module tb_bcy_cam;
         edges_hit[edge_kind] += sent;
         wait_lane_done(lane, WAIT_BUDGET);
         wait_rest(lane, WAIT_BUDGET);
-        wait_cycles(20);
       end
     end
     gap_max = 3;
@@ -1917,7 +1926,7 @@ module tb_bcy_cam;
     gap_max = 3;
 
     run_edges();
-    run_window_edges(10);
+    run_window_edges(edges_hit[0] + 3, 60);
     run_converge(1, 16'h8000, 0, 2);
     run_converge(2, 16'h4000, 64'd1 << 32, 8);
     run_converge(3, 16'h1234, 64'd1 << 36, 10);
