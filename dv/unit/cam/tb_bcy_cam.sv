@@ -250,6 +250,7 @@ module tb_bcy_cam;
     int     index;
     longint req_min;
     longint req_max;
+    longint stalls;
     logic   optional;
   } fault_wait_t;
 
@@ -346,6 +347,8 @@ module tb_bcy_cam;
   lane_t                      write_pending_lane;
   pos_t                       write_pending_value;
   logic                       fault_random;
+  logic                       fault_hold;
+  longint                     fault_stalls;
 
   // Coverage counts
   int unsigned  outcomes_seen [8];
@@ -405,6 +408,7 @@ module tb_bcy_cam;
     entry.index    = index;
     entry.req_min  = req_min;
     entry.req_max  = req_max;
+    entry.stalls   = fault_stalls;
     entry.optional = optional;
     fault_waits.push_back(entry);
   endfunction
@@ -796,7 +800,10 @@ module tb_bcy_cam;
         abort_from = -1;
       end
       abort      <= abort_next;
-      fault_ready <= fault_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+      fault_ready <= fault_hold ? 1'b0 : fault_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+      if (fault_valid && !fault_ready) begin
+        fault_stalls++;
+      end
       lane_clear <= clear_next;
       clear_next = '0;
       if (sample_at(now + 1) == now + 1) begin
@@ -1015,7 +1022,8 @@ module tb_bcy_cam;
       end
     end
     foreach (fault_waits[i]) begin
-      if (fault_waits[i].req_max + FAULT_WAIT < now) begin
+      // cycles in which a fault waited for ready do not count
+      if (fault_waits[i].req_max + FAULT_WAIT + (fault_stalls - fault_waits[i].stalls) < now) begin
         if (!fault_waits[i].optional) begin
           fail($sformatf("fault %0d index %0d not offered by cycle %0d", fault_waits[i].code,
                          fault_waits[i].index, fault_waits[i].req_max + FAULT_WAIT));
@@ -1913,9 +1921,18 @@ module tb_bcy_cam;
                pos_t'(64'hffff_ffff) << REG_SHIFT);
     all_lanes(3);
 
-    begin_step("eight lanes, K = 0");
+    begin_step("eight lanes, K = 0, faults held for long stretches");
     set_config(16'h0000, UM, TRIM_SAT, UM);
-    all_lanes(3);
+    fork
+      all_lanes(3);
+      repeat (6) begin
+        wait_cycles($urandom_range(50, 300));
+        fault_hold = 1'b1;
+        wait_cycles($urandom_range(100, 600));
+        fault_hold = 1'b0;
+      end
+    join
+    fault_hold = 1'b0;
 
     begin_step("eight lanes, random gain, no gaps");
     gap_max = 0;
@@ -2001,6 +2018,8 @@ module tb_bcy_cam;
     end
     core_reset_age  = 0;
     fault_random    = 1'b1;
+    fault_hold      = 1'b0;
+    fault_stalls    = 0;
     leave_next      = '0;
     clear_next      = '0;
     split_next      = 1'b0;
