@@ -348,6 +348,7 @@ module tb_bcy_cam;
   pos_t                       write_pending_value;
   logic                       fault_random;
   logic                       fault_hold;
+  logic                       status_glitch;
   longint                     fault_stalls;
 
   // Coverage counts
@@ -822,6 +823,12 @@ module tb_bcy_cam;
         lane_play_done <= '0;
         lane_leave     <= '0;
         split_valid    <= 1'b0;
+
+        // the lane status levels count only in sample points
+        if (status_glitch) begin
+          lane_correctable <= N_LANES'($urandom());
+          lane_correcting  <= N_LANES'($urandom());
+        end
       end
     end
   endfunction
@@ -1335,7 +1342,7 @@ module tb_bcy_cam;
       target_from[l]   = 0;
       target_until[l]  = 0;
       windows[l].state = WIN_NONE;
-      window_number[l] = 0;
+      window_number[l] = $urandom_range(200, 255);
       lane_mode[l]     = MODE_REST;
       settle_left[l]   = 0;
     end
@@ -1905,10 +1912,12 @@ module tb_bcy_cam;
       lane_scenario(k % N_LANES, kind_e'(k));
     end
 
-    begin_step("eight lanes, K = 1");
+    begin_step("eight lanes, K = 1, lane status random between sample points");
+    status_glitch = 1'b1;
     all_lanes(6);
     set_config(16'h8000, UM, TRIM_SAT, UM / 16);
     all_lanes(3);
+    status_glitch = 1'b0;
 
     begin_step("eight lanes, K = 0x7fff, small limits");
     clear_lanes();
@@ -2019,6 +2028,7 @@ module tb_bcy_cam;
     core_reset_age  = 0;
     fault_random    = 1'b1;
     fault_hold      = 1'b0;
+    status_glitch   = 1'b0;
     fault_stalls    = 0;
     leave_next      = '0;
     clear_next      = '0;
