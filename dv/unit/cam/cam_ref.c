@@ -245,7 +245,7 @@ static const decide_case_t decide_cases[] = {
   {"K 7fff, e +1",               1, REC(0),  -1,      0x7fff, UM, TRIM_SAT, 5,  REF_APPLIED, 5},
   {"K 8000, e -1",               1, REC(0),  1,       0x8000, UM, TRIM_SAT, 5,  REF_APPLIED, 6},
 
-  /* m and x at their ends; a 64-bit difference would wrap to a small e */
+  /* m and x at their ends, where a 64-bit difference would wrap to a small e */
   {"m top, x lowest",            1, REC(M_TOP), POS_LOW, 0x8000, ERR_TOP, TRIM_SAT, 0, REF_REJECT_ERROR, 0},
   {"m lowest, x top",            1, REC(M_LOW), POS_TOP, 0x8000, ERR_TOP, TRIM_SAT, 0, REF_REJECT_ERROR, 0},
   {"m lowest, x lowest",         1, REC(M_LOW), POS_LOW, 0x8000, ERR_TOP, TRIM_SAT, 3, REF_APPLIED, 3},

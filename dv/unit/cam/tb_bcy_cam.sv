@@ -61,7 +61,8 @@ module tb_bcy_cam;
   localparam int SLOT_TARGET  = 5;
 
   // A made outcome is on o_result from the next cycle, one cycle later for
-  // each lower lane that waits; a fault from the second cycle after it is asked
+  // each lower lane that waits. A fault shows from the second cycle after
+  // its request.
   localparam int FAULT_LAT  = 2;
   localparam int FAULT_WAIT = 64;
 
@@ -678,8 +679,8 @@ module tb_bcy_cam;
     end
   endfunction
 
-  // Lane status is looked at in sample-point cycles; this sets it for the
-  // next frame from what the lane showed in this one
+  // Lane status counts in sample-point cycles only. The next frame's status
+  // follows from what the lane showed in this one.
   function automatic void junction_frame();
     for (int l = 0; l < N_LANES; l++) begin
       lane_step[l] <= 1'b0;
@@ -878,7 +879,7 @@ module tb_bcy_cam;
 
   // Requests of one lane and code merge while they wait. A fault offered from
   // cycle L was loaded at the end of L - 1 and holds the requests made up to
-  // L - 2; a request made later is offered again after it.
+  // L - 2. A request made later is offered again after it.
   function automatic void check_faults();
     int found;
     int taken;
@@ -1116,7 +1117,7 @@ module tb_bcy_cam;
     win_queue.push_back(command);
   endfunction
 
-  // Issues a window and waits until it is open; returns its number
+  // Issues a window, waits until it is open and returns its number
   task automatic open_window(input int lane, input int frames, output int number);
     int spent;
     window_number[lane] = (window_number[lane] + 1) % 256;
@@ -1667,7 +1668,7 @@ module tb_bcy_cam;
     wait_cycles(2);
   endtask
 
-  // Abort with windows waiting, open and settling; then clear every lane
+  // Abort with windows waiting, open and settling, then a clear of every lane
   task automatic run_abort();
     int   number;
     pos_t x;
@@ -1742,7 +1743,7 @@ module tb_bcy_cam;
     wait_cycles(2 * FRAME_CYCLES);
   endtask
 
-  // TRIM_STEP 0 never reaches T*, so the window stays settling until a leave
+  // TRIM_STEP 0 never reaches T*, so the window settles until the abort
   task automatic run_step_zero();
     int   number;
     pos_t x;
