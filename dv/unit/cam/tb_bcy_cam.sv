@@ -322,6 +322,14 @@ module tb_bcy_cam;
   int           settle_left  [N_LANES];
   lane_mode_e   mode_request [N_LANES];
   logic         leave_planned[N_LANES];
+  logic         write_planned[N_LANES];
+  pos_t         write_plan_value [N_LANES];
+  pos_t         interim_target [N_LANES];
+  longint       interim_from [N_LANES];
+  longint       interim_until [N_LANES];
+  longint       shadow_write_at;
+  lane_t        shadow_lane;
+  pos_t         shadow_value;
   longint       leave_at     [N_LANES];
   logic         mode_change  [N_LANES];
 
@@ -366,6 +374,7 @@ module tb_bcy_cam;
   int unsigned  aborts_decided;
   int unsigned  leaves_settling;
   int unsigned  edges_hit [4];
+  int unsigned  writes_replaced;
 
   function automatic void fail(input string what);
     failed++;
@@ -529,11 +538,45 @@ module tb_bcy_cam;
     begin
       int   code;
       pos_t new_target;
+      pos_t written;
       code = tb_cam_decide(lane_mode[lane] == MODE_REST, entry.rec, lane_pos[lane], cfg_gain,
                            cfg_err_max, cfg_trim_max, model_trim[lane], new_target);
       windows[lane].state   = WIN_DECIDE;
       windows[lane].record  = entry.id;
       windows[lane].outcome = code;
+
+      // A software write applied at D shows until the record's T* replaces
+      // it. The write port takes one such write at a time.
+      if (write_planned[lane] && decide_min == decide_max && shadow_write_at < now) begin
+        written         = tb_cam_clamp(write_plan_value[lane], cfg_trim_max);
+        shadow_write_at = decide_min - 1;
+        shadow_lane     = lane_t'(lane);
+        shadow_value    = write_plan_value[lane];
+        writes_replaced++;
+        if (code == REF_APPLIED || code == REF_CLAMPED) begin
+          interim_target[lane] = written;
+          interim_from[lane]   = decide_min + 1;
+          interim_until[lane]  = decide_min + SLOT_TARGET + lane;
+          old_target[lane]     = model_target[lane];
+          model_target[lane]   = new_target;
+          target_from[lane]    = decide_min + SLOT_TARGET + lane + 1;
+          target_until[lane]   = target_from[lane] - 1;
+          if (new_target == model_trim[lane]) begin
+            end_window(lane, code, decide_min + SLOT_TARGET + lane,
+                       decide_min + SLOT_TARGET + lane);
+          end else begin
+            windows[lane].state = WIN_SETTLE;
+          end
+        end else begin
+          set_target(lane, written, decide_min);
+          end_window(lane, code, decide_min + SLOT_OUTCOME + lane,
+                     decide_min + SLOT_OUTCOME + lane);
+        end
+        write_planned[lane] = 1'b0;
+        return;
+      end
+      write_planned[lane] = 1'b0;
+
       if (code == REF_REFUSED || code == REF_REJECT_FOUND || code == REF_REJECT_ERROR) begin
         end_window(lane, code, decide_min + SLOT_OUTCOME + lane,
                    decide_max + SLOT_OUTCOME + lane);
@@ -786,7 +829,7 @@ module tb_bcy_cam;
           end
         end
       end
-      if (target_wr_valid) begin
+      if (target_wr_valid && now != shadow_write_at) begin
         write_pending       = 1'b1;
         write_pending_lane  = target_wr_lane;
         write_pending_value = target_wr_value;
@@ -797,6 +840,11 @@ module tb_bcy_cam;
       target_wr_lane  <= write_lane_next;
       target_wr_value <= write_value_next;
       write_next = 1'b0;
+      if (shadow_write_at == now + 1) begin
+        target_wr_valid <= 1'b1;
+        target_wr_lane  <= shadow_lane;
+        target_wr_value <= shadow_value;
+      end
       if (abort_from == now + 1) begin
         abort_next = 1'b1;
         abort_from = -1;
@@ -985,7 +1033,12 @@ module tb_bcy_cam;
 
   function automatic void check_lanes();
     for (int l = 0; l < N_LANES; l++) begin
-      if (now < target_from[l]) begin
+      if (now >= interim_from[l] && now <= interim_until[l]) begin
+        if (target[l] != interim_target[l]) begin
+          fail($sformatf("lane %0d T* %0h before the record replaces it, expected the written %0h",
+                         l, target[l], interim_target[l]));
+        end
+      end else if (now < target_from[l]) begin
         if (target[l] != old_target[l]) begin
           fail($sformatf("lane %0d T* %0h before its record, expected %0h", l, target[l],
                          old_target[l]));
@@ -1193,6 +1246,7 @@ module tb_bcy_cam;
     KIND_LEAVE,
     KIND_LEAVE_RECORD,
     KIND_LEAVE_SETTLE,
+    KIND_WRITE_RECORD,
     KIND_COUNT
   } kind_e;
 
@@ -1277,6 +1331,13 @@ module tb_bcy_cam;
           leave_next[lane] = 1'b1;
           leaves_settling++;
         end
+        wait_lane_done(lane, WAIT_BUDGET);
+        wait_rest(lane, WAIT_BUDGET);
+      end
+      KIND_WRITE_RECORD: begin
+        write_planned[lane]    = 1'b1;
+        write_plan_value[lane] = random_long() % (cfg_trim_max + cfg_trim_max / 4 + 1);
+        void'(send(rec));
         wait_lane_done(lane, WAIT_BUDGET);
         wait_rest(lane, WAIT_BUDGET);
       end
@@ -2021,7 +2082,12 @@ module tb_bcy_cam;
     ready_fell      = 1'b0;
     lose_crossing   = 1'b0;
     lost_records    = 0;
+    shadow_write_at = -1;
+    writes_replaced = 0;
     for (int l = 0; l < N_LANES; l++) begin
+      write_planned[l] = 1'b0;
+      interim_from[l]  = -1;
+      interim_until[l] = -2;
       mode_change[l]   = 1'b0;
       leave_planned[l] = 1'b0;
       leave_at[l]      = -1;
@@ -2100,12 +2166,14 @@ module tb_bcy_cam;
              leaves_settling, aborts_decided);
     $display("tb_bcy_cam: records at the window edges: %0d last, %0d after, %0d first, %0d before",
              edges_hit[0], edges_hit[1], edges_hit[2], edges_hit[3]);
+    $display("tb_bcy_cam: %0d software writes applied in their record's decision frame",
+             writes_replaced);
     if (outcomes_seen[int'(CAM_APPLIED)] == 0 || outcomes_seen[int'(CAM_CLAMPED)] == 0 ||
         outcomes_seen[int'(CAM_REJECTED)] == 0 || outcomes_seen[int'(CAM_TIMEOUT)] == 0 ||
         outcomes_seen[int'(CAM_ABORTED)] == 0 || outcomes_seen[int'(CAM_REFUSED)] == 0 ||
         strays_counted == 0 || first_transfers < 6 || leaves_decided == 0 ||
         leaves_settling == 0 || aborts_decided == 0 || edges_hit[0] == 0 || edges_hit[1] == 0 ||
-        edges_hit[2] == 0 || edges_hit[3] == 0 ||
+        edges_hit[2] == 0 || edges_hit[3] == 0 || writes_replaced == 0 ||
         ((both_clocks || cam_period < CORE_HIGH + CORE_LOW) && drops_counted == 0)) begin
       fail("an outcome, a stray, a drop or a first transfer was never reached");
     end
