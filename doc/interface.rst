@@ -3039,7 +3039,15 @@ extended to the position format with 20 zero bits.
 
 A read of a ``_LO`` register latches bits 63:32 of the same value for the
 ``_HI`` register, as ``TICK_LO`` does, so a pair read across a sample point
-is not torn. A ``TRIM_STEP`` of at least one ulp keeps every play finite.
+is not torn. Each of the 16 pairs has its own latch, and a ``_HI`` read
+returns the latched value, which is zero after reset. A ``TRIM_STEP`` of at
+least one ulp keeps every play finite.
+
+The shadowed camera registers read back their shadow copy (section 9.1),
+with the limits of the table already applied to the stored value. Writes
+to ``CAM_COUNT``, ``CAM_TRIM`` and ``CAM_TARGET`` are answered OKAY and
+have no effect, and ``CAM_TARGET_SET`` reads zero. The addresses from
+0x0114 to 0x013C and from 0x01E0 to 0x01FC stay unmapped.
 
 14.10 Faults
 ------------

@@ -117,6 +117,27 @@
 #define BCY_TTL_SAFE_OFFSET         0x04u
 #define BCY_REG_TTL(ch, offset)     (BCY_REG_TTL_BASE + BCY_REG_TTL_STRIDE * (ch) + (offset))
 
+/* Camera correction, the four settings shadowed */
+#define BCY_REG_CAM_GAIN            0x0100u
+#define BCY_REG_CAM_ERR_MAX         0x0104u
+#define BCY_REG_CAM_TRIM_MAX        0x0108u
+#define BCY_REG_CAM_TRIM_STEP       0x010Cu
+#define BCY_REG_CAM_COUNT           0x0110u
+
+/* Trim and target of lane l (0 to 7). A _LO read latches the _HI word. */
+#define BCY_REG_CAM_LANE_BASE       0x0140u
+#define BCY_REG_CAM_LANE_STRIDE     0x0010u
+#define BCY_CAM_TRIM_LO_OFFSET      0x00u
+#define BCY_CAM_TRIM_HI_OFFSET      0x04u
+#define BCY_CAM_TARGET_LO_OFFSET    0x08u
+#define BCY_CAM_TARGET_HI_OFFSET    0x0Cu
+#define BCY_REG_CAM_LANE(l, offset) (BCY_REG_CAM_LANE_BASE + BCY_REG_CAM_LANE_STRIDE * (l) + (offset))
+
+/* Target write of lane l (0 to 7), write only */
+#define BCY_REG_CAM_TARGET_SET_BASE   0x01C0u
+#define BCY_REG_CAM_TARGET_SET_STRIDE 0x0004u
+#define BCY_REG_CAM_TARGET_SET(l)   (BCY_REG_CAM_TARGET_SET_BASE + BCY_REG_CAM_TARGET_SET_STRIDE * (l))
+
 /* ============================================================================
  * Register fields and reset values
  * ============================================================================
@@ -284,6 +305,10 @@
 /* RESULT_POP (a read pops) */
 #define BCY_RESULT_POP_VALID_SHIFT   31
 #define BCY_RESULT_POP_VALID_MASK    0x80000000u
+#define BCY_RESULT_POP_SOURCE_SHIFT  29
+#define BCY_RESULT_POP_SOURCE_MASK   0x20000000u
+#define BCY_RESULT_POP_LANE_SHIFT    24
+#define BCY_RESULT_POP_LANE_MASK     0x07000000u
 #define BCY_RESULT_POP_CHANNEL_SHIFT 24
 #define BCY_RESULT_POP_CHANNEL_MASK  0x1F000000u
 #define BCY_RESULT_POP_RESULT_SHIFT  16
@@ -299,6 +324,30 @@
 #define BCY_RESULT_INFO_DROPPED_MASK  0x00FF0000u
 #define BCY_RESULT_INFO_DROPPED_MAX   255
 #define BCY_RESULT_INFO_RESET         0x00000000u
+
+/* CAM_GAIN: K in unsigned Q1.15, a write above 1.0 stores 1.0 */
+#define BCY_CAM_GAIN_SHIFT          0
+#define BCY_CAM_GAIN_MASK           0x0000FFFFu
+#define BCY_CAM_GAIN_MAX            0x00008000u
+#define BCY_CAM_GAIN_RESET          0x00000000u
+
+/* CAM_ERR_MAX, CAM_TRIM_MAX and CAM_TRIM_STEP: unsigned Q4.28 um, widened
+ * to the position format by 20 bits. CAM_TRIM_STEP stores 1 for a zero.
+ */
+#define BCY_CAM_LIMIT_POS_SHIFT     20
+#define BCY_CAM_ERR_MAX_RESET       0x00000000u
+#define BCY_CAM_TRIM_MAX_MAX        0x80000000u
+#define BCY_CAM_TRIM_MAX_RESET      0x00000000u
+#define BCY_CAM_TRIM_STEP_MIN       0x00000001u
+#define BCY_CAM_TRIM_STEP_RESET     0x00000001u
+
+/* CAM_COUNT: both counts saturate and are cleared only by reset */
+#define BCY_CAM_COUNT_STRAY_SHIFT   0
+#define BCY_CAM_COUNT_STRAY_MASK    0x0000FFFFu
+#define BCY_CAM_COUNT_DROPPED_SHIFT 16
+#define BCY_CAM_COUNT_DROPPED_MASK  0xFFFF0000u
+#define BCY_CAM_COUNT_MAX           65535
+#define BCY_CAM_COUNT_RESET         0x00000000u
 
 /* ABORT_ENABLE (shadowed): bit n set lets fault code n start an abort */
 #define BCY_ABORT_ENABLE_MASK       0xFFFFFFFFu
@@ -405,6 +454,14 @@
 #define BCY_RESULT_TIMEOUT          5
 #define BCY_RESULT_ABORTED          6
 
+/* Correction outcomes of a lane, read with RESULT_POP.SOURCE set */
+#define BCY_CAM_APPLIED             2
+#define BCY_CAM_CLAMPED             3
+#define BCY_CAM_REJECTED            4
+#define BCY_CAM_TIMEOUT             5
+#define BCY_CAM_ABORTED             6
+#define BCY_CAM_REFUSED             7
+
 /* ============================================================================
  * Fault codes (FAULT_POP and ABORT_ENABLE)
  * ============================================================================
@@ -429,6 +486,10 @@
 #define BCY_FAULT_LATE_TTL          17
 #define BCY_FAULT_LATE_START        18
 #define BCY_FAULT_SHORT_SEGMENT     19
+#define BCY_FAULT_CAM_REJECTED      20
+#define BCY_FAULT_CAM_REFUSED       21
+#define BCY_FAULT_CAM_TIMEOUT       22
+#define BCY_FAULT_CAM_STRAY         23
 
 /* Index of LATE_CMD */
 #define BCY_LATE_CMD_LANE           0
@@ -651,6 +712,8 @@
 #define BCY_OPCODE_JUMP             0x06
 #define BCY_OPCODE_LOOP_SET         0x07
 #define BCY_OPCODE_LOOP             0x08
+#define BCY_OPCODE_CAM_WAIT         0x09
+#define BCY_OPCODE_CAM_BRANCH       0x0A
 #define BCY_OPCODE_LANE_START       0x10
 #define BCY_OPCODE_LANE_ARM         0x11
 #define BCY_OPCODE_LANE_RELEASE     0x12
@@ -660,6 +723,7 @@
 #define BCY_OPCODE_TTL              0x19
 #define BCY_OPCODE_IRQ              0x1A
 #define BCY_OPCODE_ABORT            0x1B
+#define BCY_OPCODE_CAM_WINDOW       0x1C
 #define BCY_OPCODE_HALT             0x1F
 
 #endif /* BCY_ISS_REGS_H */

@@ -90,6 +90,7 @@ module bcy_regs
     output logic                            o_result_pop,
     input  logic                            i_result_head_valid,
     input  result_rec_t                     i_result_head,
+    input  logic                            i_result_head_source,
     input  logic        [QUEUE_COUNT_W-1:0] i_result_count,
     input  logic        [QUEUE_COUNT_W-1:0] i_result_drops,
 
@@ -98,6 +99,19 @@ module bcy_regs
     input  logic        [       N_ELEC-1:0] i_clamp_sticky,
     input  logic        [EVENT_COUNT_W-1:0] i_clamp_count,
     input  lane_state_e [      N_LANES-1:0] i_lane_state,
+
+    // Camera correction
+    output logic  [       GAIN_W-1:0] o_cam_gain,
+    output pos_t                      o_cam_err_max,
+    output pos_t                      o_cam_trim_max,
+    output pos_t                      o_cam_trim_step,
+    output logic                      o_cam_target_wr_valid,
+    output lane_t                     o_cam_target_wr_lane,
+    output pos_t                      o_cam_target_wr_value,
+    input  pos_t  [      N_LANES-1:0] i_cam_trim,
+    input  pos_t  [      N_LANES-1:0] i_cam_target,
+    input  logic  [EVENT_COUNT_W-1:0] i_cam_stray_count,
+    input  logic  [EVENT_COUNT_W-1:0] i_cam_drop_count,
 
     // Photon counts
     input zone_count_t [N_DET-1:0] i_zone_count,
@@ -164,6 +178,7 @@ module bcy_regs
 
   logic                  wr_ctrl;
   logic                  commit_pending;
+  logic                  commit_copy;
   logic [REG_DATA_W-1:0] shadow_rd_data;
   logic                  shadow_wr_hit;
   logic                  shadow_rd_hit;
@@ -180,6 +195,7 @@ module bcy_regs
       .i_wr_data       (wr_data),
       .i_commit        (wr_ctrl && wr_data[CTRL_COMMIT]),
       .o_commit_pending(commit_pending),
+      .o_commit_copy   (commit_copy),
       .i_rd_valid      (rd_valid),
       .i_rd_addr       (rd_addr),
       .o_rd_data       (shadow_rd_data),
@@ -188,6 +204,39 @@ module bcy_regs
       .o_zone_cfg      (o_zone_cfg),
       .o_ttl_cfg       (o_ttl_cfg),
       .o_abort_enable  (o_abort_enable)
+  );
+
+  // ==========================================================================
+  // Camera correction
+  // ==========================================================================
+
+  logic [REG_DATA_W-1:0] cam_rd_data;
+  logic                  cam_wr_hit;
+  logic                  cam_rd_hit;
+
+  bcy_regs_cam u_cam (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wr_valid       (wr_valid),
+      .i_wr_addr        (wr_addr),
+      .i_wr_data        (wr_data),
+      .i_commit_copy    (commit_copy),
+      .i_rd_valid       (rd_valid),
+      .i_rd_addr        (rd_addr),
+      .o_rd_data        (cam_rd_data),
+      .o_wr_hit         (cam_wr_hit),
+      .o_rd_hit         (cam_rd_hit),
+      .o_gain           (o_cam_gain),
+      .o_err_max        (o_cam_err_max),
+      .o_trim_max       (o_cam_trim_max),
+      .o_trim_step      (o_cam_trim_step),
+      .o_target_wr_valid(o_cam_target_wr_valid),
+      .o_target_wr_lane (o_cam_target_wr_lane),
+      .o_target_wr_value(o_cam_target_wr_value),
+      .i_trim           (i_cam_trim),
+      .i_target         (i_cam_target),
+      .i_stray_count    (i_cam_stray_count),
+      .i_drop_count     (i_cam_drop_count)
   );
 
   // ==========================================================================
@@ -266,7 +315,7 @@ module bcy_regs
   logic wr_mapped;
   logic push_refused;
 
-  assign wr_mapped    = is_misc(wr_addr) || shadow_wr_hit;
+  assign wr_mapped    = is_misc(wr_addr) || shadow_wr_hit || cam_wr_hit;
   assign push_refused = is_reg(wr_addr, REG_DMA_PUSH) && dma_full;
   assign wr_err       = !wr_mapped || push_refused;
 
@@ -461,54 +510,55 @@ module bcy_regs
   logic                  read_hit;
 
   bcy_regs_read u_read (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_tick             (i_time.tick),
-      .i_rd_valid         (rd_valid),
-      .i_rd_addr          (rd_addr),
-      .o_rd_data          (read_data),
-      .o_rd_hit           (read_hit),
-      .i_irq_status       (irq_status),
-      .i_irq_enable       (irq_enable_r),
-      .i_seq_start        (seq_start_r),
-      .i_tick_load_value  (tick_load_value_r),
-      .i_dma_addr         (dma_addr_r),
-      .i_dma_length       (dma_length_r),
-      .i_dma_table        (dma_table_r),
-      .i_dma_bank         (dma_bank_r),
-      .i_dma_first        (dma_first_r),
-      .i_wmark            (wmark_r),
-      .i_acquire_timeout  (acq_timeout_r),
-      .i_late_start_enable(late_start_enable_r),
-      .i_commit_pending   (commit_pending),
-      .i_bank             (o_bank),
-      .i_cal_valid        (o_cal_valid),
-      .i_abort            (i_abort),
-      .i_abort_done       (i_abort_done),
-      .i_seq_halted       (i_seq_halted),
-      .i_seq_pc           (i_seq_pc),
-      .i_dma_count        (dma_count),
-      .i_dma_busy         (dma_busy),
-      .i_dma_discard      (dma_discard),
-      .i_dma_done_count   (dma_done_count),
-      .i_dma_fail_count   (dma_fail_count),
-      .o_fault_pop        (o_fault_pop),
-      .i_fault_head_valid (i_fault_head_valid),
-      .i_fault_head       (i_fault_head),
-      .i_fault_drops      (i_fault_drops),
-      .i_fault_count      (i_fault_count),
-      .o_result_pop       (o_result_pop),
-      .i_result_head_valid(i_result_head_valid),
-      .i_result_head      (i_result_head),
-      .i_result_count     (i_result_count),
-      .i_result_drops     (i_result_drops),
-      .i_seq_late_count   (i_seq_late_count),
-      .i_ttl_late_count   (i_ttl_late_count),
-      .i_late_start_count (i_late_start_count),
-      .i_clamp_sticky     (i_clamp_sticky),
-      .i_clamp_count      (i_clamp_count),
-      .i_lane_state       (i_lane_state),
-      .i_zone_count       (i_zone_count)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_tick              (i_time.tick),
+      .i_rd_valid          (rd_valid),
+      .i_rd_addr           (rd_addr),
+      .o_rd_data           (read_data),
+      .o_rd_hit            (read_hit),
+      .i_irq_status        (irq_status),
+      .i_irq_enable        (irq_enable_r),
+      .i_seq_start         (seq_start_r),
+      .i_tick_load_value   (tick_load_value_r),
+      .i_dma_addr          (dma_addr_r),
+      .i_dma_length        (dma_length_r),
+      .i_dma_table         (dma_table_r),
+      .i_dma_bank          (dma_bank_r),
+      .i_dma_first         (dma_first_r),
+      .i_wmark             (wmark_r),
+      .i_acquire_timeout   (acq_timeout_r),
+      .i_late_start_enable (late_start_enable_r),
+      .i_commit_pending    (commit_pending),
+      .i_bank              (o_bank),
+      .i_cal_valid         (o_cal_valid),
+      .i_abort             (i_abort),
+      .i_abort_done        (i_abort_done),
+      .i_seq_halted        (i_seq_halted),
+      .i_seq_pc            (i_seq_pc),
+      .i_dma_count         (dma_count),
+      .i_dma_busy          (dma_busy),
+      .i_dma_discard       (dma_discard),
+      .i_dma_done_count    (dma_done_count),
+      .i_dma_fail_count    (dma_fail_count),
+      .o_fault_pop         (o_fault_pop),
+      .i_fault_head_valid  (i_fault_head_valid),
+      .i_fault_head        (i_fault_head),
+      .i_fault_drops       (i_fault_drops),
+      .i_fault_count       (i_fault_count),
+      .o_result_pop        (o_result_pop),
+      .i_result_head_valid (i_result_head_valid),
+      .i_result_head       (i_result_head),
+      .i_result_head_source(i_result_head_source),
+      .i_result_count      (i_result_count),
+      .i_result_drops      (i_result_drops),
+      .i_seq_late_count    (i_seq_late_count),
+      .i_ttl_late_count    (i_ttl_late_count),
+      .i_late_start_count  (i_late_start_count),
+      .i_clamp_sticky      (i_clamp_sticky),
+      .i_clamp_count       (i_clamp_count),
+      .i_lane_state        (i_lane_state),
+      .i_zone_count        (i_zone_count)
   );
 
   always_ff @(posedge i_clk) begin
@@ -519,8 +569,8 @@ module bcy_regs
     end
   end
 
-  assign rd_data = read_data | shadow_rd_data;
-  assign rd_err  = !(read_hit || shadow_rd_hit);
+  assign rd_data = read_data | shadow_rd_data | cam_rd_data;
+  assign rd_err  = !(read_hit || shadow_rd_hit || cam_rd_hit);
 
   // The fan-out strobe of the frame time is not used here
   logic unused_time;

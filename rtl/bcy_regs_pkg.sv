@@ -92,6 +92,30 @@ package bcy_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_STICKY_END = REG_CLAMP_STICKY + REG_ADDR_W'(N_STICKY << WORD_LSB);
 
   // ==========================================================================
+  // Camera registers
+  // ==========================================================================
+
+  localparam logic [REG_ADDR_W-1:0] REG_CAM_GAIN = 16'h0100;
+  localparam logic [REG_ADDR_W-1:0] REG_CAM_ERR_MAX = 16'h0104;
+  localparam logic [REG_ADDR_W-1:0] REG_CAM_TRIM_MAX = 16'h0108;
+  localparam logic [REG_ADDR_W-1:0] REG_CAM_TRIM_STEP = 16'h010c;
+  localparam logic [REG_ADDR_W-1:0] REG_CAM_COUNT = 16'h0110;
+  localparam logic [REG_ADDR_W-1:0] REG_CAM_TRIM = 16'h0140;
+  localparam logic [REG_ADDR_W-1:0] REG_CAM_TARGET_SET = 16'h01c0;
+
+  // Four words per lane from REG_CAM_TRIM, one word per lane from REG_CAM_TARGET_SET
+  localparam int unsigned CAM_LANE_LSB = 4;
+  localparam int unsigned CAM_HALF_W = 32;
+  localparam logic [1:0] CAM_WORD_TRIM_LO = 2'd0;
+  localparam logic [1:0] CAM_WORD_TRIM_HI = 2'd1;
+  localparam logic [1:0] CAM_WORD_TARGET_LO = 2'd2;
+  localparam logic [1:0] CAM_WORD_TARGET_HI = 2'd3;
+  localparam logic [REG_ADDR_W-1:0] REG_CAM_TRIM_END =
+      REG_CAM_TRIM + REG_ADDR_W'(N_LANES << CAM_LANE_LSB);
+  localparam logic [REG_ADDR_W-1:0] REG_CAM_TARGET_SET_END =
+      REG_CAM_TARGET_SET + REG_ADDR_W'(N_LANES << WORD_LSB);
+
+  // ==========================================================================
   // Address decode
   // ==========================================================================
 

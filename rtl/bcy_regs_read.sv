@@ -53,6 +53,7 @@ module bcy_regs_read
     output logic                            o_result_pop,
     input  logic                            i_result_head_valid,
     input  result_rec_t                     i_result_head,
+    input  logic                            i_result_head_source,
     input  logic        [QUEUE_COUNT_W-1:0] i_result_count,
     input  logic        [QUEUE_COUNT_W-1:0] i_result_drops,
 
@@ -125,7 +126,14 @@ module bcy_regs_read
     result_word = '0;
     if (i_result_head_valid) begin
       result_word = {
-        1'b1, 2'd0, i_result_head.channel, 5'd0, i_result_head.result, 8'd0, i_result_head.window
+        1'b1,
+        1'b0,
+        i_result_head_source,
+        i_result_head.channel,
+        5'd0,
+        i_result_head.result,
+        8'd0,
+        i_result_head.window
       };
     end
   end

@@ -16,6 +16,7 @@ module bcy_regs_shadow
     input  logic [          31:0] i_wr_data,
     input  logic                  i_commit,
     output logic                  o_commit_pending,
+    output logic                  o_commit_copy,
     input  logic                  i_rd_valid,
     input  logic [REG_ADDR_W-1:0] i_rd_addr,
     output logic [          31:0] o_rd_data,
@@ -210,6 +211,7 @@ module bcy_regs_shadow
   end
 
   assign o_commit_pending = commit_pending_r;
+  assign o_commit_copy    = commit_copy_r;
   assign o_zone_cfg       = zone_r;
   assign o_ttl_cfg        = ttl_r;
   assign o_abort_enable   = abort_enable_r;
