@@ -2825,6 +2825,10 @@ BRANCH mask ``d`` serves both kinds of source.
 lane in bits 26:24. Bit 29 is reserved and reads zero in release 1.3, so
 every readout record keeps its encoding.
 
+A lane's results enter the result queue after the readout results of the
+same tick, as sources 32 to 39, and share its 32 records and its dropped
+count. bcy_cam posts at most one outcome per tick.
+
 14.6 Records and arithmetic
 ---------------------------
 
@@ -3088,6 +3092,9 @@ record. A fault requested in tick ``n`` waits from tick ``n + 1`` and is
 offered to the fault arbiter from tick ``n + 2`` at the earliest. Waiting
 faults are offered lowest code first and then lowest lane first, and each
 is held until the arbiter accepts it.
+
+bcy_cam is the tenth source of the fault arbiter (section 10), with order
+9, after the TTL source. The round robin wraps from it to the DMA source.
 
 14.11 Resets
 ------------

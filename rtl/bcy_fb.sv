@@ -5,42 +5,56 @@
 module bcy_fb
   import bcy_pkg::*;
 (
-    input  logic                                                 i_clk,
-    input  logic                                                 i_rst_n,
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
     // Only the sample flag and the frame number bits are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_time_t                                          i_time,
+    input  frame_time_t                                         i_time,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [         N_DET-1:0]                     i_dec_valid,
-    input  result_t     [         N_DET-1:0]                     i_dec,
-    input  logic                                                 i_pend_valid,
-    input  logic        [         DET_W-1:0]                     i_pend_channel,
-    input  win_num_t                                             i_pend_window,
-    output result_t     [         N_DET-1:0][N_RESULT_SLOTS-1:0] o_results,
-    output logic        [         N_DET-1:0]                     o_bcast_valid,
-    output result_t     [         N_DET-1:0]                     o_bcast,
-    input  logic                                                 i_result_pop,
-    output logic                                                 o_result_head_valid,
-    output result_rec_t                                          o_result_head,
-    output logic        [ QUEUE_COUNT_W-1:0]                     o_result_count,
-    output logic        [ QUEUE_COUNT_W-1:0]                     o_result_drops,
-    input  logic        [   N_FAULT_SRC-1:0]                     i_fault_valid,
-    input  fault_t      [   N_FAULT_SRC-1:0]                     i_fault,
-    output logic        [   N_FAULT_SRC-1:0]                     o_fault_ready,
-    input  logic                                                 i_fault_pop,
-    output logic                                                 o_fault_head_valid,
-    output fault_rec_t                                           o_fault_head,
-    output logic        [ EVENT_COUNT_W-1:0]                     o_fault_drops,
-    output logic        [ QUEUE_COUNT_W-1:0]                     o_fault_count,
-    input  logic        [ABORT_ENABLE_W-1:0]                     i_abort_enable,
-    input  logic                                                 i_abort_req_reg,
-    input  logic                                                 i_abort_req_seq,
-    input  logic                                                 i_underrun,
-    input  logic                                                 i_ramp_done,
-    input  logic                                                 i_abort_clear_req,
-    output logic                                                 o_abort,
-    output logic                                                 o_abort_done,
-    output logic                                                 o_abort_clear
+    input  logic        [        N_DET-1:0]                     i_dec_valid,
+    input  result_t     [        N_DET-1:0]                     i_dec,
+    input  logic                                                i_pend_valid,
+    input  logic        [        DET_W-1:0]                     i_pend_channel,
+    input  win_num_t                                            i_pend_window,
+    output result_t     [        N_DET-1:0][N_RESULT_SLOTS-1:0] o_results,
+    output logic        [        N_DET-1:0]                     o_bcast_valid,
+    output result_t     [        N_DET-1:0]                     o_bcast,
+    input  logic                                                i_result_pop,
+    output logic                                                o_result_head_valid,
+    output result_rec_t                                         o_result_head,
+    output logic        [QUEUE_COUNT_W-1:0]                     o_result_count,
+    output logic        [QUEUE_COUNT_W-1:0]                     o_result_drops,
+    input  logic        [  N_FAULT_SRC-1:0]                     i_fault_valid,
+    input  fault_t      [  N_FAULT_SRC-1:0]                     i_fault,
+    output logic        [  N_FAULT_SRC-1:0]                     o_fault_ready,
+
+    // Camera correction lanes
+    input  logic                                           i_cam_pend_valid,
+    input  lane_t                                          i_cam_pend_lane,
+    input  win_num_t                                       i_cam_pend_window,
+    input  logic                                           i_cam_result_valid,
+    input  cam_result_t                                    i_cam_result,
+    output win_num_t     [N_LANES-1:0][N_RESULT_SLOTS-1:0] o_cam_windows,
+    output cam_outcome_e [N_LANES-1:0][N_RESULT_SLOTS-1:0] o_cam_outcomes,
+    output logic                                           o_result_head_source,
+    input  logic                                           i_cam_fault_valid,
+    input  fault_t                                         i_cam_fault,
+    output logic                                           o_cam_fault_ready,
+
+    input  logic                            i_fault_pop,
+    output logic                            o_fault_head_valid,
+    output fault_rec_t                      o_fault_head,
+    output logic       [ EVENT_COUNT_W-1:0] o_fault_drops,
+    output logic       [ QUEUE_COUNT_W-1:0] o_fault_count,
+    input  logic       [ABORT_ENABLE_W-1:0] i_abort_enable,
+    input  logic                            i_abort_req_reg,
+    input  logic                            i_abort_req_seq,
+    input  logic                            i_underrun,
+    input  logic                            i_ramp_done,
+    input  logic                            i_abort_clear_req,
+    output logic                            o_abort,
+    output logic                            o_abort_done,
+    output logic                            o_abort_clear
 );
 
   localparam int unsigned SLOT_SEL_W = $clog2(N_RESULT_SLOTS);
@@ -48,6 +62,9 @@ module bcy_fb
   localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1);
   localparam int unsigned FAULT_DROP_W = EVENT_COUNT_W;
   localparam int unsigned FRAME_LSB = PHASE_W;
+  // The camera source follows the nine sources of release 1.3
+  localparam int unsigned N_ARB_SRC = N_FAULT_SRC + 1;
+  localparam int unsigned ARB_CAM = N_FAULT_SRC;
 
   // ==========================================================================
   // Result register file and broadcast
@@ -102,69 +119,111 @@ module bcy_fb
   assign o_bcast       = bcast_r;
 
   // ==========================================================================
+  // Lane result entries
+  // ==========================================================================
+
+  // Lane results feed only the sequencer, which reads the entries, so they
+  // have no broadcast register
+  win_num_t     [N_LANES-1:0][N_RESULT_SLOTS-1:0] cam_windows_r;
+  cam_outcome_e [N_LANES-1:0][N_RESULT_SLOTS-1:0] cam_outcomes_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cam_windows_r  <= '0;
+      cam_outcomes_r <= '{default: '{default: CAM_NONE}};
+    end else begin
+      for (int l = 0; l < N_LANES; l++) begin
+        for (int s = 0; s < N_RESULT_SLOTS; s++) begin
+          if (i_cam_pend_valid && (i_cam_pend_lane == LANE_W'(l)) &&
+              (i_cam_pend_window[SLOT_SEL_W-1:0] == SLOT_SEL_W'(s))) begin
+            cam_windows_r[l][s]  <= i_cam_pend_window;
+            cam_outcomes_r[l][s] <= CAM_PENDING;
+          end else if (i_cam_result_valid && (i_cam_result.lane == LANE_W'(l)) &&
+                       (i_cam_result.window[SLOT_SEL_W-1:0] == SLOT_SEL_W'(s)) &&
+                       (cam_windows_r[l][s] == i_cam_result.window)) begin
+            cam_outcomes_r[l][s] <= i_cam_result.outcome;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_cam_windows  = cam_windows_r;
+  assign o_cam_outcomes = cam_outcomes_r;
+
+  // ==========================================================================
   // Result queue
   // ==========================================================================
 
   bcy_fb_result u_result (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_dec_valid (i_dec_valid),
-      .i_dec       (i_dec),
-      .i_pop       (i_result_pop),
-      .o_head_valid(o_result_head_valid),
-      .o_head      (o_result_head),
-      .o_count     (o_result_count),
-      .o_drops     (o_result_drops)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_dec_valid  (i_dec_valid),
+      .i_dec        (i_dec),
+      .i_cam_valid  (i_cam_result_valid),
+      .i_cam        (i_cam_result),
+      .i_pop        (i_result_pop),
+      .o_head_valid (o_result_head_valid),
+      .o_head       (o_result_head),
+      .o_head_source(o_result_head_source),
+      .o_count      (o_result_count),
+      .o_drops      (o_result_drops)
   );
 
   // ==========================================================================
   // Fault arbiter and queue
   // ==========================================================================
 
-  logic   [N_FAULT_SRC-1:0] fault_above_r;
-  logic   [N_FAULT_SRC-1:0] fault_upper;
-  logic   [N_FAULT_SRC-1:0] fault_grant;
-  logic   [N_FAULT_SRC-1:0] fault_enabled;
-  logic                     fault_accept;
-  fault_t                   fault_granted;
-  logic                     fault_abort_req;
+  logic   [N_ARB_SRC-1:0] arb_valid;
+  fault_t [N_ARB_SRC-1:0] arb_fault;
+  logic   [N_ARB_SRC-1:0] fault_above_r;
+  logic   [N_ARB_SRC-1:0] fault_upper;
+  logic   [N_ARB_SRC-1:0] fault_grant;
+  logic   [N_ARB_SRC-1:0] fault_enabled;
+  logic                   fault_accept;
+  fault_t                 fault_granted;
+  logic                   fault_abort_req;
+
+  assign arb_valid = {i_cam_fault_valid, i_fault_valid};
+  assign arb_fault = {i_cam_fault, i_fault};
 
   // Round robin from above the last grant
   always_comb begin
-    fault_upper = i_fault_valid & fault_above_r;
+    fault_upper = arb_valid & fault_above_r;
     fault_grant = '0;
-    for (int s = N_FAULT_SRC - 1; s >= 0; s--) begin
-      if (i_fault_valid[s]) begin
-        fault_grant = N_FAULT_SRC'(1) << s;
+    for (int s = N_ARB_SRC - 1; s >= 0; s--) begin
+      if (arb_valid[s]) begin
+        fault_grant = N_ARB_SRC'(1) << s;
       end
     end
-    for (int s = N_FAULT_SRC - 1; s >= 0; s--) begin
+    for (int s = N_ARB_SRC - 1; s >= 0; s--) begin
       if (fault_upper[s]) begin
-        fault_grant = N_FAULT_SRC'(1) << s;
+        fault_grant = N_ARB_SRC'(1) << s;
       end
     end
   end
 
   always_comb begin
     fault_granted = '0;
-    for (int s = 0; s < N_FAULT_SRC; s++) begin
-      fault_enabled[s] = i_abort_enable[i_fault[s].code];
+    for (int s = 0; s < N_ARB_SRC; s++) begin
+      fault_enabled[s] = i_abort_enable[arb_fault[s].code];
       if (fault_grant[s]) begin
-        fault_granted = fault_granted | i_fault[s];
+        fault_granted = fault_granted | arb_fault[s];
       end
     end
   end
 
-  assign fault_accept    = |i_fault_valid;
-  assign fault_abort_req = |(fault_grant & fault_enabled);
-  assign o_fault_ready   = fault_grant;
+  assign fault_accept      = |arb_valid;
+  assign fault_abort_req   = |(fault_grant & fault_enabled);
+  assign o_fault_ready     = fault_grant[N_FAULT_SRC-1:0];
+  assign o_cam_fault_ready = fault_grant[ARB_CAM];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fault_above_r <= '1;
     end else if (fault_accept) begin
       // Sources strictly above the granted one
-      fault_above_r <= ~((fault_grant << 1) - N_FAULT_SRC'(1));
+      fault_above_r <= ~((fault_grant << 1) - N_ARB_SRC'(1));
     end
   end
 
@@ -283,14 +342,14 @@ module bcy_fb
 `ifndef SYNTHESIS
   property p_one_fault_accept;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        o_fault_ready
-    ) && ((o_fault_ready & ~i_fault_valid) == '0);
+        fault_grant
+    ) && ((fault_grant & ~arb_valid) == '0);
   endproperty
   a_one_fault_accept :
   assert property (p_one_fault_accept);
 
   property p_fault_always_accepted;
-    @(posedge i_clk) disable iff (!i_rst_n) (|i_fault_valid) |-> (|o_fault_ready);
+    @(posedge i_clk) disable iff (!i_rst_n) (|arb_valid) |-> (|fault_grant);
   endproperty
   a_fault_always_accepted :
   assert property (p_fault_always_accepted);
@@ -342,6 +401,41 @@ module bcy_fb
   endproperty
   a_clear_after_ramp_frame :
   assert property (p_clear_after_ramp_frame);
+
+  // A lane entry changes its window only for a pending mark on it, and
+  // never returns to empty
+  for (genvar l = 0; l < N_LANES; l++) begin : g_cam_entry_checks
+    for (genvar s = 0; s < N_RESULT_SLOTS; s++) begin : g_slot
+      property p_cam_entry_window;
+        @(posedge i_clk) disable iff (!i_rst_n)
+          !(i_cam_pend_valid && (i_cam_pend_lane == LANE_W'(l)) &&
+            (i_cam_pend_window[SLOT_SEL_W-1:0] == SLOT_SEL_W'(s))) |=> $stable(
+            cam_windows_r[l][s]
+        );
+      endproperty
+      a_cam_entry_window :
+      assert property (p_cam_entry_window);
+
+      property p_cam_entry_kept;
+        @(posedge i_clk) disable iff (!i_rst_n)
+          (cam_outcomes_r[l][s] != CAM_NONE) |=> (cam_outcomes_r[l][s] != CAM_NONE);
+      endproperty
+      a_cam_entry_kept :
+      assert property (p_cam_entry_kept);
+    end
+  end
+
+  property p_cam_window_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cam_pend_valid |=> (cam_windows_r[$past(
+        i_cam_pend_lane
+    )][$past(
+        i_cam_pend_window[SLOT_SEL_W-1:0]
+    )] == $past(
+        i_cam_pend_window
+    ));
+  endproperty
+  a_cam_window_slot :
+  assert property (p_cam_window_slot);
 `endif
 
 endmodule

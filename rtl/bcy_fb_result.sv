@@ -9,12 +9,31 @@ module bcy_fb_result
     input  logic                            i_rst_n,
     input  logic        [        N_DET-1:0] i_dec_valid,
     input  result_t     [        N_DET-1:0] i_dec,
+    input  logic                            i_cam_valid,
+    input  cam_result_t                     i_cam,
     input  logic                            i_pop,
     output logic                            o_head_valid,
     output result_rec_t                     o_head,
+    output logic                            o_head_source,
     output logic        [QUEUE_COUNT_W-1:0] o_count,
     output logic        [QUEUE_COUNT_W-1:0] o_drops
 );
+
+  // Channels first, then one source per lane
+  localparam int unsigned N_SRC = N_DET + N_LANES;
+  localparam int unsigned SRC_W = $clog2(N_SRC);
+  localparam int unsigned SRC_POW = 2 ** SRC_W;
+  localparam int unsigned RESULT_CODE_W = $bits(result_e);
+
+  typedef struct packed {
+    win_num_t                 window;
+    logic [RESULT_CODE_W-1:0] code;
+  } src_rec_t;
+
+  typedef struct packed {
+    logic        source;
+    result_rec_t record;
+  } queue_rec_t;
 
   localparam int unsigned RESULT_DEPTH = 32;
   localparam int unsigned RESULT_BANKS = 2;
@@ -23,35 +42,38 @@ module bcy_fb_result
   localparam int unsigned RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
   localparam int unsigned RESULT_DROP_W = QUEUE_COUNT_W;
   // An abort ends a channel's open and waiting windows in consecutive cycles,
-  // so a channel can have two records waiting to be queued
+  // so a channel can have two records waiting to be queued. A lane posts at
+  // most one record per frame.
   localparam int unsigned HOLD_DEPTH = 2;
-  // Every waiting record arrived in the last 32 cycles, one mask per cycle
-  localparam int unsigned MASK_DEPTH = HOLD_DEPTH * FRAME_CYCLES;
-  localparam int unsigned MASK_COUNT_W = $clog2(MASK_DEPTH + 1);
-  localparam int unsigned BITS_W = $clog2(N_DET + 1);
-  // Picks per cycle and mask shifts
+  // Two records leave per cycle, so every waiting record arrived in the last
+  // HOLD_DEPTH * N_SRC / N_PICKS cycles, one mask per cycle
   localparam int unsigned N_PICKS = 2;
+  localparam int unsigned MASK_DEPTH = HOLD_DEPTH * N_SRC / N_PICKS;
+  localparam int unsigned MASK_COUNT_W = $clog2(MASK_DEPTH + 1);
+  localparam int unsigned BITS_W = $clog2(N_SRC + 1);
+  // Picks per cycle and mask shifts
   localparam int unsigned PICK_COUNT_W = $clog2(N_PICKS + 1);
   localparam int unsigned N_SHIFTS = N_PICKS + 1;
   localparam int unsigned MASK_SHIFT_W = $clog2(N_SHIFTS);
 
   // One-hot of the lowest set bit, with a log-depth prefix OR
-  function automatic logic [N_DET-1:0] lowest_one(input logic [N_DET-1:0] bits);
-    logic [N_DET-1:0] below;
+  function automatic logic [N_SRC-1:0] lowest_one(input logic [N_SRC-1:0] bits);
+    logic [N_SRC-1:0] below;
     below = bits << 1;
-    for (int k = 1; k < N_DET; k = k * 2) begin
+    for (int k = 1; k < N_SRC; k = k * 2) begin
       below = below | (below << k);
     end
     return bits & ~below;
   endfunction
 
-  // Set bits of a mask, by a balanced adder tree
-  function automatic logic [BITS_W-1:0] count_bits(input logic [N_DET-1:0] bits);
-    logic [N_DET-1:0][BITS_W-1:0] level;
-    for (int i = 0; i < N_DET; i++) begin
+  // Set bits of a mask, by a balanced adder tree padded to a power of two
+  function automatic logic [BITS_W-1:0] count_bits(input logic [N_SRC-1:0] bits);
+    logic [SRC_POW-1:0][BITS_W-1:0] level;
+    level = '0;
+    for (int i = 0; i < N_SRC; i++) begin
       level[i] = BITS_W'(bits[i]);
     end
-    for (int width = N_DET / 2; width >= 1; width = width / 2) begin
+    for (int width = SRC_POW / 2; width >= 1; width = width / 2) begin
       for (int i = 0; i < width; i++) begin
         level[i] = level[2*i] + level[2*i+1];
       end
@@ -59,31 +81,49 @@ module bcy_fb_result
     return level[0];
   endfunction
 
-  function automatic logic [DET_W-1:0] encode_channel(input logic [N_DET-1:0] one_hot);
-    logic [DET_W-1:0] index;
+  function automatic logic [SRC_W-1:0] encode_source(input logic [N_SRC-1:0] one_hot);
+    logic [SRC_W-1:0] index;
     index = '0;
-    for (int c = 0; c < N_DET; c++) begin
+    for (int c = 0; c < N_SRC; c++) begin
       if (one_hot[c]) begin
-        index = index | DET_W'(c);
+        index = index | SRC_W'(c);
       end
     end
     return index;
   endfunction
 
   // ==========================================================================
+  // Sources
+  // ==========================================================================
+
+  logic     [N_SRC-1:0] src_valid;
+  src_rec_t [N_SRC-1:0] src_rec;
+
+  always_comb begin
+    for (int c = 0; c < N_DET; c++) begin
+      src_valid[c] = i_dec_valid[c];
+      src_rec[c]   = '{window: i_dec[c].window, code: i_dec[c].result};
+    end
+    for (int l = 0; l < N_LANES; l++) begin
+      src_valid[N_DET+l] = i_cam_valid && (i_cam.lane == LANE_W'(l));
+      src_rec[N_DET+l]   = '{window: i_cam.window, code: i_cam.outcome};
+    end
+  end
+
+  // ==========================================================================
   // Held records
   // ==========================================================================
 
-  // Each channel keeps its records in two entries until they are queued
-  result_t [N_DET-1:0][HOLD_DEPTH-1:0] hold_r;
-  logic    [N_DET-1:0]                 hold_write_r;
-  logic    [N_DET-1:0]                 hold_read_r;
-  logic    [N_DET-1:0]                 hold_advance;
+  // Each source keeps its records in two entries until they are queued
+  src_rec_t [N_SRC-1:0][HOLD_DEPTH-1:0] hold_r;
+  logic     [N_SRC-1:0]                 hold_write_r;
+  logic     [N_SRC-1:0]                 hold_read_r;
+  logic     [N_SRC-1:0]                 hold_advance;
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < N_DET; c++) begin
-      if (i_dec_valid[c]) begin
-        hold_r[c][hold_write_r[c]] <= i_dec[c];
+    for (int c = 0; c < N_SRC; c++) begin
+      if (src_valid[c]) begin
+        hold_r[c][hold_write_r[c]] <= src_rec[c];
       end
     end
   end
@@ -93,7 +133,7 @@ module bcy_fb_result
       hold_write_r <= '0;
       hold_read_r  <= '0;
     end else begin
-      hold_write_r <= hold_write_r ^ i_dec_valid;
+      hold_write_r <= hold_write_r ^ src_valid;
       hold_read_r  <= hold_read_r ^ hold_advance;
     end
   end
@@ -102,10 +142,10 @@ module bcy_fb_result
   // Decision serializer
   // ==========================================================================
 
-  // Each cycle's decisions enter as one channel mask, oldest mask first.
+  // Each cycle's decisions enter as one source mask, oldest mask first.
   // Two records leave per cycle, across the first two masks. With at most two
-  // records per channel, every record leaves within 32 cycles.
-  logic [  MASK_DEPTH-1:0][ N_DET-1:0] mask_q_r;
+  // records per source, every record leaves within MASK_DEPTH cycles.
+  logic [  MASK_DEPTH-1:0][ N_SRC-1:0] mask_q_r;
   logic [MASK_COUNT_W-1:0]             mask_count_r;
   logic [  MASK_DEPTH+1:0]             count_onehot_r;
   logic [  MASK_DEPTH+1:0]             count_onehot_nxt;
@@ -115,14 +155,14 @@ module bcy_fb_result
   logic [      BITS_W-1:0]             next_bits_nxt;
   logic [      BITS_W-1:0]             push_bits;
   logic [      N_SHIFTS:0][BITS_W-1:0] bits_picked;
-  logic [       N_DET-1:0]             head_mask;
-  logic [       N_DET-1:0]             next_mask;
-  logic [       N_DET-1:0]             first_pick;
-  logic [       N_DET-1:0]             head_rest;
+  logic [       N_SRC-1:0]             head_mask;
+  logic [       N_SRC-1:0]             next_mask;
+  logic [       N_SRC-1:0]             first_pick;
+  logic [       N_SRC-1:0]             head_rest;
   logic                                second_in_head;
-  logic [       N_DET-1:0]             second_pick;
-  logic [       N_DET-1:0]             head_left;
-  logic [       N_DET-1:0]             next_left;
+  logic [       N_SRC-1:0]             second_pick;
+  logic [       N_SRC-1:0]             head_left;
+  logic [       N_SRC-1:0]             next_left;
   logic                                pick0_valid;
   logic                                pick1_valid;
   logic [MASK_SHIFT_W-1:0]             mask_shift;
@@ -130,10 +170,10 @@ module bcy_fb_result
   logic [MASK_COUNT_W-1:0]             mask_base;
   logic                                mask_push;
   logic [  MASK_DEPTH-1:0]             push_here;
-  logic [  MASK_DEPTH+1:0][ N_DET-1:0] mask_picked;
-  logic [       N_DET-1:0]             shifted_mask;
+  logic [  MASK_DEPTH+1:0][ N_SRC-1:0] mask_picked;
+  logic [       N_SRC-1:0]             shifted_mask;
   logic                                shifted_count;
-  logic [  MASK_DEPTH-1:0][ N_DET-1:0] mask_q_nxt;
+  logic [  MASK_DEPTH-1:0][ N_SRC-1:0] mask_q_nxt;
 
   assign head_mask      = mask_q_r[0];
   assign next_mask      = mask_q_r[1];
@@ -145,8 +185,8 @@ module bcy_fb_result
   assign next_left      = next_mask & ~(second_in_head ? '0 : second_pick);
   assign pick0_valid    = (head_bits_r != '0);
   assign pick1_valid    = second_in_head || (next_bits_r != '0);
-  assign mask_push      = |i_dec_valid;
-  assign push_bits      = count_bits(i_dec_valid);
+  assign mask_push      = |src_valid;
+  assign push_bits      = count_bits(src_valid);
 
   // The shift selects every entry, so it comes from registered bit counts
   // of the first two masks rather than from the picks. A head of one bit
@@ -176,11 +216,11 @@ module bcy_fb_result
       shifted_mask  = '0;
       shifted_count = 1'b0;
       for (int k = 0; k < N_SHIFTS; k++) begin
-        shifted_mask  = shifted_mask | ({N_DET{shift_by[k]}} & mask_picked[i+k]);
+        shifted_mask  = shifted_mask | ({N_SRC{shift_by[k]}} & mask_picked[i+k]);
         shifted_count = shifted_count | (shift_by[k] && count_onehot_r[i+k]);
       end
       push_here[i]  = mask_push && shifted_count;
-      mask_q_nxt[i] = push_here[i] ? i_dec_valid : shifted_mask;
+      mask_q_nxt[i] = push_here[i] ? src_valid : shifted_mask;
     end
 
     // Bit counts of the masks that become the first two
@@ -232,7 +272,7 @@ module bcy_fb_result
   end
 
   logic [N_PICKS-1:0]            pick_valid_r;
-  logic [N_PICKS-1:0][DET_W-1:0] pick_channel_r;
+  logic [N_PICKS-1:0][SRC_W-1:0] pick_source_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,8 +283,8 @@ module bcy_fb_result
   end
 
   always_ff @(posedge i_clk) begin
-    pick_channel_r[0] <= encode_channel(first_pick);
-    pick_channel_r[1] <= encode_channel(second_pick);
+    pick_source_r[0] <= encode_source(first_pick);
+    pick_source_r[1] <= encode_source(second_pick);
   end
 
   // ==========================================================================
@@ -252,39 +292,58 @@ module bcy_fb_result
   // ==========================================================================
 
   // Two interleaved banks take two records per cycle in order
-  result_rec_t [       N_PICKS-1:0]                   record;
-  logic        [RESULT_COUNT_W-1:0]                   result_count_r;
-  logic        [  RESULT_COUNT_W:0]                   result_room;
-  logic                                               result_pop;
-  logic        [       N_PICKS-1:0]                   push_ok;
-  logic                                               write_bank_r;
-  logic                                               read_bank_r;
-  logic        [  RESULT_BANKS-1:0]                   bank_push;
-  result_rec_t [  RESULT_BANKS-1:0]                   bank_push_data;
-  logic        [  RESULT_BANKS-1:0]                   bank_pop;
-  logic        [  RESULT_BANKS-1:0]                   bank_head_valid;
-  result_rec_t [  RESULT_BANKS-1:0]                   bank_head;
-  logic        [  RESULT_BANKS-1:0][BANK_COUNT_W-1:0] bank_count;
-  logic        [ RESULT_DROP_W-1:0]                   result_drops_r;
-  logic        [  PICK_COUNT_W-1:0]                   drop_count;
+  queue_rec_t [       N_PICKS-1:0]                   record;
+  src_rec_t   [       N_PICKS-1:0]                   picked;
+  logic       [RESULT_COUNT_W-1:0]                   result_count_r;
+  logic       [  RESULT_COUNT_W:0]                   result_room;
+  logic                                              result_pop;
+  logic       [       N_PICKS-1:0]                   push_ok;
+  logic                                              write_bank_r;
+  logic                                              read_bank_r;
+  logic       [  RESULT_BANKS-1:0]                   bank_push;
+  queue_rec_t [  RESULT_BANKS-1:0]                   bank_push_data;
+  logic       [  RESULT_BANKS-1:0]                   bank_pop;
+  logic       [  RESULT_BANKS-1:0]                   bank_head_valid;
+  queue_rec_t [  RESULT_BANKS-1:0]                   bank_head;
+  logic       [  RESULT_BANKS-1:0][BANK_COUNT_W-1:0] bank_count;
+  logic       [ RESULT_DROP_W-1:0]                   result_drops_r;
+  logic       [  PICK_COUNT_W-1:0]                   drop_count;
 
-  logic                                               same_channel;
-  logic                                               second_entry;
+  logic                                              same_channel;
+  logic                                              second_entry;
 
-  // Both picks can name one channel, whose two records then leave together
-  assign same_channel = (&pick_valid_r) && (pick_channel_r[0] == pick_channel_r[1]);
-  assign second_entry = hold_read_r[pick_channel_r[1]] ^ same_channel;
+  // Both picks can name one source, whose two records then leave together
+  assign same_channel = (&pick_valid_r) && (pick_source_r[0] == pick_source_r[1]);
 
+  // The source count is not a power of two, so the entries are selected by
+  // compare rather than by index to keep every read in range. A lane's
+  // record keeps the lane in the low channel bits.
   always_comb begin
-    record[0].channel = pick_channel_r[0];
-    record[0].window  = hold_r[pick_channel_r[0]][hold_read_r[pick_channel_r[0]]].window;
-    record[0].result  = hold_r[pick_channel_r[0]][hold_read_r[pick_channel_r[0]]].result;
-    record[1].channel = pick_channel_r[1];
-    record[1].window  = hold_r[pick_channel_r[1]][second_entry].window;
-    record[1].result  = hold_r[pick_channel_r[1]][second_entry].result;
-    for (int c = 0; c < N_DET; c++) begin
-      hold_advance[c] = (pick_valid_r[0] && (pick_channel_r[0] == DET_W'(c))) ^
-                        (pick_valid_r[1] && (pick_channel_r[1] == DET_W'(c)));
+    picked       = '0;
+    second_entry = same_channel;
+    for (int c = 0; c < N_SRC; c++) begin
+      if (pick_source_r[0] == SRC_W'(c)) begin
+        picked[0] = hold_r[c][hold_read_r[c]];
+      end
+      if (pick_source_r[1] == SRC_W'(c)) begin
+        second_entry = hold_read_r[c] ^ same_channel;
+      end
+    end
+    for (int c = 0; c < N_SRC; c++) begin
+      if (pick_source_r[1] == SRC_W'(c)) begin
+        picked[1] = hold_r[c][second_entry];
+      end
+    end
+    for (int k = 0; k < N_PICKS; k++) begin
+      record[k].source = (pick_source_r[k] >= SRC_W'(N_DET));
+      record[k].record.channel = record[k].source ? DET_W'(pick_source_r[k] - SRC_W'(N_DET))
+                                                  : DET_W'(pick_source_r[k]);
+      record[k].record.window = picked[k].window;
+      record[k].record.result = result_e'(picked[k].code);
+    end
+    for (int c = 0; c < N_SRC; c++) begin
+      hold_advance[c] = (pick_valid_r[0] && (pick_source_r[0] == SRC_W'(c))) ^
+                        (pick_valid_r[1] && (pick_source_r[1] == SRC_W'(c)));
     end
   end
 
@@ -314,7 +373,7 @@ module bcy_fb_result
 
   for (genvar b = 0; b < RESULT_BANKS; b++) begin : g_result_bank
     bcy_fifo #(
-        .WIDTH($bits(result_rec_t)),
+        .WIDTH($bits(queue_rec_t)),
         .DEPTH(BANK_DEPTH)
     ) u_result_fifo (
         .i_clk       (i_clk),
@@ -349,24 +408,25 @@ module bcy_fb_result
     end
   end
 
-  assign o_head_valid = (result_count_r != '0);
-  assign o_head       = bank_head[read_bank_r];
-  assign o_count      = QUEUE_COUNT_W'(result_count_r);
-  assign o_drops      = result_drops_r;
+  assign o_head_valid  = (result_count_r != '0);
+  assign o_head        = bank_head[read_bank_r].record;
+  assign o_head_source = bank_head[read_bank_r].source;
+  assign o_count       = QUEUE_COUNT_W'(result_count_r);
+  assign o_drops       = result_drops_r;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Records held per channel
-  logic [N_DET-1:0][1:0] held_r;
-  logic [N_DET-1:0][1:0] held_read;
+  // Records held per source
+  logic [N_SRC-1:0][1:0] held_r;
+  logic [N_SRC-1:0][1:0] held_read;
 
   always_comb begin
-    for (int c = 0; c < N_DET; c++) begin
-      held_read[c] = 2'(pick_valid_r[0] && (pick_channel_r[0] == DET_W'(c))) +
-                     2'(pick_valid_r[1] && (pick_channel_r[1] == DET_W'(c)));
+    for (int c = 0; c < N_SRC; c++) begin
+      held_read[c] = 2'(pick_valid_r[0] && (pick_source_r[0] == SRC_W'(c))) +
+                     2'(pick_valid_r[1] && (pick_source_r[1] == SRC_W'(c)));
     end
   end
 
@@ -374,8 +434,8 @@ module bcy_fb_result
     if (!i_rst_n) begin
       held_r <= '0;
     end else begin
-      for (int c = 0; c < N_DET; c++) begin
-        held_r[c] <= held_r[c] + 2'(i_dec_valid[c]) - held_read[c];
+      for (int c = 0; c < N_SRC; c++) begin
+        held_r[c] <= held_r[c] + 2'(src_valid[c]) - held_read[c];
       end
     end
   end
@@ -424,10 +484,10 @@ module bcy_fb_result
   a_mask_queue_dense :
   assert property (p_mask_queue_dense);
 
-  for (genvar c = 0; c < N_DET; c++) begin : g_hold_checks
+  for (genvar c = 0; c < N_SRC; c++) begin : g_hold_checks
     property p_hold_no_overflow;
       @(posedge i_clk) disable iff (!i_rst_n)
-        (held_read[c] <= held_r[c]) && (held_r[c] - held_read[c] + 2'(i_dec_valid[c]) <= 2'(HOLD_DEPTH));
+        (held_read[c] <= held_r[c]) && (held_r[c] - held_read[c] + 2'(src_valid[c]) <= 2'(HOLD_DEPTH));
     endproperty
     a_hold_no_overflow :
     assert property (p_hold_no_overflow);
