@@ -2825,6 +2825,21 @@ BRANCH mask ``d`` serves both kinds of source.
 lane in bits 26:24. Bit 29 is reserved and reads zero in release 1.3, so
 every readout record keeps its encoding.
 
+A CAM_WINDOW passes through no command buffer and carries no timestamp. It
+is handed to bcy_cam in the cycle in which it executes and is accepted
+there when its lane holds no window, so it is never late and the tick of
+its acceptance is the tick ``W`` above. The window is numbered when it is
+accepted, and its entry shows it as pending from the next tick. A
+CAM_WINDOW that waits for its lane is abandoned by ``CTRL.HALT`` and by an
+abort like any blocked instruction (section 6.1).
+
+CAM_WAIT and CAM_BRANCH take the lane from ``a[2:0]`` and ignore the other
+bits of ``a``. They see an outcome in the second tick after it is posted,
+as WAIT_RESULT does, and CAM_BRANCH costs the cycles of BRANCH. A wait or
+branch that names a lost correction window posts ``RESULT_LOST`` from the
+sequencer with the lane as index and halts. Lane arms name readout channels
+only, so no arm waits on a correction window.
+
 A lane's results enter the result queue after the readout results of the
 same tick, as sources 32 to 39, and share its 32 records and its dropped
 count. bcy_cam posts at most one outcome per tick.

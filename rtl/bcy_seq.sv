@@ -33,11 +33,22 @@ module bcy_seq
     output logic        [        DET_W-1:0]                     o_pend_channel,
     output win_num_t                                            o_pend_window,
     input  result_t     [        N_DET-1:0][N_RESULT_SLOTS-1:0] i_results,
-    output logic                                                o_abort_req,
-    input  logic                                                i_abort,
-    output logic                                                o_fault_valid,
-    output fault_t                                              o_fault,
-    input  logic                                                i_fault_ready
+
+    // Correction windows
+    output logic                                           o_cam_win_valid,
+    output cam_win_t                                       o_cam_win,
+    input  logic                                           i_cam_win_ready,
+    output logic                                           o_cam_pend_valid,
+    output lane_t                                          o_cam_pend_lane,
+    output win_num_t                                       o_cam_pend_window,
+    input  win_num_t     [N_LANES-1:0][N_RESULT_SLOTS-1:0] i_cam_windows,
+    input  cam_outcome_e [N_LANES-1:0][N_RESULT_SLOTS-1:0] i_cam_outcomes,
+
+    output logic   o_abort_req,
+    input  logic   i_abort,
+    output logic   o_fault_valid,
+    output fault_t o_fault,
+    input  logic   i_fault_ready
 );
 
   localparam int unsigned HALF_W = 32;
@@ -47,6 +58,11 @@ module bcy_seq
   localparam int unsigned UNIT_LANE = 0;
   localparam int unsigned UNIT_WIN = 1;
   localparam int unsigned UNIT_TTL = 2;
+
+  // Correction opcodes, undefined in release 1.3
+  localparam logic [7:0] OPCODE_CAM_WAIT = 8'h09;
+  localparam logic [7:0] OPCODE_CAM_BRANCH = 8'h0a;
+  localparam logic [7:0] OPCODE_CAM_WINDOW = 8'h1c;
 
   // Decoded operation flags
   typedef struct packed {
@@ -61,6 +77,8 @@ module bcy_seq
     logic lane;
     logic lane_arm;
     logic window;
+    logic cam_window;
+    logic cam_wait;
     logic ttl;
     logic irq;
     logic abort_req;
@@ -104,7 +122,18 @@ module bcy_seq
       OP_IRQ:          kind.irq = 1'b1;
       OP_ABORT:        kind.abort_req = 1'b1;
       OP_HALT:         kind.halt = 1'b1;
-      default:         kind.illegal = 1'b1;
+      default: begin
+        if (opcode == OPCODE_CAM_WAIT) begin
+          kind.cam_wait = 1'b1;
+        end else if (opcode == OPCODE_CAM_BRANCH) begin
+          kind.cam_wait = 1'b1;
+          kind.branch   = 1'b1;
+        end else if (opcode == OPCODE_CAM_WINDOW) begin
+          kind.cam_window = 1'b1;
+        end else begin
+          kind.illegal = 1'b1;
+        end
+      end
     endcase
     return kind;
   endfunction
@@ -332,6 +361,39 @@ module bcy_seq
   );
 
   // ==========================================================================
+  // Correction windows and waits
+  // ==========================================================================
+
+  lane_t        cam_lane;
+  win_num_t     cam_window;
+  logic         cam_decided;
+  logic         cam_lost;
+  cam_outcome_e cam_result;
+  logic         cam_accept;
+
+  bcy_seq_cam u_cam (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (start),
+      .i_decode_lane   (decode_instr.f_a[LANE_W-1:0]),
+      .i_decode_back   (decode_instr.f_c),
+      .i_decode_new    (decode_kind.cam_window),
+      .i_exec_load     (exec_load),
+      .i_exec_valid    (exec_valid_r),
+      .i_exec_fresh    (exec_fresh_r),
+      .i_exec_window   (exec_kind_r.cam_window),
+      .i_exec_wait     (exec_kind_r.cam_wait),
+      .i_window_push   (cam_accept),
+      .o_exec_lane     (cam_lane),
+      .o_exec_window   (cam_window),
+      .o_result_decided(cam_decided),
+      .o_result_lost   (cam_lost),
+      .o_result        (cam_result),
+      .i_cam_windows   (i_cam_windows),
+      .i_cam_outcomes  (i_cam_outcomes)
+  );
+
+  // ==========================================================================
   // Time lookup
   // ==========================================================================
 
@@ -354,7 +416,7 @@ module bcy_seq
 
   assign exec_time = exec_fresh_r ? decode_time_r : held_time_r;
   assign time_reached = exec_time.hi_gt || (exec_time.hi_eq && exec_time.lo_ge);
-  assign branch_taken = exec_d_r[result];
+  assign branch_taken = exec_kind_r.cam_wait ? exec_d_r[cam_result] : exec_d_r[result];
   assign loop_count = loop_count_r[exec_a_r[LOOP_SEL_W-1:0]];
   assign loop_taken = (loop_count != LOOP_W'(1));
 
@@ -385,6 +447,13 @@ module bcy_seq
       exec_done  = result_decided;
       exec_error = result_lost;
     end
+    if (exec_kind_r.cam_wait) begin
+      exec_done  = cam_decided;
+      exec_error = cam_lost;
+    end
+    if (exec_kind_r.cam_window) begin
+      exec_done = i_cam_win_ready;
+    end
     if (exec_kind_r.lane) begin
       exec_done = !unit_full[UNIT_LANE] && !unit_backlog[UNIT_LANE];
     end
@@ -404,7 +473,8 @@ module bcy_seq
                       (exec_kind_r.branch && branch_taken);
 
   assign exec_ends = exec_kind_r.halt || exec_kind_r.abort_req;
-  assign exec_waits = exec_kind_r.wait_time || exec_kind_r.wait_trig || exec_kind_r.wait_result;
+  assign exec_waits = exec_kind_r.wait_time || exec_kind_r.wait_trig || exec_kind_r.wait_result ||
+                      exec_kind_r.cam_wait;
   assign exec_retire = exec_valid_r && !i_abort && exec_done;
   assign exec_fault = exec_valid_r && !i_abort && exec_error && !stop_busy;
   assign exec_stall = exec_valid_r && !exec_retire && !exec_fault;
@@ -617,10 +687,21 @@ module bcy_seq
   // Pending marks
   // ==========================================================================
 
-  assign win_accept     = o_win_cmd_valid && i_win_cmd_ready;
-  assign o_pend_valid   = win_accept;
-  assign o_pend_channel = o_win_cmd.channel;
-  assign o_pend_window  = o_win_cmd.window;
+  assign win_accept        = o_win_cmd_valid && i_win_cmd_ready;
+  assign o_pend_valid      = win_accept;
+  assign o_pend_channel    = o_win_cmd.channel;
+  assign o_pend_window     = o_win_cmd.window;
+
+  // A correction window is handed to bcy_cam from execute, and a lane that
+  // still holds one stalls the sequencer
+  assign o_cam_win_valid   = exec_valid_r && exec_kind_r.cam_window && !i_abort;
+  assign o_cam_win.lane    = cam_lane;
+  assign o_cam_win.window  = cam_window;
+  assign o_cam_win.length  = exec_imm_r[WIN_LEN_W-1:0];
+  assign cam_accept        = o_cam_win_valid && i_cam_win_ready;
+  assign o_cam_pend_valid  = cam_accept;
+  assign o_cam_pend_lane   = cam_lane;
+  assign o_cam_pend_window = cam_window;
 
   // ==========================================================================
   // Pulses
@@ -660,6 +741,8 @@ module bcy_seq
   always_comb begin
     if (exec_kind_r.illegal) begin
       stop_fault = '{code: FLT_ILLEGAL_INSTR, index: exec_pc_r[FAULT_INDEX_W-1:0]};
+    end else if (exec_kind_r.cam_wait) begin
+      stop_fault = '{code: FLT_RESULT_LOST, index: FAULT_INDEX_W'(cam_lane)};
     end else begin
       stop_fault = '{code: FLT_RESULT_LOST, index: FAULT_INDEX_W'(exec_channel)};
     end
@@ -698,6 +781,21 @@ module bcy_seq
   endproperty
   a_single_retire :
   assert property (p_single_retire);
+
+  property p_cam_accept_retires;
+    @(posedge i_clk) disable iff (!i_rst_n) cam_accept |-> exec_retire;
+  endproperty
+  a_cam_accept_retires :
+  assert property (p_cam_accept_retires);
+
+  property p_cam_win_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_cam_win_valid && !i_cam_win_ready && !stop |=> o_cam_win_valid && $stable(
+        o_cam_win
+    );
+  endproperty
+  a_cam_win_stable :
+  assert property (p_cam_win_stable);
 
   property p_release_no_rate;
     @(posedge i_clk) disable iff (!i_rst_n)
