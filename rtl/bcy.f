@@ -4,6 +4,8 @@ rtl/bcy_ram_1rw.sv
 rtl/bcy_ram_1r1w.sv
 rtl/bcy_sync.sv
 rtl/bcy_fifo.sv
+rtl/bcy_ram_2c.sv
+rtl/bcy_cam_fifo.sv
 rtl/bcy_lane_fault.sv
 rtl/bcy_tbl_stage.sv
 rtl/bcy_regs_pkg.sv
@@ -12,12 +14,14 @@ rtl/bcy_regs_dma_rd.sv
 rtl/bcy_regs_dma.sv
 rtl/bcy_regs_shadow.sv
 rtl/bcy_regs_read.sv
+rtl/bcy_regs_cam.sv
 rtl/bcy_regs.sv
 rtl/bcy_seq_timebase.sv
 rtl/bcy_seq_fetch.sv
 rtl/bcy_seq_cmdq.sv
 rtl/bcy_seq_fault.sv
 rtl/bcy_seq_window.sv
+rtl/bcy_seq_cam.sv
 rtl/bcy_seq.sv
 rtl/bcy_junction_fetch.sv
 rtl/bcy_junction_queue.sv
@@ -55,4 +59,7 @@ rtl/bcy_readout.sv
 rtl/bcy_fb_result.sv
 rtl/bcy_fb.sv
 rtl/bcy_ttl.sv
+rtl/bcy_cam_calc.sv
+rtl/bcy_cam_lane.sv
+rtl/bcy_cam.sv
 rtl/bcy_top.sv

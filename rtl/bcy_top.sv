@@ -59,209 +59,269 @@ module bcy_top
 
     // TTL outputs and interrupt
     output logic [N_TTL-1:0] o_ttl,
-    output logic             o_irq
+    output logic             o_irq,
+
+    // Camera records
+    input  logic     i_cam_clk,
+    input  logic     i_cam_rst_n,
+    input  logic     i_cam_valid,
+    output logic     o_cam_ready,
+    input  cam_rec_t i_cam_data
 );
 
   // ==========================================================================
   // Interconnect
   // ==========================================================================
 
-  frame_time_t                                          frame_time;
-  tick_t                                                tick_ahead;
-  tbl_wr_t                                              tbl_wr;
-  logic                                                 bank;
-  logic                                                 stage_bank;
-  logic        [ N_TABLE_BANKS-1:0]                     bank_ref;
-  logic                                                 cal_valid;
+  frame_time_t                                           frame_time;
+  tick_t                                                 tick_ahead;
+  tbl_wr_t                                               tbl_wr;
+  logic                                                  bank;
+  logic                                                  stage_bank;
+  logic         [ N_TABLE_BANKS-1:0]                     bank_ref;
+  logic                                                  cal_valid;
 
   // Sequencer control
-  logic                                                 seq_run;
-  pc_t                                                  seq_start_pc;
-  logic                                                 seq_halt;
-  logic                                                 seq_halted;
-  logic                                                 tick_load;
-  tick_t                                                tick_load_value;
-  pc_t                                                  seq_pc;
-  logic                                                 seq_irq;
-  logic        [ EVENT_COUNT_W-1:0]                     seq_late_count;
+  logic                                                  seq_run;
+  pc_t                                                   seq_start_pc;
+  logic                                                  seq_halt;
+  logic                                                  seq_halted;
+  logic                                                  tick_load;
+  tick_t                                                 tick_load_value;
+  pc_t                                                   seq_pc;
+  logic                                                  seq_irq;
+  logic         [ EVENT_COUNT_W-1:0]                     seq_late_count;
 
   // Sequencer commands
-  logic                                                 lane_cmd_valid;
-  lane_cmd_t                                            lane_cmd;
-  logic                                                 lane_cmd_ready;
-  logic                                                 win_cmd_valid;
-  win_cmd_t                                             win_cmd;
-  logic                                                 win_cmd_ready;
-  logic                                                 ttl_evt_valid;
-  ttl_evt_t                                             ttl_evt;
-  logic                                                 ttl_evt_ready;
-  logic                                                 pend_valid;
-  logic        [         DET_W-1:0]                     pend_channel;
-  win_num_t                                             pend_window;
+  logic                                                  lane_cmd_valid;
+  lane_cmd_t                                             lane_cmd;
+  logic                                                  lane_cmd_ready;
+  logic                                                  win_cmd_valid;
+  win_cmd_t                                              win_cmd;
+  logic                                                  win_cmd_ready;
+  logic                                                  ttl_evt_valid;
+  ttl_evt_t                                              ttl_evt;
+  logic                                                  ttl_evt_ready;
+  logic                                                  pend_valid;
+  logic         [         DET_W-1:0]                     pend_channel;
+  win_num_t                                              pend_window;
 
   // Lane control
-  logic        [       N_LANES-1:0]                     traj_stage_valid;
-  logic        [       N_LANES-1:0]                     traj_stage_cand;
-  traj_start_t [       N_LANES-1:0]                     traj_stage;
-  logic        [       N_LANES-1:0]                     traj_stage_done;
-  logic        [       N_LANES-1:0]                     lane_go;
-  logic        [       N_LANES-1:0]                     lane_go_cand;
-  logic        [       N_LANES-1:0]                     traj_set_valid;
-  pos_t        [       N_LANES-1:0]                     traj_set_pos;
-  logic        [       N_LANES-1:0]                     traj_done;
-  logic        [       N_LANES-1:0]                     loc_stage_valid;
-  logic        [       N_LANES-1:0]                     loc_stage_cand;
-  grid_t       [       N_LANES-1:0]                     loc_stage_grid;
-  pos_t        [       N_LANES-1:0]                     loc_stage_pos;
-  logic        [       N_LANES-1:0]                     loc_stage_done;
-  logic        [       N_LANES-1:0]                     loc_stage_outside;
-  lane_ctx_t   [       N_LANES-1:0]                     lane_ctx;
-  owner_t      [        N_ELEC-1:0]                     owner;
-  lane_state_e [       N_LANES-1:0]                     lane_state;
+  logic         [       N_LANES-1:0]                     traj_stage_valid;
+  logic         [       N_LANES-1:0]                     traj_stage_cand;
+  traj_start_t  [       N_LANES-1:0]                     traj_stage;
+  logic         [       N_LANES-1:0]                     traj_stage_done;
+  logic         [       N_LANES-1:0]                     lane_go;
+  logic         [       N_LANES-1:0]                     lane_go_cand;
+  logic         [       N_LANES-1:0]                     traj_set_valid;
+  pos_t         [       N_LANES-1:0]                     traj_set_pos;
+  logic         [       N_LANES-1:0]                     traj_done;
+  logic         [       N_LANES-1:0]                     loc_stage_valid;
+  logic         [       N_LANES-1:0]                     loc_stage_cand;
+  grid_t        [       N_LANES-1:0]                     loc_stage_grid;
+  pos_t         [       N_LANES-1:0]                     loc_stage_pos;
+  logic         [       N_LANES-1:0]                     loc_stage_done;
+  logic         [       N_LANES-1:0]                     loc_stage_outside;
+  lane_ctx_t    [       N_LANES-1:0]                     lane_ctx;
+  owner_t       [        N_ELEC-1:0]                     owner;
+  lane_state_e  [       N_LANES-1:0]                     lane_state;
 
   // Lane positions
-  logic        [       N_LANES-1:0]                     pos_next_valid;
-  pos_t        [       N_LANES-1:0]                     pos_next;
-  pos_t        [       N_LANES-1:0]                     pos;
-  pos_t        [       N_LANES-1:0]                     vel;
-  loc_t        [       N_LANES-1:0]                     loc;
+  logic         [       N_LANES-1:0]                     pos_next_valid;
+  pos_t         [       N_LANES-1:0]                     pos_next;
+  pos_t         [       N_LANES-1:0]                     pos;
+  pos_t         [       N_LANES-1:0]                     vel;
+  loc_t         [       N_LANES-1:0]                     loc;
 
   // Frame datapath
-  htag_t       [       N_PIPES-1:0]                     htag;
-  hslot_t      [       N_PIPES-1:0]                     hslot;
-  pslot_t      [       N_PIPES-1:0]                     pslot;
-  logic                                                 dac_restart;
-  code_t       [        N_ELEC-1:0]                     applied;
-  logic                                                 underrun;
-  logic                                                 ramp_done;
-  logic                                                 clamp_clear;
-  logic        [        N_ELEC-1:0]                     clamp_sticky;
-  logic        [ EVENT_COUNT_W-1:0]                     clamp_count;
+  htag_t        [       N_PIPES-1:0]                     htag;
+  hslot_t       [       N_PIPES-1:0]                     hslot;
+  pslot_t       [       N_PIPES-1:0]                     pslot;
+  logic                                                  dac_restart;
+  code_t        [        N_ELEC-1:0]                     applied;
+  logic                                                  underrun;
+  logic                                                  ramp_done;
+  logic                                                  clamp_clear;
+  logic         [        N_ELEC-1:0]                     clamp_sticky;
+  logic         [ EVENT_COUNT_W-1:0]                     clamp_count;
 
   // Readout and feedback
-  zone_cfg_t   [         N_DET-1:0]                     zone_cfg;
-  ttl_cfg_t    [         N_TTL-1:0]                     ttl_cfg;
-  logic        [ABORT_ENABLE_W-1:0]                     abort_enable;
-  zone_count_t [         N_DET-1:0]                     zone_count;
-  logic        [         N_DET-1:0]                     dec_valid;
-  result_t     [         N_DET-1:0]                     dec;
-  result_t     [         N_DET-1:0][N_RESULT_SLOTS-1:0] results;
-  logic        [         N_DET-1:0]                     bcast_valid;
-  result_t     [         N_DET-1:0]                     bcast;
-  logic                                                 result_pop;
-  logic                                                 result_head_valid;
-  result_rec_t                                          result_head;
-  logic        [ QUEUE_COUNT_W-1:0]                     result_count;
-  logic        [ QUEUE_COUNT_W-1:0]                     result_drops;
-  logic                                                 fault_pop;
-  logic                                                 fault_head_valid;
-  fault_rec_t                                           fault_head;
-  logic        [ EVENT_COUNT_W-1:0]                     fault_drops;
-  logic        [ QUEUE_COUNT_W-1:0]                     fault_count;
-  logic        [ EVENT_COUNT_W-1:0]                     ttl_late_count;
-  logic        [ ACQ_TIMEOUT_W-1:0]                     acquire_timeout;
-  logic                                                 late_start_enable;
-  logic        [ EVENT_COUNT_W-1:0]                     late_start_count;
+  zone_cfg_t    [         N_DET-1:0]                     zone_cfg;
+  ttl_cfg_t     [         N_TTL-1:0]                     ttl_cfg;
+  logic         [ABORT_ENABLE_W-1:0]                     abort_enable;
+  zone_count_t  [         N_DET-1:0]                     zone_count;
+  logic         [         N_DET-1:0]                     dec_valid;
+  result_t      [         N_DET-1:0]                     dec;
+  result_t      [         N_DET-1:0][N_RESULT_SLOTS-1:0] results;
+  logic         [         N_DET-1:0]                     bcast_valid;
+  result_t      [         N_DET-1:0]                     bcast;
+  logic                                                  result_pop;
+  logic                                                  result_head_valid;
+  result_rec_t                                           result_head;
+  logic         [ QUEUE_COUNT_W-1:0]                     result_count;
+  logic         [ QUEUE_COUNT_W-1:0]                     result_drops;
+  logic                                                  fault_pop;
+  logic                                                  fault_head_valid;
+  fault_rec_t                                            fault_head;
+  logic         [ EVENT_COUNT_W-1:0]                     fault_drops;
+  logic         [ QUEUE_COUNT_W-1:0]                     fault_count;
+  logic         [ EVENT_COUNT_W-1:0]                     ttl_late_count;
+  logic         [ ACQ_TIMEOUT_W-1:0]                     acquire_timeout;
+  logic                                                  late_start_enable;
+  logic         [ EVENT_COUNT_W-1:0]                     late_start_count;
 
   // Abort
-  logic                                                 abort_req_reg;
-  logic                                                 abort_req_seq;
-  logic                                                 abort_clear_req;
-  logic                                                 abort;
-  logic                                                 abort_done;
-  logic                                                 abort_clear;
+  logic                                                  abort_req_reg;
+  logic                                                  abort_req_seq;
+  logic                                                  abort_clear_req;
+  logic                                                  abort;
+  logic                                                  abort_done;
+  logic                                                  abort_clear;
 
   // Faults
-  logic        [   N_FAULT_SRC-1:0]                     fault_valid;
-  fault_t      [   N_FAULT_SRC-1:0]                     fault;
-  logic        [   N_FAULT_SRC-1:0]                     fault_ready;
+  logic         [   N_FAULT_SRC-1:0]                     fault_valid;
+  fault_t       [   N_FAULT_SRC-1:0]                     fault;
+  logic         [   N_FAULT_SRC-1:0]                     fault_ready;
+
+  // ==========================================================================
+  // Camera correction
+  // ==========================================================================
+
+  pos_t         [       N_LANES-1:0]                     cam_trim;
+  logic         [       N_LANES-1:0]                     cam_trim_differs;
+  logic         [       N_LANES-1:0]                     cam_lane_correctable;
+  logic         [       N_LANES-1:0]                     cam_lane_correcting;
+  logic         [       N_LANES-1:0]                     cam_lane_step;
+  logic         [       N_LANES-1:0]                     cam_lane_play_done;
+  logic         [       N_LANES-1:0]                     cam_lane_leave;
+  logic         [       N_LANES-1:0]                     cam_lane_clear;
+  logic                                                  cam_split_valid;
+  lane_t                                                 cam_split_from;
+  lane_t                                                 cam_split_to;
+
+  logic         [        GAIN_W-1:0]                     cam_gain;
+  pos_t                                                  cam_err_max;
+  pos_t                                                  cam_trim_max;
+  pos_t                                                  cam_trim_step;
+  logic                                                  cam_target_wr_valid;
+  lane_t                                                 cam_target_wr_lane;
+  pos_t                                                  cam_target_wr_value;
+  pos_t         [       N_LANES-1:0]                     cam_target;
+  logic         [ EVENT_COUNT_W-1:0]                     cam_stray_count;
+  logic         [ EVENT_COUNT_W-1:0]                     cam_drop_count;
+  logic                                                  cam_win_valid;
+  cam_win_t                                              cam_win;
+  logic                                                  cam_win_ready;
+  logic                                                  cam_pend_valid;
+  lane_t                                                 cam_pend_lane;
+  win_num_t                                              cam_pend_window;
+  win_num_t     [       N_LANES-1:0][N_RESULT_SLOTS-1:0] cam_windows;
+  cam_outcome_e [       N_LANES-1:0][N_RESULT_SLOTS-1:0] cam_outcomes;
+  logic                                                  cam_result_valid;
+  cam_result_t                                           cam_result;
+  logic                                                  cam_fault_valid;
+  fault_t                                                cam_fault;
+  logic                                                  cam_fault_ready;
+  logic                                                  result_head_source;
 
   // ==========================================================================
   // Registers and DMA
   // ==========================================================================
 
   bcy_regs u_regs (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_time             (frame_time),
-      .i_s_awvalid        (i_s_awvalid),
-      .o_s_awready        (o_s_awready),
-      .i_s_awaddr         (i_s_awaddr),
-      .i_s_awprot         (i_s_awprot),
-      .i_s_wvalid         (i_s_wvalid),
-      .o_s_wready         (o_s_wready),
-      .i_s_wdata          (i_s_wdata),
-      .i_s_wstrb          (i_s_wstrb),
-      .o_s_bvalid         (o_s_bvalid),
-      .i_s_bready         (i_s_bready),
-      .o_s_bresp          (o_s_bresp),
-      .i_s_arvalid        (i_s_arvalid),
-      .o_s_arready        (o_s_arready),
-      .i_s_araddr         (i_s_araddr),
-      .i_s_arprot         (i_s_arprot),
-      .o_s_rvalid         (o_s_rvalid),
-      .i_s_rready         (i_s_rready),
-      .o_s_rdata          (o_s_rdata),
-      .o_s_rresp          (o_s_rresp),
-      .o_m_arvalid        (o_m_arvalid),
-      .i_m_arready        (i_m_arready),
-      .o_m_araddr         (o_m_araddr),
-      .o_m_arlen          (o_m_arlen),
-      .o_m_arsize         (o_m_arsize),
-      .o_m_arburst        (o_m_arburst),
-      .o_m_arid           (o_m_arid),
-      .o_m_arcache        (o_m_arcache),
-      .o_m_arprot         (o_m_arprot),
-      .i_m_rvalid         (i_m_rvalid),
-      .o_m_rready         (o_m_rready),
-      .i_m_rdata          (i_m_rdata),
-      .i_m_rresp          (i_m_rresp),
-      .i_m_rlast          (i_m_rlast),
-      .i_m_rid            (i_m_rid),
-      .o_tbl_wr           (tbl_wr),
-      .o_bank             (bank),
-      .o_stage_bank       (stage_bank),
-      .i_bank_ref         (bank_ref),
-      .o_cal_valid        (cal_valid),
-      .o_seq_run          (seq_run),
-      .o_seq_start_pc     (seq_start_pc),
-      .o_seq_halt         (seq_halt),
-      .i_seq_halted       (seq_halted),
-      .o_tick_load        (tick_load),
-      .o_tick_load_value  (tick_load_value),
-      .i_seq_pc           (seq_pc),
-      .i_seq_irq          (seq_irq),
-      .i_seq_late_count   (seq_late_count),
-      .i_ttl_late_count   (ttl_late_count),
-      .i_late_start_count (late_start_count),
-      .o_zone_cfg         (zone_cfg),
-      .o_ttl_cfg          (ttl_cfg),
-      .o_abort_enable     (abort_enable),
-      .o_acquire_timeout  (acquire_timeout),
-      .o_late_start_enable(late_start_enable),
-      .o_abort_req        (abort_req_reg),
-      .o_abort_clear_req  (abort_clear_req),
-      .i_abort            (abort),
-      .i_abort_done       (abort_done),
-      .o_fault_pop        (fault_pop),
-      .i_fault_head_valid (fault_head_valid),
-      .i_fault_head       (fault_head),
-      .i_fault_drops      (fault_drops),
-      .i_fault_count      (fault_count),
-      .o_result_pop       (result_pop),
-      .i_result_head_valid(result_head_valid),
-      .i_result_head      (result_head),
-      .i_result_count     (result_count),
-      .i_result_drops     (result_drops),
-      .o_clamp_clear      (clamp_clear),
-      .i_clamp_sticky     (clamp_sticky),
-      .i_clamp_count      (clamp_count),
-      .i_lane_state       (lane_state),
-      .i_zone_count       (zone_count),
-      .o_irq              (o_irq),
-      .o_fault_valid      (fault_valid[FSRC_REGS]),
-      .o_fault            (fault[FSRC_REGS]),
-      .i_fault_ready      (fault_ready[FSRC_REGS])
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_time               (frame_time),
+      .i_s_awvalid          (i_s_awvalid),
+      .o_s_awready          (o_s_awready),
+      .i_s_awaddr           (i_s_awaddr),
+      .i_s_awprot           (i_s_awprot),
+      .i_s_wvalid           (i_s_wvalid),
+      .o_s_wready           (o_s_wready),
+      .i_s_wdata            (i_s_wdata),
+      .i_s_wstrb            (i_s_wstrb),
+      .o_s_bvalid           (o_s_bvalid),
+      .i_s_bready           (i_s_bready),
+      .o_s_bresp            (o_s_bresp),
+      .i_s_arvalid          (i_s_arvalid),
+      .o_s_arready          (o_s_arready),
+      .i_s_araddr           (i_s_araddr),
+      .i_s_arprot           (i_s_arprot),
+      .o_s_rvalid           (o_s_rvalid),
+      .i_s_rready           (i_s_rready),
+      .o_s_rdata            (o_s_rdata),
+      .o_s_rresp            (o_s_rresp),
+      .o_m_arvalid          (o_m_arvalid),
+      .i_m_arready          (i_m_arready),
+      .o_m_araddr           (o_m_araddr),
+      .o_m_arlen            (o_m_arlen),
+      .o_m_arsize           (o_m_arsize),
+      .o_m_arburst          (o_m_arburst),
+      .o_m_arid             (o_m_arid),
+      .o_m_arcache          (o_m_arcache),
+      .o_m_arprot           (o_m_arprot),
+      .i_m_rvalid           (i_m_rvalid),
+      .o_m_rready           (o_m_rready),
+      .i_m_rdata            (i_m_rdata),
+      .i_m_rresp            (i_m_rresp),
+      .i_m_rlast            (i_m_rlast),
+      .i_m_rid              (i_m_rid),
+      .o_tbl_wr             (tbl_wr),
+      .o_bank               (bank),
+      .o_stage_bank         (stage_bank),
+      .i_bank_ref           (bank_ref),
+      .o_cal_valid          (cal_valid),
+      .o_seq_run            (seq_run),
+      .o_seq_start_pc       (seq_start_pc),
+      .o_seq_halt           (seq_halt),
+      .i_seq_halted         (seq_halted),
+      .o_tick_load          (tick_load),
+      .o_tick_load_value    (tick_load_value),
+      .i_seq_pc             (seq_pc),
+      .i_seq_irq            (seq_irq),
+      .i_seq_late_count     (seq_late_count),
+      .i_ttl_late_count     (ttl_late_count),
+      .i_late_start_count   (late_start_count),
+      .o_zone_cfg           (zone_cfg),
+      .o_ttl_cfg            (ttl_cfg),
+      .o_abort_enable       (abort_enable),
+      .o_acquire_timeout    (acquire_timeout),
+      .o_late_start_enable  (late_start_enable),
+      .o_abort_req          (abort_req_reg),
+      .o_abort_clear_req    (abort_clear_req),
+      .i_abort              (abort),
+      .i_abort_done         (abort_done),
+      .o_fault_pop          (fault_pop),
+      .i_fault_head_valid   (fault_head_valid),
+      .i_fault_head         (fault_head),
+      .i_fault_drops        (fault_drops),
+      .i_fault_count        (fault_count),
+      .o_result_pop         (result_pop),
+      .i_result_head_valid  (result_head_valid),
+      .i_result_head        (result_head),
+      .i_result_count       (result_count),
+      .i_result_drops       (result_drops),
+      .o_clamp_clear        (clamp_clear),
+      .i_clamp_sticky       (clamp_sticky),
+      .i_clamp_count        (clamp_count),
+      .i_lane_state         (lane_state),
+      .o_cam_gain           (cam_gain),
+      .o_cam_err_max        (cam_err_max),
+      .o_cam_trim_max       (cam_trim_max),
+      .o_cam_trim_step      (cam_trim_step),
+      .o_cam_target_wr_valid(cam_target_wr_valid),
+      .o_cam_target_wr_lane (cam_target_wr_lane),
+      .o_cam_target_wr_value(cam_target_wr_value),
+      .i_cam_trim           (cam_trim),
+      .i_cam_target         (cam_target),
+      .i_cam_stray_count    (cam_stray_count),
+      .i_cam_drop_count     (cam_drop_count),
+      .i_result_head_source (result_head_source),
+      .i_zone_count         (zone_count),
+      .o_irq                (o_irq),
+      .o_fault_valid        (fault_valid[FSRC_REGS]),
+      .o_fault              (fault[FSRC_REGS]),
+      .i_fault_ready        (fault_ready[FSRC_REGS])
   );
 
   // ==========================================================================
@@ -297,6 +357,14 @@ module bcy_top
       .o_pend_channel   (pend_channel),
       .o_pend_window    (pend_window),
       .i_results        (results),
+      .o_cam_win_valid  (cam_win_valid),
+      .o_cam_win        (cam_win),
+      .i_cam_win_ready  (cam_win_ready),
+      .o_cam_pend_valid (cam_pend_valid),
+      .o_cam_pend_lane  (cam_pend_lane),
+      .o_cam_pend_window(cam_pend_window),
+      .i_cam_windows    (cam_windows),
+      .i_cam_outcomes   (cam_outcomes),
       .o_abort_req      (abort_req_seq),
       .i_abort          (abort),
       .o_fault_valid    (fault_valid[FSRC_SEQ]),
@@ -483,39 +551,50 @@ module bcy_top
   );
 
   bcy_fb u_fb (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_time             (frame_time),
-      .i_dec_valid        (dec_valid),
-      .i_dec              (dec),
-      .i_pend_valid       (pend_valid),
-      .i_pend_channel     (pend_channel),
-      .i_pend_window      (pend_window),
-      .o_results          (results),
-      .o_bcast_valid      (bcast_valid),
-      .o_bcast            (bcast),
-      .i_result_pop       (result_pop),
-      .o_result_head_valid(result_head_valid),
-      .o_result_head      (result_head),
-      .o_result_count     (result_count),
-      .o_result_drops     (result_drops),
-      .i_fault_valid      (fault_valid),
-      .i_fault            (fault),
-      .o_fault_ready      (fault_ready),
-      .i_fault_pop        (fault_pop),
-      .o_fault_head_valid (fault_head_valid),
-      .o_fault_head       (fault_head),
-      .o_fault_drops      (fault_drops),
-      .o_fault_count      (fault_count),
-      .i_abort_enable     (abort_enable),
-      .i_abort_req_reg    (abort_req_reg),
-      .i_abort_req_seq    (abort_req_seq),
-      .i_underrun         (underrun),
-      .i_ramp_done        (ramp_done),
-      .i_abort_clear_req  (abort_clear_req),
-      .o_abort            (abort),
-      .o_abort_done       (abort_done),
-      .o_abort_clear      (abort_clear)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_time              (frame_time),
+      .i_dec_valid         (dec_valid),
+      .i_dec               (dec),
+      .i_pend_valid        (pend_valid),
+      .i_pend_channel      (pend_channel),
+      .i_pend_window       (pend_window),
+      .o_results           (results),
+      .o_bcast_valid       (bcast_valid),
+      .o_bcast             (bcast),
+      .i_result_pop        (result_pop),
+      .o_result_head_valid (result_head_valid),
+      .o_result_head       (result_head),
+      .o_result_count      (result_count),
+      .o_result_drops      (result_drops),
+      .i_fault_valid       (fault_valid),
+      .i_fault             (fault),
+      .o_fault_ready       (fault_ready),
+      .i_cam_pend_valid    (cam_pend_valid),
+      .i_cam_pend_lane     (cam_pend_lane),
+      .i_cam_pend_window   (cam_pend_window),
+      .i_cam_result_valid  (cam_result_valid),
+      .i_cam_result        (cam_result),
+      .o_cam_windows       (cam_windows),
+      .o_cam_outcomes      (cam_outcomes),
+      .o_result_head_source(result_head_source),
+      .i_cam_fault_valid   (cam_fault_valid),
+      .i_cam_fault         (cam_fault),
+      .o_cam_fault_ready   (cam_fault_ready),
+      .i_fault_pop         (fault_pop),
+      .o_fault_head_valid  (fault_head_valid),
+      .o_fault_head        (fault_head),
+      .o_fault_drops       (fault_drops),
+      .o_fault_count       (fault_count),
+      .i_abort_enable      (abort_enable),
+      .i_abort_req_reg     (abort_req_reg),
+      .i_abort_req_seq     (abort_req_seq),
+      .i_underrun          (underrun),
+      .i_ramp_done         (ramp_done),
+      .i_abort_clear_req   (abort_clear_req),
+      .o_abort             (abort),
+      .o_abort_done        (abort_done),
+      .o_abort_clear       (abort_clear)
   );
 
   bcy_ttl u_ttl (
@@ -533,6 +612,52 @@ module bcy_top
       .o_fault_valid(fault_valid[FSRC_TTL]),
       .o_fault      (fault[FSRC_TTL]),
       .i_fault_ready(fault_ready[FSRC_TTL])
+  );
+
+  // ==========================================================================
+  // Camera correction
+  // ==========================================================================
+
+  bcy_cam u_cam (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_time            (frame_time),
+      .i_cam_clk         (i_cam_clk),
+      .i_cam_rst_n       (i_cam_rst_n),
+      .i_cam_valid       (i_cam_valid),
+      .o_cam_ready       (o_cam_ready),
+      .i_cam_data        (i_cam_data),
+      .i_gain            (cam_gain),
+      .i_err_max         (cam_err_max),
+      .i_trim_max        (cam_trim_max),
+      .i_trim_step       (cam_trim_step),
+      .i_target_wr_valid (cam_target_wr_valid),
+      .i_target_wr_lane  (cam_target_wr_lane),
+      .i_target_wr_value (cam_target_wr_value),
+      .i_win_valid       (cam_win_valid),
+      .o_win_ready       (cam_win_ready),
+      .i_win             (cam_win),
+      .i_lane_correctable(cam_lane_correctable),
+      .i_lane_correcting (cam_lane_correcting),
+      .i_lane_step       (cam_lane_step),
+      .i_lane_play_done  (cam_lane_play_done),
+      .i_lane_leave      (cam_lane_leave),
+      .i_lane_clear      (cam_lane_clear),
+      .i_split_valid     (cam_split_valid),
+      .i_split_from      (cam_split_from),
+      .i_split_to        (cam_split_to),
+      .i_abort           (abort),
+      .i_lane_pos        (pos),
+      .o_trim            (cam_trim),
+      .o_target          (cam_target),
+      .o_trim_differs    (cam_trim_differs),
+      .o_result_valid    (cam_result_valid),
+      .o_result          (cam_result),
+      .o_fault_valid     (cam_fault_valid),
+      .o_fault           (cam_fault),
+      .i_fault_ready     (cam_fault_ready),
+      .o_stray_count     (cam_stray_count),
+      .o_drop_count      (cam_drop_count)
   );
 
 endmodule

@@ -64,6 +64,12 @@ module tb;
   logic            [     N_TTL-1:0]             ttl;
   logic                                         irq;
 
+  logic                                         cam_clk;
+  logic                                         cam_rst_n;
+  logic                                         cam_valid;
+  logic                                         cam_ready;
+  cam_rec_t                                     cam_data;
+
   // ==========================================================================
   // Clock, reset and tick
   // ==========================================================================
@@ -84,6 +90,26 @@ module tb;
       #(CLK_LOW_PS) clk = 1'b1;
       #(CLK_HIGH_PS) clk = 1'b0;
     end
+  end
+
+  // Camera side at 250 MHz, reset with the core, no records
+  localparam int unsigned CAM_HALF_PS = 2000;
+
+  initial begin
+    cam_clk = 1'b0;
+    forever begin
+      #(CAM_HALF_PS) cam_clk = ~cam_clk;
+    end
+  end
+
+  initial begin
+    cam_rst_n = 1'b0;
+    cam_valid = 1'b0;
+    cam_data  = '0;
+  end
+
+  always @(posedge cam_clk) begin
+    cam_rst_n <= rst_n;
   end
 
   initial begin
@@ -166,7 +192,12 @@ module tb;
       .o_dac_pair  (dac_pair),
       .o_dac_update(dac_update),
       .o_ttl       (ttl),
-      .o_irq       (irq)
+      .o_irq       (irq),
+      .i_cam_clk   (cam_clk),
+      .i_cam_rst_n (cam_rst_n),
+      .i_cam_valid (cam_valid),
+      .o_cam_ready (cam_ready),
+      .i_cam_data  (cam_data)
   );
 
   // ==========================================================================
