@@ -9,6 +9,7 @@ set input_max     400
 set input_min     50
 set output_max    400
 set output_min    50
+set cam_period    4000
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
@@ -22,6 +23,16 @@ create_clock -name port_clock -period $clock_period
 set_clock_uncertainty -setup $setup_margin [get_clocks {core_clock port_clock}]
 set_clock_uncertainty -hold  $hold_margin  [get_clocks {core_clock port_clock}]
 
+# Camera clock, 250 MHz at most, asynchronous to i_clk. It exists only where
+# the camera port does, and carries its own virtual copy for the port delays.
+set cam_ports [get_ports -quiet i_cam_clk]
+if {[llength $cam_ports] > 0} {
+  create_clock -name cam_clock -period $cam_period $cam_ports
+  create_clock -name cam_port_clock -period $cam_period
+  set_clock_uncertainty -setup $setup_margin [get_clocks {cam_clock cam_port_clock}]
+  set_clock_uncertainty -hold  $hold_margin  [get_clocks {cam_clock cam_port_clock}]
+}
+
 # ----------------------------------------------------------------------------
 # Port groups
 # ----------------------------------------------------------------------------
@@ -31,16 +42,32 @@ set_clock_uncertainty -hold  $hold_margin  [get_clocks {core_clock port_clock}]
 set async_inputs [list]
 set reset_inputs [list]
 set data_inputs  [list]
+set cam_inputs   [list]
+set cam_resets   [list]
 foreach port [all_inputs] {
   set name [get_full_name $port]
-  if {$name eq "i_clk"} {
+  if {$name eq "i_clk" || $name eq "i_cam_clk"} {
     continue
   } elseif {[string match {i_det*} $name] || [string match {i_trigger*} $name]} {
     lappend async_inputs $port
   } elseif {[string match {i_rst_n*} $name]} {
     lappend reset_inputs $port
+  } elseif {[string match {i_cam_rst_n*} $name]} {
+    lappend cam_resets $port
+  } elseif {[string match {i_cam_*} $name]} {
+    lappend cam_inputs $port
   } else {
     lappend data_inputs $port
+  }
+}
+
+set cam_outputs  [list]
+set data_outputs [list]
+foreach port [all_outputs] {
+  if {[string match {o_cam_*} [get_full_name $port]]} {
+    lappend cam_outputs $port
+  } else {
+    lappend data_outputs $port
   }
 }
 
@@ -50,14 +77,27 @@ foreach port [all_inputs] {
 
 set_input_delay  -max $input_max  -clock port_clock $data_inputs
 set_input_delay  -min $input_min  -clock port_clock $data_inputs
-set_output_delay -max $output_max -clock port_clock [all_outputs]
-set_output_delay -min $output_min -clock port_clock [all_outputs]
+set_output_delay -max $output_max -clock port_clock $data_outputs
+set_output_delay -min $output_min -clock port_clock $data_outputs
+
+if {[llength $cam_inputs] > 0} {
+  set_input_delay  -max $input_max  -clock cam_port_clock $cam_inputs
+  set_input_delay  -min $input_min  -clock cam_port_clock $cam_inputs
+}
+if {[llength $cam_outputs] > 0} {
+  set_output_delay -max $output_max -clock cam_port_clock $cam_outputs
+  set_output_delay -min $output_min -clock cam_port_clock $cam_outputs
+}
 
 # Reset is synchronous but has no buffer tree before placement, so it is
 # timed only in the layout runs, which set BCY_LAYOUT.
 if {[info exists ::env(BCY_LAYOUT)] && [llength $reset_inputs] > 0} {
   set_input_delay -max $input_max -clock port_clock $reset_inputs
   set_input_delay -min $input_min -clock port_clock $reset_inputs
+}
+if {[info exists ::env(BCY_LAYOUT)] && [llength $cam_resets] > 0} {
+  set_input_delay -max $input_max -clock cam_port_clock $cam_resets
+  set_input_delay -min $input_min -clock cam_port_clock $cam_resets
 }
 
 # Detectors and trigger are asynchronous and enter through two-flop
@@ -67,4 +107,41 @@ if {[llength $async_inputs] > 0} {
   set_input_delay  -max $input_max  -clock port_clock $async_inputs
   set_input_delay  -min $input_min  -clock port_clock $async_inputs
   set_false_path -from $async_inputs
+}
+
+# ----------------------------------------------------------------------------
+# Camera crossings
+# ----------------------------------------------------------------------------
+
+# Every other path between the two clocks is a design fault, so the domains
+# are not declared asynchronous as a whole and only the crossings below are
+# eased.
+if {[llength $cam_ports] > 0} {
+  # Gray pointers. A pointer may step once per cycle of its own clock, and
+  # the synchronizer must never see two steps at once, so each bit is given
+  # at most one core period from its register to the first synchronizer
+  # flop. That bounds the skew between the bits to less than one period
+  # of either clock, which a false path would leave open.
+  set wgray [get_cells -quiet -hierarchical *u_cam*u_fifo*wgray_r*]
+  set rgray [get_cells -quiet -hierarchical *u_cam*u_fifo*rgray_r*]
+  set core_ptr_meta [get_cells -quiet -hierarchical *u_cam*u_fifo*u_core_ptr_sync*meta_r*]
+  set cam_ptr_meta  [get_cells -quiet -hierarchical *u_cam*u_fifo*u_cam_ptr_sync*meta_r*]
+  set_max_delay -datapath_only $clock_period -from $wgray -to $core_ptr_meta
+  set_max_delay -datapath_only $clock_period -from $rgray -to $cam_ptr_meta
+
+  # Reset hand-shake flags. Each is one bit and is held until the other
+  # side acknowledges it, so only the delay into the synchronizer is bounded,
+  # to keep the hand-shake within its stated latency.
+  set cam_flags  [get_cells -quiet -hierarchical {*u_cam*u_fifo*cam_hold_r* *u_cam*u_fifo*cam_ack_r*}]
+  set core_flags [get_cells -quiet -hierarchical {*u_cam*u_fifo*core_hold_r* *u_cam*u_fifo*core_ack_r*}]
+  set core_flag_meta [get_cells -quiet -hierarchical *u_cam*u_fifo*u_core_flag_sync*meta_r*]
+  set cam_flag_meta  [get_cells -quiet -hierarchical *u_cam*u_fifo*u_cam_flag_sync*meta_r*]
+  set_max_delay -datapath_only $clock_period -from $cam_flags -to $core_flag_meta
+  set_max_delay -datapath_only $clock_period -from $core_flags -to $cam_flag_meta
+
+  # Record entries. An entry is written one camera edge before its pointer
+  # step, and is read only after that step has passed the two-flop
+  # synchronizer, so its read path is bounded by the pointer's own bound.
+  set ram_entries [get_cells -quiet -hierarchical *u_cam*u_fifo*u_ram*mem*]
+  set_max_delay -datapath_only $clock_period -from $ram_entries -to [get_clocks core_clock]
 }
