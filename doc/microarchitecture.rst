@@ -13,7 +13,8 @@ Boracay-ISS Microarchitecture
 ---------
 
 The block runs on one clock (``i_clk``) with one synchronous active-low reset
-(``i_rst_n``). The units below are instantiated once each in ``bcy_top`` and
+(``i_rst_n``), except for the write side of the camera FIFO in bcy_cam,
+which runs on ``i_cam_clk`` with ``i_cam_rst_n``. The units below are instantiated once each in ``bcy_top`` and
 share the parameters and types of ``bcy_pkg``.
 
 .. list-table:: Units
@@ -26,7 +27,8 @@ share the parameters and types of ``bcy_pkg``.
        bank pointer, interrupt
    * - bcy_seq
      - Timebase, instruction memory, fetch and execute, loop counters,
-       cursor, window numbers and references, command buffers, late checks
+       cursor, window numbers and references, correction window numbers,
+       command buffers, late checks
    * - bcy_junction
      - Lane queues and state machines, descriptor table, arbiter, owner maps
    * - bcy_traj
@@ -44,10 +46,13 @@ share the parameters and types of ``bcy_pkg``.
      - Detector synchronizers, edge detection, gates, window contexts, SPRT,
        photon counters
    * - bcy_fb
-     - Result register file and broadcast, result queue, fault arbiter and
-       queue, abort controller
+     - Result register file and broadcast, lane result entries, result queue,
+       fault arbiter and queue, abort controller
    * - bcy_ttl
      - TTL event pipeline, queues, outputs and late faults
+   * - bcy_cam
+     - Camera FIFO, correction windows, trims and targets, arithmetic,
+       lane results and camera faults
 
 1.2 Modules
 -----------
@@ -79,6 +84,9 @@ with the number of instances where there is more than one.
    * - bcy_regs_read
      - bcy_regs
      - Read mux and queue pops
+   * - bcy_regs_cam
+     - bcy_regs
+     - Camera settings and their commit, trim reads and target writes
    * - bcy_seq_timebase
      - bcy_seq
      - Lead counter, delay line and frame time
@@ -88,6 +96,9 @@ with the number of instances where there is more than one.
    * - bcy_seq_window
      - bcy_seq
      - Window numbers, references and result waits
+   * - bcy_seq_cam
+     - bcy_seq
+     - Correction window numbers and result waits
    * - bcy_seq_cmdq
      - bcy_seq (3)
      - Two-entry command buffer
@@ -1233,6 +1244,21 @@ The result queue holds 32 records in two interleaved FIFOs of 16, which take
 two records per cycle in order. A record that finds the queue full is
 dropped and counted in the saturating 8-bit drop count.
 
+The eight camera lanes are sources 32 to 39 of the serializer, behind the
+channels, so its masks are 40 bits wide and the mask queue holds 40 masks.
+Each lane keeps two hold entries like a channel. A lane posts at most one
+outcome per frame, and bcy_cam posts at most one per cycle, so the bound
+of two records per source holds. The queue stores a source bit beside
+each record, which ``RESULT_POP`` shows in bit 29. Because 40 is not a
+power of two, the hold entries of a pick are selected by compare rather
+than by index, which keeps every read in range.
+
+The lane result entries (``cam_windows``, ``cam_outcomes``) sit in bcy_fb
+beside the channel entries and follow the same rules. A pending mark from
+bcy_seq wins over an outcome for the same entry, and an outcome is written
+only into an entry that still holds its window. No lane arm waits on a
+lane result, so the lane entries have no broadcast register.
+
 8 Table write bus
 =================
 
@@ -1525,8 +1551,9 @@ bcy_regs and bcy_regs_shadow decode the write in that cycle, and the
 run in the same write as a tick load is dropped.
 
 A read address accepted in cycle ``A`` is sampled in ``A + 1`` by
-bcy_regs_read and bcy_regs_shadow. Each registers its word and hit flag, the
-two words are ORed, and the read data is offered in ``A + 3``. A read of
+bcy_regs_read, bcy_regs_shadow and bcy_regs_cam. Each registers its word
+and hit flag, the words are ORed, and the read data is offered in
+``A + 3``. A read of
 ``FAULT_POP`` or ``RESULT_POP`` pops its queue in ``A + 2``, after the head
 has been registered, and a ``TICK_LO`` read latches the upper half of the
 tick for ``TICK_HI``. The address decode is shared from bcy_regs_pkg.
@@ -1585,10 +1612,28 @@ lower it to 0.00019 codes.
 14 Camera correction unit
 =========================
 
-bcy_cam is not instantiated in ``bcy_top`` of release 1.3. It is built and
-tested as a unit, and its connections to bcy_regs, bcy_seq, bcy_junction,
-bcy_traj, bcy_locate and bcy_fb are made with the rest of the feature
-(interface specification, section 14).
+bcy_cam is placed in ``bcy_top`` as ``u_cam``. bcy_regs supplies its
+settings and target writes, bcy_seq its correction windows, bcy_traj the
+planned lane positions that readout gating also uses, and bcy_fb the abort
+level. Its results and faults go to bcy_fb. The lane status inputs and the
+trim outputs are carried on the ``cam_lane_*``, ``cam_split_*``,
+``cam_trim`` and ``cam_trim_differs`` nets of ``bcy_top`` to and from lane
+control and the locators.
+
+bcy_seq_cam numbers the correction windows of each lane and resolves the
+back-references of CAM_WAIT and CAM_BRANCH as bcy_seq_window does for the
+channels. A CAM_WINDOW has no command buffer. It is offered to bcy_cam from
+execute and retires in the cycle in which ``o_win_ready`` accepts it, which
+is also the cycle of its pending mark. A wait decoded while that CAM_WINDOW
+retires reads the lane entry one cycle later, because the entry shows the
+mark only from the next cycle. bcy_fb takes bcy_cam as the tenth source of
+its fault arbiter, after the TTL source.
+
+bcy_regs_cam holds the shadow and active copies of the four camera
+settings, which the commit strobe of bcy_regs_shadow copies at the sample
+point, and widens the limits to the position format. It forwards a
+``CAM_TARGET_SET`` write to bcy_cam in the cycle of the write and keeps the
+``_HI`` latches of the trim and target reads.
 
 14.1 Modules
 ------------
