@@ -92,26 +92,6 @@ module tb;
     end
   end
 
-  // Camera side at 250 MHz, reset with the core, no records
-  localparam int unsigned CAM_HALF_PS = 2000;
-
-  initial begin
-    cam_clk = 1'b0;
-    forever begin
-      #(CAM_HALF_PS) cam_clk = ~cam_clk;
-    end
-  end
-
-  initial begin
-    cam_rst_n = 1'b0;
-    cam_valid = 1'b0;
-    cam_data  = '0;
-  end
-
-  always @(posedge cam_clk) begin
-    cam_rst_n <= rst_n;
-  end
-
   initial begin
     rst_n       = 1'b0;
     tick        = '0;
@@ -1738,6 +1718,31 @@ module tb;
       end
     endcase
     finish_test();
+  end
+
+  // ==========================================================================
+  // Camera port
+  // ==========================================================================
+
+  // Camera clock at 250 MHz, reset with the core and no records. These
+  // processes come last so that every process above keeps its random seed.
+  localparam int unsigned CAM_HALF_PS = 2000;
+
+  initial begin
+    cam_clk = 1'b0;
+    forever begin
+      #(CAM_HALF_PS) cam_clk = ~cam_clk;
+    end
+  end
+
+  initial begin
+    cam_rst_n = 1'b0;
+    cam_valid = 1'b0;
+    cam_data  = '0;
+  end
+
+  always @(posedge cam_clk) begin
+    cam_rst_n <= rst_n;
   end
 
 endmodule
