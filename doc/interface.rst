@@ -2865,6 +2865,25 @@ BRANCH mask ``d`` serves both kinds of source.
 lane in bits 26:24. Bit 29 is reserved and reads zero in release 1.3, so
 every readout record keeps its encoding.
 
+A CAM_WINDOW passes through no command buffer and carries no timestamp. It
+is handed to bcy_cam in the cycle in which it executes and is accepted
+there when its lane holds no window, so it is never late and the tick of
+its acceptance is the tick ``W`` above. The window is numbered when it is
+accepted, and its entry shows it as pending from the next tick. A
+CAM_WINDOW that waits for its lane is abandoned by ``CTRL.HALT`` and by an
+abort like any blocked instruction (section 6.1).
+
+CAM_WAIT and CAM_BRANCH take the lane from ``a[2:0]`` and ignore the other
+bits of ``a``. They see an outcome in the second tick after it is posted,
+as WAIT_RESULT does, and CAM_BRANCH costs the cycles of BRANCH. A wait or
+branch that names a lost correction window posts ``RESULT_LOST`` from the
+sequencer with the lane as index and halts. Lane arms name readout channels
+only, so no arm waits on a correction window.
+
+A lane's results enter the result queue after the readout results of the
+same tick, as sources 32 to 39, and share its 32 records and its dropped
+count. bcy_cam posts at most one outcome per tick.
+
 14.6 Records and arithmetic
 ---------------------------
 
@@ -3079,7 +3098,15 @@ extended to the position format with 20 zero bits.
 
 A read of a ``_LO`` register latches bits 63:32 of the same value for the
 ``_HI`` register, as ``TICK_LO`` does, so a pair read across a sample point
-is not torn. A ``TRIM_STEP`` of at least one ulp keeps every play finite.
+is not torn. Each of the 16 pairs has its own latch, and a ``_HI`` read
+returns the latched value, which is zero after reset. A ``TRIM_STEP`` of at
+least one ulp keeps every play finite.
+
+The shadowed camera registers read back their shadow copy (section 9.1),
+with the limits of the table already applied to the stored value. Writes
+to ``CAM_COUNT``, ``CAM_TRIM`` and ``CAM_TARGET`` are answered OKAY and
+have no effect, and ``CAM_TARGET_SET`` reads zero. The addresses from
+0x0114 to 0x013C and from 0x01E0 to 0x01FC stay unmapped.
 
 14.10 Faults
 ------------
@@ -3120,6 +3147,9 @@ record. A fault requested in tick ``n`` waits from tick ``n + 1`` and is
 offered to the fault arbiter from tick ``n + 2`` at the earliest. Waiting
 faults are offered lowest code first and then lowest lane first, and each
 is held until the arbiter accepts it.
+
+bcy_cam is the tenth source of the fault arbiter (section 10), with order
+9, after the TTL source. The round robin wraps from it to the DMA source.
 
 14.11 Resets
 ------------
