@@ -618,20 +618,6 @@ module bcy_top
   // Camera correction
   // ==========================================================================
 
-  // Tied to zero until lane control drives the camera status nets
-  assign cam_lane_correctable = '0;
-  assign cam_lane_correcting  = '0;
-  assign cam_lane_step        = '0;
-  assign cam_lane_play_done   = '0;
-  assign cam_lane_leave       = '0;
-  assign cam_lane_clear       = '0;
-  assign cam_split_valid      = 1'b0;
-  assign cam_split_from       = '0;
-  assign cam_split_to         = '0;
-
-  logic unused_trim_differs;
-  assign unused_trim_differs = ^cam_trim_differs;
-
   bcy_cam u_cam (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
