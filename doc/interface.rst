@@ -2693,6 +2693,16 @@ uses ``x``: the forward differences, the endpoint check, the velocity and the
 readout gating (section 8.4). A trimmed position outside the grid is clamped
 and raises ``OUTSIDE_GRID`` as in section 4.3.
 
+The trim enters the first step of section 4.3, which becomes
+``dx = x + T - x0`` in 65 bits. The sum ``x + T`` is never rounded or
+wrapped to the position format on its own. Each located position takes the
+``T`` of the tick in which the locator takes it. A moving lane's position is
+taken in the tick of its hand-off and a staged start position in the frame
+of its staging. A lane in a correction play does not move, so its locator
+takes the lane's position ``x`` again in phase 3 of every frame of the play.
+A location made in frame ``F`` is the location of frame ``F + 1``, so a ``T``
+moved at sample point ``16F`` is evaluated from frame ``F + 1`` on.
+
 ``T`` moves toward ``T*`` only in the frames of a correction play (section
 14.4), during which no command of the lane is staged. ``T`` is therefore
 constant from the staging of a candidate to its start, and a located start
@@ -2929,12 +2939,14 @@ decided at ``S_e``, so the window does not time out. A record processed in
 tick ``S_e + 1`` is stray.
 
 The bound from a record to the update strobe of the first frame evaluated
-with the moved trim is 80 cycles of ``i_clk`` for a record that finds the
+with the moved trim is 96 cycles of ``i_clk`` for a record that finds the
 FIFO empty, within the limit of 128 cycles. The worst case is processing
 in cycle ``E0 + 2``, a decision 15 ticks later at ``D = E0 + 17``, the play
-starting at ``D + 16`` and the strobe of that frame 46 ticks after it
-(section 3.3), which is ``E0 + 79``. ``E0`` follows the camera edge by less
-than one cycle of ``i_clk``. The earliest strobe is at ``E0 + 63``. A record
+starting and ``T`` moving at ``D + 16``, and the frame after it, which is the
+first evaluated with the moved ``T`` (section 14.3). Its strobe is 46 ticks
+after its sample point ``D + 32`` (section 3.3), which is ``E0 + 95``.
+``E0`` follows the camera edge by less than one cycle of ``i_clk``. The
+earliest strobe is at ``E0 + 79``. A record
 behind ``j`` others in the FIFO adds at most ``j`` cycles. The bound holds
 when no command reaches the lane between ``D`` and ``D + 16``. A command
 taken in that interval is staged, and the play waits for the lane's next

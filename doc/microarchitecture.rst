@@ -764,6 +764,20 @@ The bounds measured are listed in the table below.
      - 35
      - 51
 
+4.8 Trim in the locator
+-----------------------
+
+bcy_locate adds the trim in the subtraction of the grid origin. Stage 0
+registers ``T`` with the operation, stage 1 forms the low 32 bits of
+``x + T - x0`` with a carry of -1, 0 or +1 into a 2-bit register, and stage 2
+adds the high halves and the carry, so the add costs one carry-save level
+in each of the two stages and no cycle. A correcting lane takes no
+``pos_next_valid`` pulse, so bcy_locate issues the lane's ``pos`` with the
+trim of that cycle in phase 3 of every frame of the play, in the slot of the
+hand-off. The location is presented at the next sample point like any next
+location. ``a_trim_held_while_staged`` checks that ``T`` does not change while
+a staged location is in flight.
+
 5 Frame datapath records
 ========================
 

@@ -15,6 +15,9 @@ module bcy_locate_lane
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        i_pos_next_valid,
     input  pos_t        i_pos_next,
+    input  pos_t        i_pos,
+    input  pos_t        i_trim,
+    input  logic        i_correcting,
     input  logic        i_stage_valid,
     input  logic        i_stage_cand,
     input  grid_t       i_stage_grid,
@@ -47,6 +50,8 @@ module bcy_locate_lane
   localparam int unsigned CMP_HI_W = 40;
   localparam int unsigned CARRY_W = 3;
   localparam int unsigned ROUND_SH = U_W + 1;
+  localparam int unsigned CY_W = 2;
+  localparam int unsigned PH_RELOCATE = 3;
 
   typedef struct packed {
     logic valid;
@@ -82,9 +87,17 @@ module bcy_locate_lane
   tag_t                s8_tag_r;
   tag_t                s9_tag_r;
 
+  // A correcting lane takes no step, so its resting position is located
+  // again with the moved trim in the slot of the hand-off
+  logic                relocate;
+  logic                own_issue;
+
+  assign relocate  = i_correcting && !i_pos_next_valid && (i_time.phase == PHASE_W'(PH_RELOCATE));
+  assign own_issue = i_pos_next_valid || relocate;
+
   always_comb begin
-    issue.valid  = i_pos_next_valid || (stage_pend_r != '0);
-    issue.staged = !i_pos_next_valid;
+    issue.valid  = own_issue || (stage_pend_r != '0);
+    issue.staged = !own_issue;
     issue.cand   = !stage_pend_r[0];
   end
 
@@ -100,31 +113,42 @@ module bcy_locate_lane
 
   pos_t s0_x_r;
   pos_t s0_x0_r;
+  pos_t s0_t_r;
+  pos_t own_x;
 
+  assign own_x = i_pos_next_valid ? i_pos_next : i_pos;
+
+  // The trim is constant from staging to start, so a staged position takes
+  // the trim of its issue cycle
   always_ff @(posedge i_clk) begin
-    s0_x_r  <= i_pos_next_valid ? i_pos_next : stage_pos_r[issue.cand];
-    s0_x0_r <= i_pos_next_valid ? grid_r.origin : cand_grid_r[issue.cand].origin;
+    s0_x_r  <= own_issue ? own_x : stage_pos_r[issue.cand];
+    s0_x0_r <= own_issue ? grid_r.origin : cand_grid_r[issue.cand].origin;
+    s0_t_r  <= i_trim;
   end
 
   // ==========================================================================
-  // Stages 1 and 2: dx = x - x0 and its low products
+  // Stages 1 and 2: dx = x + T - x0 and its low products
   // ==========================================================================
 
-  logic [   HALF_W:0] s1_sub;
-  logic [ HALF_W-1:0] s1_dx_lo_r;
-  logic               s1_borrow_r;
-  logic [ HALF_W-1:0] s1_x_hi_r;
-  logic [ HALF_W-1:0] s1_x0_hi_r;
-  logic [RECIP_W-1:0] s1_recip_r;
+  // The low half carries -1, 0 or +1 into the high half
+  logic [HALF_W+CY_W-1:0] s1_sum;
+  logic [     HALF_W-1:0] s1_dx_lo_r;
+  logic [       CY_W-1:0] s1_carry_r;
+  logic [     HALF_W-1:0] s1_x_hi_r;
+  logic [     HALF_W-1:0] s1_x0_hi_r;
+  logic [     HALF_W-1:0] s1_t_hi_r;
+  logic [    RECIP_W-1:0] s1_recip_r;
 
-  assign s1_sub = {1'b0, s0_x_r[HALF_W-1:0]} - {1'b0, s0_x0_r[HALF_W-1:0]};
+  assign s1_sum = (HALF_W + CY_W)'(s0_x_r[HALF_W-1:0]) + (HALF_W + CY_W)'(s0_t_r[HALF_W-1:0])
+                - (HALF_W + CY_W)'(s0_x0_r[HALF_W-1:0]);
 
   always_ff @(posedge i_clk) begin
-    s1_dx_lo_r  <= s1_sub[HALF_W-1:0];
-    s1_borrow_r <= s1_sub[HALF_W];
-    s1_x_hi_r   <= s0_x_r[2*HALF_W-1:HALF_W];
-    s1_x0_hi_r  <= s0_x0_r[2*HALF_W-1:HALF_W];
-    s1_recip_r  <= grid_of(s0_tag_r.staged, s0_tag_r.cand, grid_r, cand_grid_r).recip;
+    s1_dx_lo_r <= s1_sum[HALF_W-1:0];
+    s1_carry_r <= s1_sum[HALF_W+CY_W-1:HALF_W];
+    s1_x_hi_r  <= s0_x_r[2*HALF_W-1:HALF_W];
+    s1_x0_hi_r <= s0_x0_r[2*HALF_W-1:HALF_W];
+    s1_t_hi_r  <= s0_t_r[2*HALF_W-1:HALF_W];
+    s1_recip_r <= grid_of(s0_tag_r.staged, s0_tag_r.cand, grid_r, cand_grid_r).recip;
   end
 
   // High halves sign-extended, so dx is signed
@@ -133,8 +157,9 @@ module bcy_locate_lane
   logic [   HALF_W:0]                  s2_dx_hi;
   logic [        1:0][1:0][HALF_W-1:0] s2_prod_lo_r;
 
-  assign s2_dx_hi = {s1_x_hi_r[HALF_W-1], s1_x_hi_r} - {s1_x0_hi_r[HALF_W-1], s1_x0_hi_r}
-                  - (HALF_W + 1)'(s1_borrow_r);
+  assign s2_dx_hi = {s1_x_hi_r[HALF_W-1], s1_x_hi_r} + {s1_t_hi_r[HALF_W-1], s1_t_hi_r}
+                  - {s1_x0_hi_r[HALF_W-1], s1_x0_hi_r}
+                  + {{(HALF_W + 1 - CY_W) {s1_carry_r[CY_W-1]}}, s1_carry_r};
 
   // The low half of dx is known a stage early, so its products start here
   // and the reciprocal drives half as many multipliers in each stage.
@@ -572,6 +597,27 @@ module bcy_locate_lane
   endproperty
   a_stage_one_at_a_time :
   assert property (p_stage_one_at_a_time);
+
+  // Trim rules of the correction play, as the locator relies on them
+  property p_trim_held_while_staged;
+    @(posedge i_clk) disable iff (!i_rst_n) (stage_busy_r != '0) |-> $stable(
+        i_trim
+    );
+  endproperty
+  a_trim_held_while_staged :
+  assert property (p_trim_held_while_staged);
+
+  property p_relocate_unstaged;
+    @(posedge i_clk) disable iff (!i_rst_n) i_correcting |-> (stage_busy_r == '0) && !i_stage_valid;
+  endproperty
+  a_relocate_unstaged :
+  assert property (p_relocate_unstaged);
+
+  property p_correcting_at_rest;
+    @(posedge i_clk) disable iff (!i_rst_n) i_correcting |-> !i_pos_next_valid && !go_now;
+  endproperty
+  a_correcting_at_rest :
+  assert property (p_correcting_at_rest);
 
   property p_go_staged;
     @(posedge i_clk) disable iff (!i_rst_n) go_now |-> !stage_busy_r[i_go_cand];

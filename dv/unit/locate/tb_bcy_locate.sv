@@ -39,6 +39,9 @@ module tb_bcy_locate;
 
   logic        [N_LANES-1:0] pos_next_valid;
   pos_t        [N_LANES-1:0] pos_next;
+  pos_t        [N_LANES-1:0] pos;
+  pos_t        [N_LANES-1:0] trim;
+  logic        [N_LANES-1:0] correcting;
   logic        [N_LANES-1:0] stage_valid;
   logic        [N_LANES-1:0] stage_cand;
   grid_t       [N_LANES-1:0] stage_grid;
@@ -78,6 +81,9 @@ module tb_bcy_locate;
       .i_time          (frame_time),
       .i_pos_next_valid(pos_next_valid),
       .i_pos_next      (pos_next),
+      .i_pos           (pos),
+      .i_trim          (trim),
+      .i_correcting    (correcting),
       .i_stage_valid   (stage_valid),
       .i_stage_cand    (stage_cand),
       .i_stage_grid    (stage_grid),
@@ -111,6 +117,7 @@ module tb_bcy_locate;
   logic        frame_bad      [N_LANES];
   int          lane_cand      [N_LANES];
   longint      lane_free      [N_LANES];
+  int          trim_seed      [N_LANES];
 
   function automatic void fail(input string what);
     failed++;
@@ -337,7 +344,7 @@ module tb_bcy_locate;
     stage_valid[lane] = 1'b0;
     stage_grid[lane] = random_grid();
     stage_pos[lane] = rand64();
-    want = model_loc(grid, x);
+    want = model_loc(grid, x + trim[lane]);
     waited = 0;
     while (!stage_done[lane] && waited < STAGE_TIMEOUT) begin
       @(negedge clk);
@@ -392,12 +399,33 @@ module tb_bcy_locate;
     @(negedge clk);
     pos_next_valid[lane]      = 1'b0;
     pos_next[lane]            = rand64();
-    want                      = model_loc(active_grid[lane], x);
+    want                      = model_loc(active_grid[lane], x + trim[lane]);
     expect_loc[lane][frame+1] = want;
     if (want.outside) begin
       outside_in_prim[lane] = 1'b1;
     end
   endtask
+
+  // Trim of one primitive, zero in a third of them. Its own seed keeps the
+  // lanes' random streams, and so the check counts, as they were without it.
+  function automatic pos_t pick_trim(input int lane, input pos_t start, input pos_t xs[$]);
+    longint limit;
+    longint value;
+    limit = 64'sh0008_0000_0000_0000;
+    value = longint'({$random(trim_seed[lane]), $random(trim_seed[lane])}) % (limit + 1);
+    if ($random(trim_seed[lane]) % 3 == 0) begin
+      return '0;
+    end
+    if (start > (64'sh3fff_ffff_ffff_ffff) || start < -(64'sh3fff_ffff_ffff_ffff)) begin
+      return '0;
+    end
+    foreach (xs[i]) begin
+      if (xs[i] > (64'sh3fff_ffff_ffff_ffff) || xs[i] < -(64'sh3fff_ffff_ffff_ffff)) begin
+        return '0;
+      end
+    end
+    return value;
+  endfunction
 
   // A primitive: stage, go, then frames of steps, some skipped
   task automatic play(input int lane, input grid_t grid, input pos_t start, input pos_t xs[$],
@@ -406,6 +434,7 @@ module tb_bcy_locate;
     longint frame;
     int     other;
     cand = lane_cand[lane];
+    trim[lane] = pick_trim(lane, start, xs);
     if (both != 0) begin
       grid_t spare;
       spare = random_grid();
@@ -493,6 +522,42 @@ module tb_bcy_locate;
     play(lane, grid, grid.origin + 2, xs, 0);
   endtask
 
+  // A correction play at rest: the trim moves at sample points and the
+  // resting position is located again with it in the frame after
+  task automatic correct(input int lane);
+    longint frame;
+    int     frames;
+    pos_t   x;
+    pos_t   trim_limit;
+    loc_t   want;
+    frame  = longint'((tick + 1) >> PHASE_W) + 1;
+    frame  = (frame < lane_free[lane]) ? lane_free[lane] : frame;
+    frames = $urandom_range(1, 6);
+    x      = pick_pos(active_grid[lane], random_class(10));
+    if (x > (64'sh3fff_ffff_ffff_ffff) || x < -(64'sh3fff_ffff_ffff_ffff)) begin
+      x = active_grid[lane].origin;
+    end
+    trim_limit = (active_grid[lane].pitch < 64'sh0002_0000_0000_0000) ?
+        active_grid[lane].pitch * 4 : 64'sh0008_0000_0000_0000;
+    wait_tick(tick_t'(frame * FRAME_CYCLES + 1));
+    pos[lane]        = x;
+    correcting[lane] = 1'b1;
+    for (int i = 0; i < frames; i++) begin
+      wait_tick(tick_t'((frame + longint'(i)) * FRAME_CYCLES + 1));
+      if ($urandom_range(0, 3) != 0) begin
+        trim[lane] = longint'({$urandom(), $urandom()}) % (trim_limit + 1);
+      end
+      want = model_loc(active_grid[lane], x + trim[lane]);
+      expect_loc[lane][frame+longint'(i)+1] = want;
+      if (want.outside) begin
+        outside_in_prim[lane] = 1'b1;
+      end
+    end
+    wait_tick(tick_t'((frame + longint'(frames)) * FRAME_CYCLES + 1));
+    correcting[lane] = 1'b0;
+    lane_free[lane]  = frame + longint'(frames) + 2;
+  endtask
+
   task automatic random_lane(input int lane);
     lane_cand[lane] = $urandom_range(0, 1);
     lane_free[lane] = 0;
@@ -514,6 +579,7 @@ module tb_bcy_locate;
            ) == 0));
       repeat ($urandom_range(0, 40)) @(negedge clk);
     end
+    correct(lane);
     if (outside_in_prim[lane]) begin
       fault_expect[lane]++;
       outside_in_prim[lane] = 1'b0;
@@ -528,6 +594,9 @@ module tb_bcy_locate;
     rst_n          = 1'b0;
     pos_next_valid = '0;
     pos_next       = '0;
+    pos            = '0;
+    trim           = '0;
+    correcting     = '0;
     stage_valid    = '0;
     stage_cand     = '0;
     stage_grid     = '0;
@@ -542,6 +611,7 @@ module tb_bcy_locate;
       fault_expect[l]    = 0;
       fault_seen[l]      = 0;
       frame_bad[l]       = 1'b0;
+      trim_seed[l]       = 1000 + l;
     end
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
