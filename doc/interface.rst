@@ -2745,7 +2745,21 @@ so a play of ``n = ceil(|T* - T| / TRIM_STEP)`` step frames is followed by two
 settle frames at ``T = T*``, after which the lane rests again. A play that
 starts at sample point ``S1`` moves ``T`` at sample points ``S1`` to
 ``S1 + 16(n - 1)`` and ends at sample point ``S1 + 16(n + 2)``. The lane shows
-HOLD in ``LANE_STATE`` throughout.
+HOLD in ``LANE_STATE`` throughout. Because a moved ``T`` is evaluated from
+the next frame (section 14.3), the first frame of the play is evaluated at
+the ``T`` before the play, and the last two at ``T*``. A ``T*`` that changes
+during the settle frames moves ``T`` again at the next sample point, and the
+two settle frames are counted again from the frame in which ``T`` reaches it.
+
+The bank-current bit of a command is set when the lane takes the command
+from its queue, and the primitive takes the bit of its command when it
+starts. A swap that is applied between the two leaves the primitive without
+current tables. A swap is seen by the lanes two ticks after the sample
+point at which it is applied (the tick after the fan-out cycle). A record
+decided at that sample point is therefore decided with the tables still
+current. If the tables stop being current after a record's decision and
+before its play starts, the play does not start, and the window stays
+settling until the lane starts, is released or is aborted.
 
 A command that reaches a correcting lane waits in the lane's queue and is
 taken only after the play and its settle frames end. A ``MERGE`` whose donor
@@ -2900,8 +2914,9 @@ cases decide differently, or accepts both.
 
 A record processed in tick ``Q`` is decided at the first sample point ``D``
 at or after ``Q`` (``D = Q`` when ``Q`` is a sample point), against the status
-of the lane in frame ``D / 16``. The status includes every start, release,
-staging and swap that takes effect at ``D``. The steps of lane ``l`` after
+of the lane in frame ``D / 16``. The status includes every start, release
+and staging that takes effect at ``D``, and a swap applied at ``D`` as
+given in section 14.4. The steps of lane ``l`` after
 ``D`` take fixed ticks, whatever the other lanes do, as listed below.
 
 .. list-table:: Decision schedule of lane l
@@ -2924,7 +2939,9 @@ staging and swap that takes effect at ``D``. The steps of lane ``l`` after
 The window's other endings are made in the same slot. TIMEOUT is made in
 tick ``S_e + 1 + l``. A lane start or release that takes effect at sample
 point ``S`` ends the lane's window as REFUSED in tick ``S + 1 + l`` when the
-window is open, waiting to open or settling. A window whose record is
+window is open, waiting to open or settling. A merge donor that becomes
+IDLE and a split partner that takes its part end position at ``S`` count as
+a release and a start. A window whose record is
 decided at ``S`` is REFUSED by the decision instead, in tick ``S + 2 + l``.
 APPLIED or CLAMPED after a play
 that ends at sample point ``G`` is made in tick ``G + 1 + l``, with the code
@@ -2973,7 +2990,9 @@ becomes IDLE for a clear, and shows from the next tick.
      - Both set to zero. The electrodes then hold, so nothing jumps
    * - ``SPLIT``
      - The partner takes the splitting lane's ``T`` as its ``T`` and its ``T*``
-       at the boundary of section 8.3. The splitting lane keeps its own
+       at the boundary of section 8.3. The splitting lane keeps its own.
+       When two splits end at the same sample point, only the partner of the
+       lower splitting lane takes a trim, and the other partner keeps zero
    * - ``MERGE``
      - The survivor keeps its own. The donor becomes IDLE and takes zero
    * - Abort

@@ -109,6 +109,9 @@ with the number of instances where there is more than one.
    * - bcy_junction_play
      - bcy_junction_lane
      - Play and settle states, playing primitive and frame context
+   * - bcy_junction_correct
+     - bcy_junction_lane
+     - Correction play and bank-current bits
    * - bcy_junction_fetch
      - bcy_junction
      - Descriptor table, descriptor reads and stage requests
@@ -777,6 +780,70 @@ trim of that cycle in phase 3 of every frame of the play, in the slot of the
 hand-off. The location is presented at the next sample point like any next
 location. ``a_trim_held_while_staged`` checks that ``T`` does not change while
 a staged location is in flight.
+
+4.9 Correction play
+-------------------
+
+bcy_junction_correct holds the correction play of one lane. It keeps two
+bank-current bits. The staged bit is set in the cycle in which the lane
+pops a start, arm, split or merge, and the playing bit takes the staged bit
+at ``go``. Both are cleared by a change of ``stage_bank``, which bcy_regs
+shows two cycles after the sample point of a swap, and the playing bit is
+also cleared while the lane is IDLE. A split partner therefore has no
+current tables until it has started a primitive of its own.
+
+A lane is correctable while it is free in HOLD (``o_free_hold``: no command
+queued or staged, no primitive playing, not reserved, no abort), its playing
+bit is set and it is not correcting. At a sample point with no abort, a
+correctable lane with ``trim_differs`` set starts a play. The play state
+(``correcting_r``) is set at that sample point and counts settle frames in
+``settle_r``. At each sample point of the play the lane pulses its step
+while ``trim_differs`` is set and clears the count, and otherwise counts a
+settle frame. At the sample point after the second settle frame it pulses
+its done and clears the play state. An abort or the clear of an abort ends
+the play with no done. The status signals of a lane are listed below, all
+given in the cycle named.
+
+.. list-table:: Correction status of lane l
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Signal
+     - Cycle
+     - Meaning
+   * - ``o_lane_correctable``
+     - Every cycle
+     - The lane can be corrected. bcy_cam latches it at sample points
+   * - ``o_lane_correcting``
+     - ``S1 + 1`` to ``G``
+     - Registered play state, for a play from ``S1`` to ``G``
+   * - ``o_lane_step``
+     - Sample points ``S1`` to ``S1 + 16(n - 1)``
+     - ``T`` moves toward ``T*``
+   * - ``o_lane_play_done``
+     - Sample point ``G = S1 + 16(n + 2)``
+     - The play and its settle frames have ended
+   * - ``o_lane_leave``
+     - Sample point ``S``
+     - The lane starts, is released, becomes IDLE as a merge donor or takes
+       its part as a split partner
+   * - ``o_lane_clear``
+     - Sample point ``S``, or the clear of an abort
+     - The lane is released or becomes IDLE as a merge donor, or every lane
+       at the clear of an abort
+   * - ``o_split_valid``
+     - Sample point ``S``
+     - A split ends, with ``o_split_from`` and ``o_split_to``. The lowest
+       splitting lane is shown when several end together
+
+A correcting lane pops no command, so a command that reaches it waits in
+its queue. A merge in ``CMD_CHECK`` whose donor is correcting, or starts a
+play in that cycle, stays in ``CMD_CHECK`` without a fault until the play has
+ended, and then takes its check. The play sets the evaluate flag of the
+lane context for every frame from ``S1`` up to ``G``, and the lane
+references its context bank while it corrects. ``a_no_stage_while_correcting``,
+``a_step_in_play``, ``a_correct_pulses_at_sample``, ``a_correcting_holds`` and
+``a_correct_at_rest`` check these rules.
 
 5 Frame datapath records
 ========================

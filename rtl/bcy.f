@@ -24,6 +24,7 @@ rtl/bcy_junction_queue.sv
 rtl/bcy_junction_stamp.sv
 rtl/bcy_junction_arm.sv
 rtl/bcy_junction_play.sv
+rtl/bcy_junction_correct.sv
 rtl/bcy_junction_lane.sv
 rtl/bcy_junction_arbiter.sv
 rtl/bcy_junction_owner.sv

@@ -52,6 +52,18 @@ module bcy_junction
     output owner_t      [ N_ELEC-1:0] o_owner,
     output lane_state_e [N_LANES-1:0] o_lane_state,
 
+    // Correction play
+    input  logic  [N_LANES-1:0] i_trim_differs,
+    output logic  [N_LANES-1:0] o_lane_correctable,
+    output logic  [N_LANES-1:0] o_lane_correcting,
+    output logic  [N_LANES-1:0] o_lane_step,
+    output logic  [N_LANES-1:0] o_lane_play_done,
+    output logic  [N_LANES-1:0] o_lane_leave,
+    output logic  [N_LANES-1:0] o_lane_clear,
+    output logic                o_split_valid,
+    output lane_t               o_split_from,
+    output lane_t               o_split_to,
+
     // Abort
     input logic i_abort,
     input logic i_abort_clear,
@@ -134,6 +146,7 @@ module bcy_junction
 
   lane_act_t  [    N_LANES-1:0]                    act;
   logic       [    N_LANES-1:0]                    donor_idle;
+  logic       [    N_LANES-1:0]                    correct_busy;
   logic       [    N_LANES-1:0]                    split_in;
   logic       [    N_LANES-1:0][N_TABLE_BANKS-1:0] bank_ref;
   logic       [    N_LANES-1:0]                    late_start;
@@ -211,6 +224,38 @@ module bcy_junction
 
   assign o_traj_set_valid = i_time.sample ? split_in : '0;
 
+  // ==========================================================================
+  // Trim events
+  // ==========================================================================
+
+  // A donor that a merge takes leaves and is cleared like a released lane.
+  // A split partner leaves too, because it moves to the part end position.
+  always_comb begin
+    o_lane_leave  = '0;
+    o_lane_clear  = '0;
+    o_split_valid = 1'b0;
+    o_split_from  = '0;
+    o_split_to    = '0;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      if (i_time.sample) begin
+        o_lane_leave[l] = act[l].go || act[l].drop_all || donor_idle[l] || split_in[l];
+        o_lane_clear[l] = act[l].drop_all || donor_idle[l];
+      end
+      if (i_abort_clear) begin
+        o_lane_clear[l] = 1'b1;
+      end
+    end
+
+    // bcy_cam takes one split per sample point, the lowest lane's
+    for (int l = N_LANES - 1; l >= 0; l--) begin
+      if (i_time.sample && act[l].settle && act[l].split) begin
+        o_split_valid = 1'b1;
+        o_split_from  = LANE_W'(l);
+        o_split_to    = act[l].partner;
+      end
+    end
+  end
+
   always_comb begin
     o_bank_ref = '0;
     for (int unsigned l = 0; l < N_LANES; l++) begin
@@ -273,6 +318,13 @@ module bcy_junction
         .o_state          (o_lane_state[l]),
         .o_bank_ref       (bank_ref[l]),
         .o_late_start     (late_start[l]),
+        .i_trim_differs   (i_trim_differs[l]),
+        .i_correct_busy   (correct_busy),
+        .o_correctable    (o_lane_correctable[l]),
+        .o_correcting     (o_lane_correcting[l]),
+        .o_correct_busy   (correct_busy[l]),
+        .o_correct_step   (o_lane_step[l]),
+        .o_correct_done   (o_lane_play_done[l]),
         .o_fault_valid    (lane_fault_valid[l]),
         .o_fault          (lane_fault[l]),
         .i_fault_take     (lane_fault_take[l])
@@ -561,6 +613,43 @@ module bcy_junction
   endproperty
   a_reserved_once :
   assert property (p_reserved_once);
+
+  property p_no_stage_while_correcting;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      ((o_traj_stage_valid | o_loc_stage_valid | o_go) & o_lane_correcting) == '0;
+  endproperty
+  a_no_stage_while_correcting :
+  assert property (p_no_stage_while_correcting);
+
+  property p_correct_pulses_at_sample;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !i_time.sample |-> (o_lane_step == '0) && (o_lane_play_done == '0) && (o_lane_leave == '0)
+        && !o_split_valid;
+  endproperty
+  a_correct_pulses_at_sample :
+  assert property (p_correct_pulses_at_sample);
+
+  property p_correcting_not_correctable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_lane_correcting & o_lane_correctable) == '0;
+  endproperty
+  a_correcting_not_correctable :
+  assert property (p_correcting_not_correctable);
+
+  // A correcting lane is in HOLD and never a merge's donor
+  logic [N_LANES-1:0] correct_off_hold;
+
+  always_comb begin
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      correct_off_hold[l] = o_lane_correcting[l]
+                         && ((o_lane_state[l] != LANE_HOLD) || donor_idle[l]);
+    end
+  end
+
+  property p_correcting_holds;
+    @(posedge i_clk) disable iff (!i_rst_n || i_abort) correct_off_hold == '0;
+  endproperty
+  a_correcting_holds :
+  assert property (p_correcting_holds);
 
   property p_stage_request_queued;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(

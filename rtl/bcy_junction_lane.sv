@@ -68,6 +68,15 @@ module bcy_junction_lane
     output logic        [N_TABLE_BANKS-1:0] o_bank_ref,
     output logic                            o_late_start,
 
+    // Correction play
+    input  logic               i_trim_differs,
+    input  logic [N_LANES-1:0] i_correct_busy,
+    output logic               o_correctable,
+    output logic               o_correcting,
+    output logic               o_correct_busy,
+    output logic               o_correct_step,
+    output logic               o_correct_done,
+
     // Faults
     output logic   o_fault_valid,
     output fault_t o_fault,
@@ -225,8 +234,11 @@ module bcy_junction_lane
   junc_mask_t appr_junc1;
   junc_mask_t req_junc;
 
+  logic       correct_busy;
+  logic       merge_wait;
+
   assign pop = (state_r == CMD_EMPTY) && !queue_empty && !i_abort && !i_abort_clear
-            && !fault_valid_r;
+            && !fault_valid_r && !correct_busy;
   assign refuse_pop = i_reserved || (queue_op > LCMD_MERGE);
 
   function automatic logic move_legal(prim_kind_e kind, junc_mask_t junc, junc_mask_t own,
@@ -260,7 +272,9 @@ module bcy_junction_lane
     endcase
   end
 
-  assign check_fail = (state_r == CMD_CHECK) && !legal;
+  // A merge holds its check while the donor plays a correction
+  assign merge_wait = (cmd_r.op == LCMD_MERGE) && i_correct_busy[cmd_r.partner];
+  assign check_fail = (state_r == CMD_CHECK) && !merge_wait && !legal;
   assign appr_junc0 = (cand_kind_r[0] == KIND_APPROACH) ? cand_junc_r[0] : '0;
   assign appr_junc1 = (cand_kind_r[1] == KIND_APPROACH) ? cand_junc_r[1] : '0;
   assign req_junc   = appr_junc0 | (armed ? appr_junc1 : '0);
@@ -357,7 +371,9 @@ module bcy_junction_lane
         end
 
         CMD_CHECK: begin
-          if (legal && !lost) begin
+          if (merge_wait) begin
+            state_r <= CMD_CHECK;
+          end else if (legal && !lost) begin
             state_r <= CMD_STAGE;
             tag_r   <= !tag_r;
           end else begin
@@ -512,6 +528,34 @@ module bcy_junction_lane
   end
 
   // ==========================================================================
+  // Correction play
+  // ==========================================================================
+
+  logic correct_eval;
+
+  bcy_junction_correct u_correct (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sample      (sample),
+      .i_bank        (i_bank),
+      .i_abort       (i_abort),
+      .i_abort_clear (i_abort_clear),
+      .i_stage       (pop && !refuse_pop && (queue_op != LCMD_RELEASE)),
+      .i_go          (go),
+      .i_idle        (idle),
+      .i_rest        (o_free_hold),
+      .i_trim_differs(i_trim_differs),
+      .o_correctable (o_correctable),
+      .o_correcting  (o_correcting),
+      .o_busy        (correct_busy),
+      .o_step        (o_correct_step),
+      .o_play_done   (o_correct_done),
+      .o_eval        (correct_eval)
+  );
+
+  assign o_correct_busy = correct_busy;
+
+  // ==========================================================================
   // Playing primitive and frame context
   // ==========================================================================
 
@@ -534,6 +578,7 @@ module bcy_junction_lane
       .i_traj_done  (i_traj_done),
       .i_donor_idle (i_donor_idle),
       .i_split_in   (i_split_in),
+      .i_correct    (correct_eval),
       .o_playing    (playing),
       .o_settled    (settled),
       .o_settle_last(settle_last),
@@ -615,7 +660,7 @@ module bcy_junction_lane
     if ((state_r == CMD_FETCH) || (state_r == CMD_CHECK) || (state_r == CMD_STAGE)) begin
       o_bank_ref[bank_r] = 1'b1;
     end
-    if (playing) begin
+    if (playing || o_correcting) begin
       o_bank_ref[o_ctx.bank] = 1'b1;
     end
     if (i_abort) begin

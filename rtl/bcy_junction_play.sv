@@ -28,6 +28,7 @@ module bcy_junction_play
     input logic i_traj_done,
     input logic i_donor_idle,
     input logic i_split_in,
+    input logic i_correct,
 
     // Playing primitive
     output logic        o_playing,
@@ -99,7 +100,8 @@ module bcy_junction_play
         idle_r      <= 1'b0;
         eval_r      <= 1'b1;
       end else begin
-        eval_r <= (play_r == PLAY_RUN) || (play_r == PLAY_DONE) || (play_r == PLAY_SETTLE);
+        eval_r <= (play_r == PLAY_RUN) || (play_r == PLAY_DONE) || (play_r == PLAY_SETTLE)
+               || i_correct;
         play_r <= play_nxt;
         if (i_release || i_donor_idle) begin
           idle_r      <= 1'b1;
@@ -204,19 +206,36 @@ module bcy_junction_play
     end
   end
 
+  // Correction frames at rest, as the evaluate flag took them
+  logic correct_eval_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_abort_clear) begin
+      correct_eval_r <= 1'b0;
+    end else if (i_sample) begin
+      correct_eval_r <= i_correct && !i_go;
+    end
+  end
+
   // The window is evaluated in the endpoint frame and SETTLE_FRAMES more,
   // and the boundary actions, eligibility and the next start come with the
   // last of them. The lane holds the bank of its context while it plays.
   property p_settle_frames;
     @(posedge i_clk) disable iff (!i_rst_n || i_abort || i_abort_clear)
       after_valid_r |->
-        (eval_r == (32'(after_r) <= SETTLE_FRAMES))
+        (eval_r == ((32'(after_r) <= SETTLE_FRAMES) || correct_eval_r))
         && (o_settle_last == (32'(after_r) == SETTLE_FRAMES))
         && (o_settled == (32'(after_r) >= SETTLE_FRAMES))
         && (o_playing || (32'(after_r) > SETTLE_FRAMES));
   endproperty
   a_settle_frames :
   assert property (p_settle_frames);
+
+  property p_correct_at_rest;
+    @(posedge i_clk) disable iff (!i_rst_n) i_correct |-> (play_r == PLAY_IDLE) && !idle_r;
+  endproperty
+  a_correct_at_rest :
+  assert property (p_correct_at_rest);
 
   property p_go_at_sample;
     @(posedge i_clk) disable iff (!i_rst_n) i_go |-> i_sample;
