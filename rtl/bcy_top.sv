@@ -177,6 +177,22 @@ module bcy_top
   logic        [   N_FAULT_SRC-1:0]                     fault_ready;
 
   // ==========================================================================
+  // Camera correction
+  // ==========================================================================
+
+  pos_t        [       N_LANES-1:0]                     cam_trim;
+  logic        [       N_LANES-1:0]                     cam_trim_differs;
+  logic        [       N_LANES-1:0]                     cam_lane_correctable;
+  logic        [       N_LANES-1:0]                     cam_lane_correcting;
+  logic        [       N_LANES-1:0]                     cam_lane_step;
+  logic        [       N_LANES-1:0]                     cam_lane_play_done;
+  logic        [       N_LANES-1:0]                     cam_lane_leave;
+  logic        [       N_LANES-1:0]                     cam_lane_clear;
+  logic                                                 cam_split_valid;
+  lane_t                                                cam_split_from;
+  lane_t                                                cam_split_to;
+
+  // ==========================================================================
   // Registers and DMA
   // ==========================================================================
 
@@ -346,6 +362,16 @@ module bcy_top
       .o_lane_ctx         (lane_ctx),
       .o_owner            (owner),
       .o_lane_state       (lane_state),
+      .i_trim_differs     (cam_trim_differs),
+      .o_lane_correctable (cam_lane_correctable),
+      .o_lane_correcting  (cam_lane_correcting),
+      .o_lane_step        (cam_lane_step),
+      .o_lane_play_done   (cam_lane_play_done),
+      .o_lane_leave       (cam_lane_leave),
+      .o_lane_clear       (cam_lane_clear),
+      .o_split_valid      (cam_split_valid),
+      .o_split_from       (cam_split_from),
+      .o_split_to         (cam_split_to),
       .i_abort            (abort),
       .i_abort_clear      (abort_clear),
       .o_fault_valid      (fault_valid[FSRC_JUNCTION]),
@@ -387,6 +413,9 @@ module bcy_top
       .i_time          (frame_time),
       .i_pos_next_valid(pos_next_valid),
       .i_pos_next      (pos_next),
+      .i_pos           (pos),
+      .i_trim          (cam_trim),
+      .i_correcting    (cam_lane_correcting),
       .i_stage_valid   (loc_stage_valid),
       .i_stage_cand    (loc_stage_cand),
       .i_stage_grid    (loc_stage_grid),
