@@ -2729,7 +2729,9 @@ primitive. Each lane keeps a bank-current bit for this, which staging sets
 and every applied swap clears. A comparison of the latched bank with ``P``
 is not used, because it matches again after a second swap, by which time
 the DMA may have rewritten the bank. An IDLE lane, and a split partner
-before its first start, has no primitive of its own.
+before its first start, has no primitive of its own. A lane can be corrected
+from the tick after the sample point that ends its last settle frame, so a
+record decided at that sample point is REFUSED.
 
 At every sample point, a lane that can be corrected and whose ``T`` differs
 from ``T*`` starts a correction play. In each frame of the play the lane
