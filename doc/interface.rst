@@ -2733,6 +2733,16 @@ uses ``x``: the forward differences, the endpoint check, the velocity and the
 readout gating (section 8.4). A trimmed position outside the grid is clamped
 and raises ``OUTSIDE_GRID`` as in section 4.3.
 
+The trim enters the first step of section 4.3, which becomes
+``dx = x + T - x0`` in 65 bits. The sum ``x + T`` is never rounded or
+wrapped to the position format on its own. Each located position takes the
+``T`` of the tick in which the locator takes it. A moving lane's position is
+taken in the tick of its hand-off and a staged start position in the frame
+of its staging. A lane in a correction play does not move, so its locator
+takes the lane's position ``x`` again in phase 3 of every frame of the play.
+A location made in frame ``F`` is the location of frame ``F + 1``, so a ``T``
+moved at sample point ``16F`` is evaluated from frame ``F + 1`` on.
+
 ``T`` moves toward ``T*`` only in the frames of a correction play (section
 14.4), during which no command of the lane is staged. ``T`` is therefore
 constant from the staging of a candidate to its start, and a located start
@@ -2759,7 +2769,9 @@ primitive. Each lane keeps a bank-current bit for this, which staging sets
 and every applied swap clears. A comparison of the latched bank with ``P``
 is not used, because it matches again after a second swap, by which time
 the DMA may have rewritten the bank. An IDLE lane, and a split partner
-before its first start, has no primitive of its own.
+before its first start, has no primitive of its own. A lane can be corrected
+from the tick after the sample point that ends its last settle frame, so a
+record decided at that sample point is REFUSED.
 
 At every sample point, a lane that can be corrected and whose ``T`` differs
 from ``T*`` starts a correction play. In each frame of the play the lane
@@ -2775,7 +2787,21 @@ so a play of ``n = ceil(|T* - T| / TRIM_STEP)`` step frames is followed by two
 settle frames at ``T = T*``, after which the lane rests again. A play that
 starts at sample point ``S1`` moves ``T`` at sample points ``S1`` to
 ``S1 + 16(n - 1)`` and ends at sample point ``S1 + 16(n + 2)``. The lane shows
-HOLD in ``LANE_STATE`` throughout.
+HOLD in ``LANE_STATE`` throughout. Because a moved ``T`` is evaluated from
+the next frame (section 14.3), the first frame of the play is evaluated at
+the ``T`` before the play, and the last two at ``T*``. A ``T*`` that changes
+during the settle frames moves ``T`` again at the next sample point, and the
+two settle frames are counted again from the frame in which ``T`` reaches it.
+
+The bank-current bit of a command is set when the lane takes the command
+from its queue, and the primitive takes the bit of its command when it
+starts. A swap that is applied between the two leaves the primitive without
+current tables. A swap is seen by the lanes two ticks after the sample
+point at which it is applied (the tick after the fan-out cycle). A record
+decided at that sample point is therefore decided with the tables still
+current. If the tables stop being current after a record's decision and
+before its play starts, the play does not start, and the window stays
+settling until the lane starts, is released or is aborted.
 
 A command that reaches a correcting lane waits in the lane's queue and is
 taken only after the play and its settle frames end. A ``MERGE`` whose donor
@@ -2949,8 +2975,9 @@ cases decide differently, or accepts both.
 
 A record processed in tick ``Q`` is decided at the first sample point ``D``
 at or after ``Q`` (``D = Q`` when ``Q`` is a sample point), against the status
-of the lane in frame ``D / 16``. The status includes every start, release,
-staging and swap that takes effect at ``D``. The steps of lane ``l`` after
+of the lane in frame ``D / 16``. The status includes every start, release
+and staging that takes effect at ``D``, and a swap applied at ``D`` as
+given in section 14.4. The steps of lane ``l`` after
 ``D`` take fixed ticks, whatever the other lanes do, as listed below.
 
 .. list-table:: Decision schedule of lane l
@@ -2973,7 +3000,9 @@ staging and swap that takes effect at ``D``. The steps of lane ``l`` after
 The window's other endings are made in the same slot. TIMEOUT is made in
 tick ``S_e + 1 + l``. A lane start or release that takes effect at sample
 point ``S`` ends the lane's window as REFUSED in tick ``S + 1 + l`` when the
-window is open, waiting to open or settling. A window whose record is
+window is open, waiting to open or settling. A merge donor that becomes
+IDLE and a split partner that takes its part end position at ``S`` count as
+a release and a start. A window whose record is
 decided at ``S`` is REFUSED by the decision instead, in tick ``S + 2 + l``.
 APPLIED or CLAMPED after a play
 that ends at sample point ``G`` is made in tick ``G + 1 + l``, with the code
@@ -2988,12 +3017,14 @@ decided at ``S_e``, so the window does not time out. A record processed in
 tick ``S_e + 1`` is stray.
 
 The bound from a record to the update strobe of the first frame evaluated
-with the moved trim is 80 cycles of ``i_clk`` for a record that finds the
+with the moved trim is 96 cycles of ``i_clk`` for a record that finds the
 FIFO empty, within the limit of 128 cycles. The worst case is processing
 in cycle ``E0 + 2``, a decision 15 ticks later at ``D = E0 + 17``, the play
-starting at ``D + 16`` and the strobe of that frame 46 ticks after it
-(section 3.3), which is ``E0 + 79``. ``E0`` follows the camera edge by less
-than one cycle of ``i_clk``. The earliest strobe is at ``E0 + 63``. A record
+starting and ``T`` moving at ``D + 16``, and the frame after it, which is the
+first evaluated with the moved ``T`` (section 14.3). Its strobe is 46 ticks
+after its sample point ``D + 32`` (section 3.3), which is ``E0 + 95``.
+``E0`` follows the camera edge by less than one cycle of ``i_clk``. The
+earliest strobe is at ``E0 + 79``. A record
 behind ``j`` others in the FIFO adds at most ``j`` cycles. The bound holds
 when no command reaches the lane between ``D`` and ``D + 16``. A command
 taken in that interval is staged, and the play waits for the lane's next
@@ -3020,7 +3051,9 @@ becomes IDLE for a clear, and shows from the next tick.
      - Both set to zero. The electrodes then hold, so nothing jumps
    * - ``SPLIT``
      - The partner takes the splitting lane's ``T`` as its ``T`` and its ``T*``
-       at the boundary of section 8.3. The splitting lane keeps its own
+       at the boundary of section 8.3. The splitting lane keeps its own.
+       When two splits end at the same sample point, only the partner of the
+       lower splitting lane takes a trim, and the other partner keeps zero
    * - ``MERGE``
      - The survivor keeps its own. The donor becomes IDLE and takes zero
    * - Abort
