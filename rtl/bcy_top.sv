@@ -240,14 +240,6 @@ module bcy_top
   lane_t                                                cam_split_from;
   lane_t                                                cam_split_to;
 
-  // Tied off until the camera unit drives the trims
-  assign cam_trim         = '0;
-  assign cam_trim_differs = '0;
-
-  logic unused_cam;
-  assign unused_cam = ^{cam_lane_correctable, cam_lane_step, cam_lane_play_done, cam_lane_leave,
-                        cam_lane_clear, cam_split_valid, cam_split_from, cam_split_to};
-
   // ==========================================================================
   // Registers and DMA
   // ==========================================================================
