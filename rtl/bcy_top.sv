@@ -225,22 +225,6 @@ module bcy_top
   logic                                                  result_head_source;
 
   // ==========================================================================
-  // Camera correction
-  // ==========================================================================
-
-  pos_t        [       N_LANES-1:0]                     cam_trim;
-  logic        [       N_LANES-1:0]                     cam_trim_differs;
-  logic        [       N_LANES-1:0]                     cam_lane_correctable;
-  logic        [       N_LANES-1:0]                     cam_lane_correcting;
-  logic        [       N_LANES-1:0]                     cam_lane_step;
-  logic        [       N_LANES-1:0]                     cam_lane_play_done;
-  logic        [       N_LANES-1:0]                     cam_lane_leave;
-  logic        [       N_LANES-1:0]                     cam_lane_clear;
-  logic                                                 cam_split_valid;
-  lane_t                                                cam_split_from;
-  lane_t                                                cam_split_to;
-
-  // ==========================================================================
   // Registers and DMA
   // ==========================================================================
 
