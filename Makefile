@@ -15,7 +15,8 @@ PYTHON         ?= $(if $(wildcard $(VENV)/bin/python),$(VENV)/bin/python,python3
 RTL_LIST       := rtl/bcy.f
 SIM_LIST       := rtl/bcy_sim.f
 TB_LIST        := dv/tb/tb.f
-MODEL_SRC      := dv/model/bcy_model.c dv/model/bcy_regs_dpi.c
+MODEL_SRC      := dv/model/bcy_model.c dv/model/bcy_model_cam.c \
+                  dv/model/bcy_regs_dpi.c
 
 # ----------------------------------------------------------------------------
 # Test lists

@@ -113,7 +113,8 @@ the pins do not show. They are listed below.
 =========
 
 A test is selected by plusargs. The simulator compiles ``rtl/bcy_sim.f``,
-``dv/tb/tb.f`` and ``dv/model/bcy_model.c`` with top ``tb``, and the
+``dv/tb/tb.f`` and the model sources (``dv/model/bcy_model.c`` and
+``dv/model/bcy_model_cam.c``) with top ``tb``, and the
 ``top`` and ``verilate`` targets of the Makefile run it (see ``tools/`` for
 the simulator's command line). The same files build in Verilator 5 with
 ``--binary --timing --assert``, which is used for line, branch and

@@ -4,6 +4,7 @@
  */
 
 #include "bcy_model.h"
+#include "bcy_model_cam.h"
 
 #include <math.h>
 #include <stdarg.h>
@@ -92,7 +93,8 @@ enum {
   OP_LOOP_SET = 0x07, OP_LOOP = 0x08, OP_LANE_START = 0x10,
   OP_LANE_ARM = 0x11, OP_LANE_RELEASE = 0x12, OP_SPLIT = 0x13,
   OP_MERGE = 0x14, OP_WINDOW = 0x18, OP_TTL = 0x19, OP_IRQ = 0x1a,
-  OP_ABORT = 0x1b, OP_HALT = 0x1f
+  OP_ABORT = 0x1b, OP_HALT = 0x1f, OP_CAM_WAIT = 0x09,
+  OP_CAM_BRANCH = 0x0a, OP_CAM_WINDOW = 0x1c
 };
 
 enum {
@@ -574,6 +576,8 @@ typedef struct {
   int       has_primitive;
   int       outside_reported;
   int       split_partner;
+  int       bank_current;   /* no swap applied since staging */
+  int64_t   left_frame;     /* sample point of the last start or release */
 
   /* position registers */
   int64_t   x;
@@ -846,6 +850,7 @@ typedef struct {
   int       cap_faults;
   int64_t   fault_order;
   int       ambiguous;
+  int       cam_bank;
   int       start_ranges;    /* starts whose frame is known only as a range */
   int       warnings;
   int64_t   cur_frame;
@@ -1383,7 +1388,7 @@ static int bank_referenced(int bank)
         ln->staged.cmd.op != LCMD_RELEASE) {
       return 1;
     }
-    if (ln->playing && ln->bank == bank) {
+    if ((ln->playing || cam_correcting(l, 0)) && ln->bank == bank) {
       return 1;
     }
   }
@@ -1757,6 +1762,9 @@ static void zone_write(int ch, int off, uint32_t v)
 static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
 {
   int64_t frame = setup ? 0 : tick / 16;
+  if (cam_reg_write(addr, v, setup ? 0 : tick)) {
+    return;
+  }
   if (addr >= REG_ZONE_BASE && addr < REG_ZONE_BASE + 64 * N_DET) {
     zone_write((addr - REG_ZONE_BASE) / 64, (addr - REG_ZONE_BASE) % 64, v);
     return;
@@ -1937,6 +1945,7 @@ static void seq_run(int64_t tick)
   for (ch = 0; ch < N_DET; ch++) {
     M->win_issued[ch] = 0;
   }
+  cam_run();
 }
 
 static int instr_field(int pc, int lo, int width)
@@ -2231,6 +2240,61 @@ static void seq_advance(int64_t limit)
           next = target;
           cost = BRANCH_TICKS;
         }
+        break;
+      }
+      case OP_CAM_WAIT:
+      case OP_CAM_BRANCH: {
+        int result = 0;
+        int64_t lo = 0;
+        int64_t hi = 0;
+        int st = cam_named_result(fa & 7, fc, limit, &result, &lo, &hi);
+        if (st < 0) {
+          post_fault(FLT_RESULT_LOST, fa & 7, M->exec_t / 16,
+                     (M->exec_t + M->exec_slack) / 16 + 1);
+          M->seq_running = 0;
+          return;
+        }
+        if (st == 0) {
+          exec_wait_until(limit);
+          return;
+        }
+        lo += SEE_TICKS;
+        hi += SEE_TICKS;
+        if (lo >= limit) {
+          exec_wait_until(limit);
+          return;
+        }
+        hi = imax64(M->exec_t + M->exec_slack, hi);
+        M->exec_t = imax64(M->exec_t, lo);
+        M->exec_slack = hi - M->exec_t;
+        M->cursor_lo = M->exec_t + ISSUE_LATENCY;
+        M->cursor_hi = hi + ISSUE_LATENCY;
+        if (op == OP_CAM_BRANCH && ((fd >> result) & 1)) {
+          next = target;
+          cost = BRANCH_TICKS;
+        }
+        break;
+      }
+      case OP_CAM_WINDOW: {
+        /* A lane that still holds a window holds up the sequencer. The
+           window is taken one tick after the instruction executes, and
+           a slack that moves its opening frame is an ambiguity. */
+        int64_t free_at = cam_window_free(fa & 7);
+        int64_t at;
+        if (free_at == INT64_MAX || free_at > limit) {
+          exec_wait_until(limit);
+          return;
+        }
+        at = imax64(M->exec_t + ARRIVE_TICKS, free_at);
+        if (at >= limit) {
+          exec_wait_until(limit);
+          return;
+        }
+        if (at / 16 != (at + M->exec_slack) / 16) {
+          M->ambiguous++;
+        }
+        M->exec_t = at - ARRIVE_TICKS;
+        cam_window(fa & 7, (int)(imm & 0xffff), at);
         break;
       }
       case OP_JUMP:
@@ -2957,7 +3021,12 @@ static void drop_staging(lane_t *ln, const lane_cmd_t *c, int64_t last_word)
 /* Tick in which an idle lane takes its queue head */
 static int64_t take_tick(const lane_t *ln, int64_t tick)
 {
-  return imax64(imax64(ln->queue[0].arrive, tick), ln->take_from);
+  int64_t at = imax64(imax64(ln->queue[0].arrive, tick), ln->take_from);
+  at = imax64(at, cam_busy_until((int)(ln - M->lane)));
+  if (ln->queue[0].op == LCMD_MERGE) {
+    at = imax64(at, cam_busy_until(ln->queue[0].partner & 7));
+  }
+  return at;
 }
 
 /* Takes the queue head into staging, or refuses it. A command for a
@@ -2966,7 +3035,8 @@ static int64_t take_tick(const lane_t *ln, int64_t tick)
 static void lane_take(int l, int64_t tick)
 {
   lane_t *ln = &M->lane[l];
-  if (!ln->staged.valid && ln->qcount > 0 && !M->aborted) {
+  if (!ln->staged.valid && ln->qcount > 0 && !M->aborted &&
+      take_tick(ln, tick) != INT64_MAX) {
     lane_cmd_t c = ln->queue[0];
     staged_t *s = &ln->staged;
     int64_t at = take_tick(ln, tick);
@@ -2996,6 +3066,7 @@ static void lane_take(int l, int64_t tick)
     /* staging that starts at the sample point of a swap latches the bank
        from before the swap */
     s->bank = at == M->sample_tick ? M->sample_bank : M->bank;
+    ln->bank_current = 1;
     if (c.op != LCMD_RELEASE && swap_unsure(at - 1)) {
       swap_ambiguous();
     }
@@ -3118,7 +3189,8 @@ static void lanes_take(int64_t tick)
     for (l = 0; l < N_LANES; l++) {
       lane_t *ln = &M->lane[l];
       int64_t ask;
-      if (ln->staged.valid || ln->qcount == 0 || M->aborted) {
+      if (ln->staged.valid || ln->qcount == 0 || M->aborted ||
+          take_tick(ln, tick) == INT64_MAX) {
         continue;
       }
       ask = imax64(take_tick(ln, tick) + STAGE_ASK, ln->ask_floor);
@@ -3559,6 +3631,7 @@ static void lane_go(int l, int cand, int64_t frame)
   }
 
   ln->playing = 1;
+  ln->left_frame = frame;
   ln->desc = *d;
   ln->bank = s->bank;
   ln->f_start = frame;
@@ -3616,6 +3689,9 @@ static void lane_go(int l, int cand, int64_t frame)
 /* Trajectory frames, then the settle frames at the endpoint */
 static int lane_eval(const lane_t *ln, int64_t frame)
 {
+  if (cam_correcting((int)(ln - M->lane), frame)) {
+    return 1;
+  }
   return ln->playing && frame >= ln->f_start &&
          frame <= ln->f_start + ln->frames_total + SETTLE_FRAMES;
 }
@@ -3652,6 +3728,7 @@ static void lanes_settle(int64_t frame)
           }
         }
         p->state = LANE_HOLD;
+        cam_split(l, ln->split_partner);
         p->x = ln->desc.part_end;
         p->vel = 0;
         p->reserved_by = -1;
@@ -3738,6 +3815,8 @@ static void lanes_sample(int64_t frame)
       continue;
     }
     if (s->cmd.op == LCMD_RELEASE) {
+      ln->left_frame = frame;
+      cam_clear(l, tick);
       release_all(l);
       ln->state = LANE_IDLE;
       ln->has_primitive = 0;
@@ -3768,7 +3847,7 @@ static void locate_lane(int l, int64_t frame)
 {
   lane_t *ln = &M->lane[l];
   desc_t *d = &ln->desc;
-  int outside = bcy_model_locate(ln->x, d->origin, d->pitch, d->length,
+  int outside = bcy_model_locate(ln->x + cam_trim_now(l), d->origin, d->pitch, d->length,
                                  d->recip, d->shift, d->segments,
                                  &ln->loc_k, &ln->loc_u);
   ln->loc_outside = outside;
@@ -3782,7 +3861,8 @@ static void locate_lane(int l, int64_t frame)
 static double eval_double(const lane_t *ln, const coef_t *row)
 {
   const desc_t *d = &ln->desc;
-  i128 dx = (i128)ln->x - (i128)d->origin;
+  i128 dx = (i128)ln->x + (i128)cam_trim_now((int)(ln - M->lane)) -
+            (i128)d->origin;
   double t = 0.0;
   if (dx >= 0 && dx <= (i128)d->length) {
     i128 k = dx / (i128)d->pitch;
@@ -3961,6 +4041,9 @@ static void frame_datapath(int64_t frame)
       locate_lane(l, frame);
     } else {
       ln->vel = 0;
+      if (cam_correcting(l, frame)) {
+        locate_lane(l, frame);
+      }
     }
     ln->frame_x = ln->x;
     ln->frame_vel = ln->vel;
@@ -4132,6 +4215,12 @@ static void abort_start(int64_t frame)
   int e;
   M->abort_req = 0;
   M->aborted = 1;
+  for (l = 0; l < N_LANES; l++) {
+    if (cam_correcting(l, frame)) {
+      ref_end(M->lane[l].bank, 16 * frame);
+    }
+  }
+  cam_abort(frame);
   M->abort_done = 0;
   M->abort_done_tick = NEVER;
   M->abort_frame = frame;
@@ -4226,6 +4315,7 @@ static void abort_clear(void)
   }
   M->aborted = 0;
   M->abort_done = 0;
+  cam_clear(-1, M->write_lo + 2);
   if (M->n_aborts > 0) {
     M->aborts[M->n_aborts - 1].end_lo = M->write_lo + 2;
     M->aborts[M->n_aborts - 1].end_hi = M->write_hi + 2 +
@@ -4243,7 +4333,30 @@ static void commit_copy(void)
   memcpy(M->zone, M->zone_sh, sizeof M->zone);
   memcpy(M->ttl, M->ttl_sh, sizeof M->ttl);
   M->abort_en = M->abort_en_sh;
+  cam_commit();
   M->commit_pending = 0;
+}
+
+/* Camera correction at the sample point, after its swaps */
+static void cam_frame(int64_t f)
+{
+  cam_lane_status_t st[N_LANES];
+  int l;
+  for (l = 0; l < N_LANES; l++) {
+    lane_t *ln = &M->lane[l];
+    if (M->bank != M->cam_bank) {
+      ln->bank_current = 0;
+    }
+    st[l].correctable = ln->state == LANE_HOLD && !ln->playing &&
+                        ln->qcount == 0 && !ln->staged.valid &&
+                        ln->bank_current && ln->has_primitive &&
+                        ln->reserved_by < 0;
+    st[l].leave = ln->left_frame == f && f > 0;
+    st[l].idle = ln->state == LANE_IDLE;
+    st[l].x = ln->x;
+  }
+  M->cam_bank = M->bank;
+  cam_sample(f, st, M->aborted);
 }
 
 static void run_model(void)
@@ -4285,7 +4398,16 @@ static void run_model(void)
     if (!M->aborted) {
       lanes_sample(f);
     }
+    if (!M->aborted) {
+      int ended = cam_settle(f);
+      for (l = 0; l < N_LANES; l++) {
+        if ((ended >> l) & 1) {
+          ref_end(M->lane[l].bank, tick);
+        }
+      }
+    }
     dma_service(f, 0, 1);
+    cam_frame(f);
     for (l = 0; l < N_LANES; l++) {
       if (M->lane[l].reserved_by >= 0 && M->lane[l].reserved_until >= 0 &&
           f > M->lane[l].reserved_until) {
@@ -4341,6 +4463,7 @@ static int cmp_fault(const void *pa, const void *pb)
 
 void bcy_model_close(void)
 {
+  cam_close();
   if (!M) {
     return;
   }
@@ -4364,6 +4487,18 @@ void bcy_model_close(void)
   free(M->aborts);
   free(M);
   M = NULL;
+}
+
+static void cam_post_result(int lane, int64_t window, int result,
+                            int64_t lo, int64_t hi)
+{
+  post_result(CAM_SOURCE + lane, window, result, lo, hi);
+}
+
+static int cam_lane_pos(int frame, int lane, int64_t *pos)
+{
+  int64_t vel;
+  return bcy_model_lane_pos(frame, lane, pos, &vel);
 }
 
 int bcy_model_open(const char *case_dir)
@@ -4412,6 +4547,23 @@ int bcy_model_open(const char *case_dir)
   }
   M->dma_err_addr = bcy_model_param("dma_err_addr");
   M->clear_frame = -2;
+  for (l = 0; l < N_LANES; l++) {
+    M->lane[l].left_frame = -1;
+  }
+  {
+    cam_host_t host;
+    host.post_result = cam_post_result;
+    host.post_fault = post_fault;
+    host.ttl_edge = bcy_model_ttl_edge;
+    host.ttl_count = bcy_model_ttl_count;
+    host.lane_pos = cam_lane_pos;
+    if (cam_open(case_dir, bcy_model_param("clock_ps"), &host)) {
+      set_error("cannot read %s/camera.txt", case_dir);
+      fprintf(stderr, "bcy_model: %s\n", model_error);
+      return -1;
+    }
+    cam_frames(M->frames);
+  }
 
   run_model();
   if (model_error[0]) {
@@ -4733,9 +4885,14 @@ int bcy_model_reg_read(int addr, int64_t tick, int *known)
   int64_t s = tick + 1;
   int value = 0;
   int i;
+  uint32_t cam_value;
   *known = 0;
   if (!M) {
     return 0;
+  }
+  if (cam_reg_read(addr, tick, &cam_value)) {
+    *known = -1;
+    return (int)cam_value;
   }
   if (addr == REG_STATUS) {
     *known = STATUS_ABORT | STATUS_ABORT_DONE;

@@ -156,6 +156,39 @@ int         bcy_model_fault_kept(void);
 int         bcy_model_fault_dropped(void);
 
 /* ============================================================================
+ * Camera correction
+ * ============================================================================
+ *
+ * Camera records of a case with camera.txt, times in fs from the start of
+ * tick 0. accept_fs and tick are -1 for a record never accepted, and tick
+ * is -1 for one dropped after its accept. Correction results are in the
+ * result list with channel 32 + lane.
+ */
+
+#define BCY_MODEL_CAM_SOURCE 32
+
+int         bcy_model_cam_active(void);
+int         bcy_model_cam_clock(int64_t *period_fs, int64_t *phase_fs);
+int         bcy_model_cam_record_count(void);
+int         bcy_model_cam_record(int index, int64_t *data, int64_t *offer_fs,
+                                 int64_t *accept_fs, int64_t *tick);
+int         bcy_model_cam_record_info(int index, int *lane, int *shot,
+                                      int *fate);
+int         bcy_model_cam_reset_count(void);
+int         bcy_model_cam_reset(int index, int64_t *assert_fs,
+                                int64_t *release_fs);
+int         bcy_model_cam_trim(int lane, int frame, int64_t *trim,
+                               int64_t *target);
+int         bcy_model_cam_count(void);
+
+/* Record arithmetic: 0 for REJECTED, else APPLIED or CLAMPED with T* */
+int         bcy_model_cam_calc(int64_t m, int64_t x, int64_t trim, int gain,
+                               int64_t err_max, int64_t trim_max,
+                               int64_t *target);
+int64_t     bcy_model_cam_step(int64_t trim, int64_t target, int64_t step);
+int64_t     bcy_model_cam_measure(int64_t pos, double a, double b);
+
+/* ============================================================================
  * Unit functions
  * ============================================================================
  *

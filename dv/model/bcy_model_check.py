@@ -54,7 +54,8 @@ def build_model(build):
     lib = os.path.join(build, "libbcy_model.so")
     subprocess.check_call(["gcc", "-std=c11", "-O2", "-Wall", "-Wextra",
                            "-Werror", "-shared", "-fPIC",
-                           os.path.join(HERE, "bcy_model.c"), "-o", lib])
+                           os.path.join(HERE, "bcy_model.c"),
+                           os.path.join(HERE, "bcy_model_cam.c"), "-o", lib])
     model = ctypes.CDLL(lib)
     model.bcy_model_value.restype = ctypes.c_double
     model.bcy_model_end_pos.restype = ctypes.c_int64
@@ -1043,6 +1044,96 @@ def check_couple(model, checks, case_dir, name, rng):
           (name, compared, rested, worst, err.max(), 100 * share))
 
 
+# ============================================================================
+# Camera arithmetic
+# ============================================================================
+
+def cam_calc_spec(m, x, trim, gain, err_max, trim_max):
+    m_pos = signed(m, 48) * (1 << 16)
+    e = m_pos - x
+    if abs(e) > err_max:
+        return 0, 0
+    p = Fraction(gain * e, 1 << 15).__floor__()
+    t = trim - p
+    if abs(t) > trim_max:
+        return 3, max(-trim_max, min(trim_max, t))
+    return 2, t
+
+
+def cam_measure_spec(pos, a, b):
+    y = Fraction(pos, 1 << 48) + Fraction(a) + Fraction(b)
+    return (y * (1 << 32) + Fraction(1, 2)).__floor__() & ((1 << 48) - 1)
+
+
+def check_cam(model, checks, rng, count):
+    model.bcy_model_cam_calc.argtypes = [ctypes.c_int64] * 3 + [
+        ctypes.c_int, ctypes.c_int64, ctypes.c_int64,
+        ctypes.POINTER(ctypes.c_int64)]
+    model.bcy_model_cam_step.restype = ctypes.c_int64
+    model.bcy_model_cam_step.argtypes = [ctypes.c_int64] * 3
+    model.bcy_model_cam_measure.restype = ctypes.c_int64
+    model.bcy_model_cam_measure.argtypes = [ctypes.c_int64, ctypes.c_double,
+                                            ctypes.c_double]
+    bad = 0
+    for i in range(count):
+        x = rng.randrange(-(1 << 62), 1 << 62)
+        trim_max = min(rng.randrange(0, 1 << 32), 1 << 31) << 20
+        trim = rng.randrange(-trim_max, trim_max + 1)
+        err_max = rng.randrange(0, 1 << 32) << 20
+        gain = rng.choice([0, 1, 0x4000, 0x7fff, 0x8000,
+                           rng.randrange(0, 0x8001)])
+        spread = rng.choice([1 << 20, err_max + 2, 1 << 54])
+        e = rng.randrange(-spread, spread + 1)
+        m = ((x + e) >> 16) & ((1 << 48) - 1)
+        if i % 7 == 0:
+            m = ((x >> 16) + rng.randrange(-3, 4)) & ((1 << 48) - 1)
+        out = ctypes.c_int64(0)
+        code = model.bcy_model_cam_calc(m, x, trim, gain, err_max, trim_max,
+                                        ctypes.byref(out))
+        want_code, want_t = cam_calc_spec(m, x, trim, gain, err_max,
+                                          trim_max)
+        if code != want_code or (code and out.value != want_t):
+            bad += 1
+            if bad <= 5:
+                print("cam calc m=%x x=%x T=%d K=%d: %d %d, want %d %d" %
+                      (m, x & MASK64, trim, gain, code, out.value,
+                       want_code, want_t))
+    checks.check(bad == 0, "camera record arithmetic, %d of %d" % (bad, count))
+
+    bad = 0
+    for i in range(count):
+        step = rng.randrange(1, 1 << 32) << 20 if i % 3 else 1
+        trim = rng.randrange(-(1 << 51), 1 << 51)
+        target = trim + rng.choice([0, 1, -1, step, -step, step + 1,
+                                    -step - 1, rng.randrange(-(1 << 52),
+                                                             1 << 52)])
+        got = model.bcy_model_cam_step(trim, target, step)
+        d = target - trim
+        want = target if abs(d) <= step else trim + (step if d > 0 else -step)
+        bad += got != want
+    checks.check(bad == 0, "camera trim step, %d of %d" % (bad, count))
+
+    bad = 0
+    for i in range(count):
+        pos = rng.randrange(-(1 << 62), 1 << 62)
+        a = rng.choice([0.0, rng.uniform(-2.0, 2.0)])
+        b = rng.choice([0.0, rng.gauss(0.0, 0.01), rng.uniform(-1e-9, 1e-9)])
+        if i % 11 == 0:
+            # ties: halfway between two Q16.32 values
+            pos = (pos >> 16 << 16) | (1 << 15)
+            a = 0.0
+            b = 0.0
+        got = model.bcy_model_cam_measure(pos, a, b) & ((1 << 48) - 1)
+        want = cam_measure_spec(pos, a, b)
+        if got != want:
+            bad += 1
+            if bad <= 5:
+                print("cam measure pos=%x a=%r b=%r: %x, want %x" %
+                      (pos & MASK64, a, b, got, want))
+    checks.check(bad == 0, "camera measured position, %d of %d" %
+                 (bad, count))
+
+
 def generator_cases():
     """Every case that the generator can write."""
     sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
@@ -1065,6 +1156,7 @@ def main():
     check_post(model, checks, rng, 20000)
     check_mix(model, checks, rng, 20000)
     check_traj(model, checks, rng, 4000)
+    check_cam(model, checks, rng, 20000)
     for name in args.cases:
         out = os.path.join(args.build, "cases", name)
         subprocess.check_call([sys.executable,

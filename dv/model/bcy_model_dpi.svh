@@ -13,6 +13,7 @@
 // verilator lint_off UNUSEDPARAM
 localparam int BCY_MODEL_NO_CODE = -1000000;
 localparam int BCY_MODEL_TRIGGER = 32;
+localparam int BCY_MODEL_CAM_SOURCE = 32;
 localparam int BCY_OP_WRITE = 0;
 localparam int BCY_OP_READ = 1;
 localparam int BCY_OP_POLL = 2;
@@ -224,5 +225,42 @@ import "DPI-C" function longint bcy_model_mix(
   input int     offset_code[  4],
   input int     coef       [  4]
 );
+
+// ============================================================================
+// Camera correction
+// ============================================================================
+
+import "DPI-C" function int bcy_model_cam_active();
+import "DPI-C" function int bcy_model_cam_clock(
+  output longint period_fs,
+  output longint phase_fs
+);
+import "DPI-C" function int bcy_model_cam_record_count();
+import "DPI-C" function int bcy_model_cam_record(
+  input  int     index,
+  output longint data,
+  output longint offer_fs,
+  output longint accept_fs,
+  output longint tick
+);
+import "DPI-C" function int bcy_model_cam_record_info(
+  input  int index,
+  output int lane,
+  output int shot,
+  output int fate
+);
+import "DPI-C" function int bcy_model_cam_reset_count();
+import "DPI-C" function int bcy_model_cam_reset(
+  input  int     index,
+  output longint assert_fs,
+  output longint release_fs
+);
+import "DPI-C" function int bcy_model_cam_trim(
+  input  int     lane,
+  input  int     frame,
+  output longint trim,
+  output longint target
+);
+import "DPI-C" function int bcy_model_cam_count();
 
 `endif
