@@ -2293,7 +2293,7 @@ static void seq_advance(int64_t limit)
         if (at / 16 != (at + M->exec_slack) / 16) {
           M->ambiguous++;
         }
-        M->exec_t = at - ARRIVE_TICKS;
+        exec_wait_until(at - ARRIVE_TICKS);
         cam_window(fa & 7, (int)(imm & 0xffff), at);
         break;
       }
@@ -3847,7 +3847,8 @@ static void locate_lane(int l, int64_t frame)
 {
   lane_t *ln = &M->lane[l];
   desc_t *d = &ln->desc;
-  int outside = bcy_model_locate(ln->x + cam_trim_now(l), d->origin, d->pitch, d->length,
+  int outside = bcy_model_locate(ln->x + cam_trim_now(l), d->origin,
+                                 d->pitch, d->length,
                                  d->recip, d->shift, d->segments,
                                  &ln->loc_k, &ln->loc_u);
   ln->loc_outside = outside;
@@ -4349,8 +4350,15 @@ static void cam_frame(int64_t f)
     }
     st[l].correctable = ln->state == LANE_HOLD && !ln->playing &&
                         ln->qcount == 0 && !ln->staged.valid &&
-                        ln->bank_current && ln->has_primitive &&
-                        ln->reserved_by < 0;
+                        ln->bank_current && ln->has_primitive;
+
+    /* A merge donor meets every rule of a correctable lane, but a play
+       there would race the merge, so the model refuses it and counts the
+       case. */
+    if (st[l].correctable && ln->reserved_by >= 0) {
+      st[l].correctable = 0;
+      M->ambiguous += cam_active();
+    }
     st[l].leave = ln->left_frame == f && f > 0;
     st[l].idle = ln->state == LANE_IDLE;
     st[l].x = ln->x;
@@ -5023,5 +5031,9 @@ void bcy_model_summary(void)
   if (M->ambiguous || M->warnings) {
     printf("bcy_model: %d timing ambiguities, %d warnings\n", M->ambiguous,
            M->warnings);
+  }
+  if (cam_active()) {
+    printf("bcy_model: %d camera records, %d camera ambiguities\n",
+           bcy_model_cam_record_count(), cam_ambiguous());
   }
 }

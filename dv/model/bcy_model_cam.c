@@ -890,20 +890,12 @@ static int64_t gain_calc(int lane, const cam_rec_t *r, int64_t x,
                             limit_pos(C->err), limit_pos(C->tmax), target);
 }
 
-/* Sample point 16F, after the main model's starts, releases and staging */
-void cam_sample(int64_t frame, const cam_lane_status_t *st, int aborted)
+/* Records processed up to tick limit */
+static void take_records(int64_t limit)
 {
-  int64_t s = 16 * frame;
-  int l;
-
-  if (!C) {
-    return;
-  }
   if (C->active) {
-    fire_shots(s);
+    fire_shots(limit);
   }
-
-  /* records processed since the last sample point */
   while (C->next_proc < C->n_recs) {
     cam_rec_t *r = &C->recs[C->next_proc];
     cam_lane_t *ln;
@@ -912,7 +904,7 @@ void cam_sample(int64_t frame, const cam_lane_status_t *st, int aborted)
       C->next_proc++;
       continue;
     }
-    if (r->tick > s) {
+    if (r->tick > limit) {
       break;
     }
     C->next_proc++;
@@ -930,6 +922,18 @@ void cam_sample(int64_t frame, const cam_lane_status_t *st, int aborted)
     ln->win.rec = C->next_proc - 1;
     ln->win.state = WIN_TAKEN;
   }
+}
+
+/* Sample point 16F, after the main model's starts, releases and staging */
+void cam_sample(int64_t frame, const cam_lane_status_t *st, int aborted)
+{
+  int64_t s = 16 * frame;
+  int l;
+
+  if (!C) {
+    return;
+  }
+  take_records(s);
 
   if (aborted) {
     for (l = 0; l < CAM_LANES; l++) {
@@ -1065,6 +1069,7 @@ void cam_abort(int64_t frame)
   if (!C) {
     return;
   }
+  take_records(16 * frame);
   C->abort_from = 16 * frame + 1;
   for (l = 0; l < CAM_LANES; l++) {
     cam_lane_t *ln = &C->lane[l];
