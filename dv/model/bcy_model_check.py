@@ -1134,6 +1134,123 @@ def check_cam(model, checks, rng, count):
                  (bad, count))
 
 
+# Cases checked again with a camera that fires on one of their TTL channels
+CAM_CASES = {"smoke": 5, "seq_faults": 10, "abort_pass": 20, "ttl_latency": 40}
+
+
+def case_clock_fs(case_dir):
+    with open(os.path.join(case_dir, "case.txt")) as fp:
+        for line in fp:
+            f = line.split()
+            if len(f) == 2 and f[0] == "clock_ps":
+                return int(f[1]) * 1000
+    return None
+
+
+def cam_records_spec(model, cam, clock_fs):
+    """Camera records of a camera copy without correction windows: every
+    trim is zero and every record carries window 0."""
+    period, phase, trigger, latency, shots, stray = cam
+    ttl = model_list(model, "bcy_model_ttl_count", "bcy_model_ttl_edge",
+                     2, 2)
+    rises = sorted(lo for ch, level, lo, hi in ttl
+                   if ch == trigger and level == 1)
+    out = []
+    accept = None
+    tick = None
+    for n, lo in enumerate(rises):
+        for lane, noise in shots.get(n, []):
+            pos = ctypes.c_int64()
+            vel = ctypes.c_int64()
+            model.bcy_model_lane_pos(lo // 16, lane, ctypes.byref(pos),
+                                     ctypes.byref(vel))
+            m = cam_measure_spec(pos.value, stray.get(lane, 0.0), noise)
+            ready = lo * clock_fs + latency * period
+            if accept is not None:
+                ready = max(ready, accept + 1)
+            k = max(0, -(-(ready - phase) // period))
+            accept = phase + k * period
+            tick = max(accept // clock_fs + 2,
+                       tick + 1 if tick is not None else 0)
+            out.append(((1 << 59) | (lane << 56) | m, accept, tick, lane))
+    return out
+
+
+def check_cam_case(model, checks, case_dir, name, trigger, rng):
+    """A camera copy of a case, with records but no correction window.
+    Every record is stray, and every other output equals the case's."""
+    out = case_dir + "_camera"
+    if os.path.exists(out):
+        shutil.rmtree(out)
+    shutil.copytree(case_dir, out)
+    clock_fs = case_clock_fs(case_dir)
+    period = 2 * rng.randint(1200000, 6000000) + 1
+    phase = 2 * rng.randint(0, period // 2) + 1
+    latency = rng.randint(0, 40)
+    shots = {}
+    for n in range(8):
+        lanes = sorted(rng.sample(range(8), rng.randint(1, 3)))
+        shots[n] = [(lane, float(np.float64(rng.gauss(0.0, 0.02))))
+                    for lane in lanes]
+    stray = {lane: float(np.float64(rng.uniform(-0.5, 0.5)))
+             for lane in range(8)}
+    with open(os.path.join(out, "camera.txt"), "w") as fp:
+        fp.write("clock %d %d\ntrigger %d\nlatency %d\n" %
+                 (period, phase, trigger, latency))
+        for n in sorted(shots):
+            for lane, noise in shots[n]:
+                fp.write("shot %d %d %r\n" % (n, lane, noise))
+        for lane, s in sorted(stray.items()):
+            fp.write("stray %d 8000000000000000 7fffffffffffffff %r\n" %
+                     (lane, s))
+    ok_a, a = model_frames(model, case_dir)
+    base = [model_list(model, "bcy_model_result_count", "bcy_model_result",
+                       3, 2),
+            model_list(model, "bcy_model_ttl_count", "bcy_model_ttl_edge",
+                       2, 2),
+            model_list(model, "bcy_model_fault_count", "bcy_model_fault",
+                       4, 0)]
+    ok_b, b = model_frames(model, out)
+    checks.check(ok_a and ok_b, "%s camera: model opens both" % name)
+    for key in ("code", "value", "evaluated", "rested"):
+        same = np.array_equal(a[key], b[key], equal_nan=key == "value")
+        checks.check(same, "%s camera: %s unchanged" % (name, key))
+    checks.check(base[0] == model_list(model, "bcy_model_result_count",
+                                       "bcy_model_result", 3, 2) and
+                 base[1] == model_list(model, "bcy_model_ttl_count",
+                                       "bcy_model_ttl_edge", 2, 2),
+                 "%s camera: results and TTL edges unchanged" % name)
+
+    want = cam_records_spec(model, (period, phase, trigger, latency, shots,
+                                    stray), clock_fs)
+    got = []
+    for i in range(model.bcy_model_cam_record_count()):
+        v = [ctypes.c_int64() for _ in range(4)]
+        model.bcy_model_cam_record(i, *[ctypes.byref(x) for x in v])
+        got.append((v[0].value & MASK64, v[2].value, v[3].value))
+    checks.check(len(want) > 0, "%s camera: the camera fires" % name)
+    checks.check(got == [(d, acc, t) for d, acc, t, lane in want],
+                 "%s camera: %d records, data, accept and tick" %
+                 (name, len(want)))
+    faults = model_list(model, "bcy_model_fault_count", "bcy_model_fault",
+                        4, 0)
+    stray_faults = [f for f in faults if f[0] == 23]
+    others = [f for f in faults if f[0] != 23]
+    checks.check(others == base[2], "%s camera: other faults unchanged" %
+                 name)
+    merged = sum(1 for i in range(1, len(want))
+                 if want[i][3] == want[i - 1][3] and
+                 want[i][2] <= want[i - 1][2] + 1)
+    checks.check(len(stray_faults) >= len(want) - 2 * merged and
+                 len(stray_faults) <= len(want) and
+                 all(0 <= f[1] < 8 for f in stray_faults),
+                 "%s camera: %d stray faults for %d records" %
+                 (name, len(stray_faults), len(want)))
+    checks.check(model.bcy_model_cam_count() == len(want),
+                 "%s camera: CAM_COUNT %d" % (name,
+                                              model.bcy_model_cam_count()))
+
+
 def generator_cases():
     """Every case that the generator can write."""
     sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
@@ -1166,6 +1283,8 @@ def main():
         check_case(model, checks, out)
         if name in COUPLE_CASES:
             check_couple(model, checks, out, name, rng)
+        if name in CAM_CASES:
+            check_cam_case(model, checks, out, name, CAM_CASES[name], rng)
     print("bcy_model_check: %d passed, %d failed" % (checks.passed,
                                                      checks.failed))
     return 1 if checks.failed else 0
