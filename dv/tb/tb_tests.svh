@@ -546,7 +546,7 @@ task automatic test_regs();
       16'h00bc,
       16'h00d8,
       16'h00fc,
-      16'h0100,
+      16'h0114,
       16'h0800,
       16'h0ffc,
       16'h1034,
