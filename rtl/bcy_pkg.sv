@@ -136,6 +136,8 @@ package bcy_pkg;
   // Playback rate r (1 to 64 fine steps per frame), carried as r - 1
   localparam int unsigned RATE_W = 6;
   localparam int unsigned RATE_MAX = 64;
+  // Fine steps of one jump, 0 to RATE_MAX
+  localparam int unsigned JUMP_W = RATE_W + 1;
   // Extra staging ticks of a command played at r > 1 (first jump staged)
   localparam int unsigned STAGE_JUMP_TICKS = 64;
   localparam int unsigned STAGE_JUMP_TICKS_ARM = 96;
@@ -467,6 +469,29 @@ package bcy_pkg;
     logic [SEG_W-1:0]  seg_count;
     logic [RATE_W-1:0] rate;
   } traj_start_t;
+
+  // Jump request to a lane's jump engine, from the segment it leaves to the
+  // segment it ends in
+  typedef struct packed {
+    pos_t              x;
+    pos_t              d1_old;
+    pos_t              d2_old;
+    pos_t              d3_old;
+    logic [JUMP_W-1:0] steps_old;
+    pos_t              d1;
+    pos_t              d2;
+    pos_t              d3;
+    logic [JUMP_W-1:0] steps;
+  } jump_job_t;
+
+  // Position and differences after a jump
+  typedef struct packed {
+    pos_t x;
+    pos_t dx;
+    pos_t d1;
+    pos_t d2;
+    pos_t d3;
+  } jump_result_t;
 
   // ==========================================================================
   // Frame datapath records

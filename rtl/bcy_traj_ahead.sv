@@ -6,8 +6,7 @@ module bcy_traj_ahead
   import bcy_pkg::*;
 #(
     localparam int unsigned N_BUF   = 2,
-    localparam int unsigned STEPS_W = 32,
-    localparam int unsigned JUMP_W  = RATE_W + 1
+    localparam int unsigned STEPS_W = 32
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,

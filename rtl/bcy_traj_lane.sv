@@ -48,7 +48,6 @@ module bcy_traj_lane
   localparam int unsigned QUARTER_W = 16;
   localparam int unsigned FRAMES_W = 32;
   localparam int unsigned STEPS_W = 32;
-  localparam int unsigned JUMP_W = RATE_W + 1;
   localparam int unsigned N_BUF = 2;
   localparam int unsigned N_JOBS = 2;
   localparam int unsigned JOB_PLAY = 0;
@@ -119,6 +118,13 @@ module bcy_traj_lane
   logic                                  go_short;
 
   logic        [ N_JOBS-1:0]             job_start;
+  jump_job_t   [ N_JOBS-1:0]             job;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [ N_JOBS-1:0]             job_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ N_JOBS-1:0]             job_done;
+  jump_result_t                          job_result;
+
   pos_t        [ N_JOBS-1:0]             job_x;
   pos_t        [ N_JOBS-1:0]             job_d1_old;
   pos_t        [ N_JOBS-1:0]             job_d2_old;
@@ -128,15 +134,6 @@ module bcy_traj_lane
   pos_t        [ N_JOBS-1:0]             job_d2;
   pos_t        [ N_JOBS-1:0]             job_d3;
   logic        [ N_JOBS-1:0][JUMP_W-1:0] job_steps;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [ N_JOBS-1:0]             job_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ N_JOBS-1:0]             job_done;
-  pos_t                                  job_x_out;
-  pos_t                                  job_dx_out;
-  pos_t                                  job_d1_out;
-  pos_t                                  job_d2_out;
-  pos_t                                  job_d3_out;
 
   bcy_traj_stage u_stage (
       .i_clk          (i_clk),
@@ -153,21 +150,9 @@ module bcy_traj_lane
       .i_cand_load    (i_cand_load),
       .i_rdata        (i_rdata),
       .o_job_start    (job_start[JOB_STAGE]),
-      .o_job_x        (job_x[JOB_STAGE]),
-      .o_job_d1_old   (job_d1_old[JOB_STAGE]),
-      .o_job_d2_old   (job_d2_old[JOB_STAGE]),
-      .o_job_d3_old   (job_d3_old[JOB_STAGE]),
-      .o_job_steps_old(job_steps_old[JOB_STAGE]),
-      .o_job_d1       (job_d1[JOB_STAGE]),
-      .o_job_d2       (job_d2[JOB_STAGE]),
-      .o_job_d3       (job_d3[JOB_STAGE]),
-      .o_job_steps    (job_steps[JOB_STAGE]),
+      .o_job          (job[JOB_STAGE]),
       .i_job_done     (job_done[JOB_STAGE]),
-      .i_job_x        (job_x_out),
-      .i_job_dx       (job_dx_out),
-      .i_job_d1       (job_d1_out),
-      .i_job_d2       (job_d2_out),
-      .i_job_d3       (job_d3_out),
+      .i_job_result   (job_result),
       .i_go           (go_now),
       .i_go_cand      (i_go_cand),
       .o_go_start     (go_start),
@@ -187,6 +172,21 @@ module bcy_traj_lane
       .o_go_short     (go_short)
   );
 
+  // Jobs by field for the engine
+  always_comb begin
+    for (int j = 0; j < N_JOBS; j++) begin
+      job_x[j]         = job[j].x;
+      job_d1_old[j]    = job[j].d1_old;
+      job_d2_old[j]    = job[j].d2_old;
+      job_d3_old[j]    = job[j].d3_old;
+      job_steps_old[j] = job[j].steps_old;
+      job_d1[j]        = job[j].d1;
+      job_d2[j]        = job[j].d2;
+      job_d3[j]        = job[j].d3;
+      job_steps[j]     = job[j].steps;
+    end
+  end
+
   bcy_traj_jump #(
       .WIDTH  ($bits(pos_t)),
       .COUNT_W(JUMP_W)
@@ -205,11 +205,11 @@ module bcy_traj_lane
       .i_steps    (job_steps),
       .o_busy     (job_busy),
       .o_done     (job_done),
-      .o_x        (job_x_out),
-      .o_dx       (job_dx_out),
-      .o_d1       (job_d1_out),
-      .o_d2       (job_d2_out),
-      .o_d3       (job_d3_out)
+      .o_x        (job_result.x),
+      .o_dx       (job_result.dx),
+      .o_d1       (job_result.d1),
+      .o_d2       (job_result.d2),
+      .o_d3       (job_result.d3)
   );
 
   // ==========================================================================
@@ -450,20 +450,9 @@ module bcy_traj_lane
       .i_set          (set_now),
       .i_abort        (i_abort),
       .o_job_start    (job_start[JOB_PLAY]),
-      .o_job_x        (job_x[JOB_PLAY]),
-      .o_job_d1_old   (job_d1_old[JOB_PLAY]),
-      .o_job_d2_old   (job_d2_old[JOB_PLAY]),
-      .o_job_d3_old   (job_d3_old[JOB_PLAY]),
-      .o_job_steps_old(job_steps_old[JOB_PLAY]),
-      .o_job_d1       (job_d1[JOB_PLAY]),
-      .o_job_d2       (job_d2[JOB_PLAY]),
-      .o_job_d3       (job_d3[JOB_PLAY]),
-      .o_job_steps    (job_steps[JOB_PLAY]),
+      .o_job          (job[JOB_PLAY]),
       .i_job_done     (job_done[JOB_PLAY]),
-      .i_job_x        (job_x_out),
-      .i_job_d1       (job_d1_out),
-      .i_job_d2       (job_d2_out),
-      .i_job_d3       (job_d3_out),
+      .i_job_result   (job_result),
       .o_fetch_req    (ahead_fetch_req),
       .o_fetch_busy   (ahead_fetch_busy),
       .o_fetch_reading(ahead_fetch_reading),
@@ -515,7 +504,7 @@ module bcy_traj_lane
           if (frame_steps_r) begin
             o_pos_r <= next_x_r;
           end
-          vel_r <= job_run_r ? job_dx_out : '0;
+          vel_r <= job_run_r ? job_result.dx : '0;
         end else begin
           o_pos_r <= x_r;
           vel_r   <= moving_r ? d1_r : '0;

@@ -6,7 +6,6 @@ module bcy_traj_plan
   import bcy_pkg::*;
 #(
     localparam int unsigned STEPS_W = 32,
-    localparam int unsigned JUMP_W  = RATE_W + 1,
     localparam int unsigned N_BUF   = 2
 ) (
     input  logic                            i_clk,

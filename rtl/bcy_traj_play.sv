@@ -6,8 +6,7 @@ module bcy_traj_play
   import bcy_pkg::*;
 #(
     localparam int unsigned N_BUF   = 2,
-    localparam int unsigned STEPS_W = 32,
-    localparam int unsigned JUMP_W  = RATE_W + 1
+    localparam int unsigned STEPS_W = 32
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -33,20 +32,12 @@ module bcy_traj_play
     input  logic                      i_set,
     input  logic                      i_abort,
     output logic                      o_job_start,
-    output pos_t                      o_job_x,
-    output pos_t                      o_job_d1_old,
-    output pos_t                      o_job_d2_old,
-    output pos_t                      o_job_d3_old,
-    output logic        [ JUMP_W-1:0] o_job_steps_old,
-    output pos_t                      o_job_d1,
-    output pos_t                      o_job_d2,
-    output pos_t                      o_job_d3,
-    output logic        [ JUMP_W-1:0] o_job_steps,
+    output jump_job_t                 o_job,
     input  logic                      i_job_done,
-    input  pos_t                      i_job_x,
-    input  pos_t                      i_job_d1,
-    input  pos_t                      i_job_d2,
-    input  pos_t                      i_job_d3,
+    // The lane takes the velocity of a jump itself
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  jump_result_t              i_job_result,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                      o_fetch_req,
     output logic                      o_fetch_busy,
     output logic                      o_fetch_reading,
@@ -131,8 +122,8 @@ module bcy_traj_play
       .o_load     (plan_load),
       .o_crossing (plan_crossing),
       .o_pop      (plan_pop),
-      .o_steps_old(o_job_steps_old),
-      .o_steps    (o_job_steps),
+      .o_steps_old(o_job.steps_old),
+      .o_steps    (o_job.steps),
       .o_left     (plan_left),
       .o_segs     (plan_segs),
       .o_last     (plan_last),
@@ -152,13 +143,13 @@ module bcy_traj_play
   end
 
   assign o_job_start  = job_go;
-  assign o_job_x      = next_x_r;
-  assign o_job_d1_old = seg_old.d1;
-  assign o_job_d2_old = seg_old.d2;
-  assign o_job_d3_old = seg_old.d3;
-  assign o_job_d1     = seg_new.d1;
-  assign o_job_d2     = seg_new.d2;
-  assign o_job_d3     = seg_new.d3;
+  assign o_job.x      = next_x_r;
+  assign o_job.d1_old = seg_old.d1;
+  assign o_job.d2_old = seg_old.d2;
+  assign o_job.d3_old = seg_old.d3;
+  assign o_job.d1     = seg_new.d1;
+  assign o_job.d2     = seg_new.d2;
+  assign o_job.d3     = seg_new.d3;
 
   // ==========================================================================
   // Frame state, committed at the sample point
@@ -242,10 +233,10 @@ module bcy_traj_play
       next_left_r <= i_go_left;
       next_segs_r <= i_go_segs;
     end else if (fast_commit && job_run_r) begin
-      next_x_r    <= i_job_x;
-      next_d1_r   <= i_job_d1;
-      next_d2_r   <= i_job_d2;
-      next_d3_r   <= i_job_d3;
+      next_x_r    <= i_job_result.x;
+      next_d1_r   <= i_job_result.d1;
+      next_d2_r   <= i_job_result.d2;
+      next_d3_r   <= i_job_result.d3;
       next_left_r <= plan_left;
       next_segs_r <= plan_segs;
     end

@@ -8,8 +8,7 @@ module bcy_traj_stage
     localparam int unsigned N_CANDS = 2,
     localparam int unsigned N_BANKS = 2,
     localparam int unsigned N_BUF   = 2,
-    localparam int unsigned STEPS_W = 32,
-    localparam int unsigned JUMP_W  = RATE_W + 1
+    localparam int unsigned STEPS_W = 32
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -26,21 +25,9 @@ module bcy_traj_stage
     input  seg_row_t    [N_BANKS-1:0]            i_rdata,
     // First jump on the staging job of the lane's jump engine
     output logic                                 o_job_start,
-    output pos_t                                 o_job_x,
-    output pos_t                                 o_job_d1_old,
-    output pos_t                                 o_job_d2_old,
-    output pos_t                                 o_job_d3_old,
-    output logic        [ JUMP_W-1:0]            o_job_steps_old,
-    output pos_t                                 o_job_d1,
-    output pos_t                                 o_job_d2,
-    output pos_t                                 o_job_d3,
-    output logic        [ JUMP_W-1:0]            o_job_steps,
+    output jump_job_t                            o_job,
     input  logic                                 i_job_done,
-    input  pos_t                                 i_job_x,
-    input  pos_t                                 i_job_dx,
-    input  pos_t                                 i_job_d1,
-    input  pos_t                                 i_job_d2,
-    input  pos_t                                 i_job_d3,
+    input  jump_result_t                         i_job_result,
     // Staged state of the candidate a go names
     input  logic                                 i_go,
     input  logic                                 i_go_cand,
@@ -359,8 +346,8 @@ module bcy_traj_stage
       .o_load     (plan_load),
       .o_crossing (plan_crossing),
       .o_pop      (plan_pop),
-      .o_steps_old(o_job_steps_old),
-      .o_steps    (o_job_steps),
+      .o_steps_old(o_job.steps_old),
+      .o_steps    (o_job.steps),
       .o_left     (plan_left),
       .o_segs     (plan_segs),
       .o_last     (plan_last),
@@ -371,13 +358,13 @@ module bcy_traj_stage
   assign seg_new      = plan_crossing ? buf_r[owner][plan_load] : seg_old;
 
   assign o_job_start  = jump_r[owner] == JUMP_START;
-  assign o_job_x      = cand_r[owner].start;
-  assign o_job_d1_old = seg_old.d1;
-  assign o_job_d2_old = seg_old.d2;
-  assign o_job_d3_old = seg_old.d3;
-  assign o_job_d1     = seg_new.d1;
-  assign o_job_d2     = seg_new.d2;
-  assign o_job_d3     = seg_new.d3;
+  assign o_job.x      = cand_r[owner].start;
+  assign o_job.d1_old = seg_old.d1;
+  assign o_job.d2_old = seg_old.d2;
+  assign o_job.d3_old = seg_old.d3;
+  assign o_job.d1     = seg_new.d1;
+  assign o_job.d2     = seg_new.d2;
+  assign o_job.d3     = seg_new.d3;
 
   // ==========================================================================
   // Candidate registers
@@ -405,11 +392,11 @@ module bcy_traj_stage
       end
 
       if (jump_r[c] == JUMP_RUN && i_job_done) begin
-        x_r[c]     <= i_job_x;
-        dx_r[c]    <= i_job_dx;
-        d1_r[c]    <= i_job_d1;
-        d2_r[c]    <= i_job_d2;
-        d3_r[c]    <= i_job_d3;
+        x_r[c]     <= i_job_result.x;
+        dx_r[c]    <= i_job_result.dx;
+        d1_r[c]    <= i_job_result.d1;
+        d2_r[c]    <= i_job_result.d2;
+        d3_r[c]    <= i_job_result.d3;
         left_r[c]  <= plan_left;
         segs_r[c]  <= plan_segs;
         last_r[c]  <= plan_last;
