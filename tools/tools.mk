@@ -62,11 +62,13 @@ pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 # the x free all the same
 EQUIV_X_FREE   ?= bcy_dacout bcy_traj
 
+# Settings of an equivalence run of module $(1)
+equiv_env = EQUIV=$(EQUIV) SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_BUDGET=$(EQUIV_BUDGET) \
+            EQCHECK_GOLDEN_X=$(if $(filter $(1),$(EQUIV_X_FREE)),free)
+
 # Prove netlist $(3) of module $(1) against the reference in synthesis
 # folder $(2), working in folder $(4)
-equiv_cmd = EQUIV=$(EQUIV) SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_BUDGET=$(EQUIV_BUDGET) \
-            EQCHECK_GOLDEN_X=$(if $(filter $(1),$(EQUIV_X_FREE)),free) \
-            tools/eqcheck.sh $(1) $(2) $(3) $(4)
+equiv_cmd = $(call equiv_env,$(1)) tools/eqcheck.sh routed $(1) $(2) $(3) $(4)
 
 # Simulate netlist $(1) from unknown state under testbench $(2) of file $(3)
 gl_cmd = $(SIM) sim --top $(2) -nospecify --threads 2 rtl/bcy_pkg.sv \
@@ -83,6 +85,4 @@ sim_random_init = --two-state=random:$(1) --two-state-module bcy_top
 
 # Prove the reference in synthesis folder $(2) of module $(1) against the
 # netlist of an earlier RTL in synthesis folder $(3), working in folder $(4)
-equiv_base_cmd = EQUIV=$(EQUIV) SYNTH_LIBS='$(SYNTH_LIBS)' EQCHECK_BUDGET=$(EQUIV_BUDGET) \
-                 EQCHECK_GOLDEN_X=$(if $(filter $(1),$(EQUIV_X_FREE)),free) \
-                 tools/eqcheck_base.sh $(1) $(2) $(3) $(4)
+equiv_base_cmd = $(call equiv_env,$(1)) tools/eqcheck.sh base $(1) $(2) $(3) $(4)
