@@ -493,6 +493,26 @@ package bcy_pkg;
     pos_t d3;
   } jump_result_t;
 
+  // Only the differences of the two segments go to the jump
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic jump_job_t jump_job(input pos_t x, input seg_row_t seg_old,
+                                         input logic [JUMP_W-1:0] steps_old,
+                                         input seg_row_t seg_new,
+                                         input logic [JUMP_W-1:0] steps);
+    jump_job_t job;
+    job.x         = x;
+    job.d1_old    = seg_old.d1;
+    job.d2_old    = seg_old.d2;
+    job.d3_old    = seg_old.d3;
+    job.steps_old = steps_old;
+    job.d1        = seg_new.d1;
+    job.d2        = seg_new.d2;
+    job.d3        = seg_new.d3;
+    job.steps     = steps;
+    return job;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ==========================================================================
   // Frame datapath records
   // ==========================================================================

@@ -80,6 +80,8 @@ module bcy_traj_play
   logic                                plan_load;
   logic                                plan_crossing;
   logic     [        1:0]              plan_pop;
+  logic     [ JUMP_W-1:0]              plan_steps_old;
+  logic     [ JUMP_W-1:0]              plan_steps;
   logic     [STEPS_W-1:0]              plan_left;
   logic     [  SEG_W-1:0]              plan_segs;
   logic                                plan_last;
@@ -122,8 +124,8 @@ module bcy_traj_play
       .o_load     (plan_load),
       .o_crossing (plan_crossing),
       .o_pop      (plan_pop),
-      .o_steps_old(o_job.steps_old),
-      .o_steps    (o_job.steps),
+      .o_steps_old(plan_steps_old),
+      .o_steps    (plan_steps),
       .o_left     (plan_left),
       .o_segs     (plan_segs),
       .o_last     (plan_last),
@@ -143,13 +145,7 @@ module bcy_traj_play
   end
 
   assign o_job_start  = job_go;
-  assign o_job.x      = next_x_r;
-  assign o_job.d1_old = seg_old.d1;
-  assign o_job.d2_old = seg_old.d2;
-  assign o_job.d3_old = seg_old.d3;
-  assign o_job.d1     = seg_new.d1;
-  assign o_job.d2     = seg_new.d2;
-  assign o_job.d3     = seg_new.d3;
+  assign o_job        = jump_job(next_x_r, seg_old, plan_steps_old, seg_new, plan_steps);
 
   // ==========================================================================
   // Frame state, committed at the sample point

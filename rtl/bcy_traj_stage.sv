@@ -162,6 +162,8 @@ module bcy_traj_stage
   logic                                 plan_load;
   logic                                 plan_crossing;
   logic        [        1:0]            plan_pop;
+  logic        [ JUMP_W-1:0]            plan_steps_old;
+  logic        [ JUMP_W-1:0]            plan_steps;
   steps_t                               plan_left;
   logic        [  SEG_W-1:0]            plan_segs;
   logic                                 plan_last;
@@ -346,8 +348,8 @@ module bcy_traj_stage
       .o_load     (plan_load),
       .o_crossing (plan_crossing),
       .o_pop      (plan_pop),
-      .o_steps_old(o_job.steps_old),
-      .o_steps    (o_job.steps),
+      .o_steps_old(plan_steps_old),
+      .o_steps    (plan_steps),
       .o_left     (plan_left),
       .o_segs     (plan_segs),
       .o_last     (plan_last),
@@ -358,13 +360,7 @@ module bcy_traj_stage
   assign seg_new      = plan_crossing ? buf_r[owner][plan_load] : seg_old;
 
   assign o_job_start  = jump_r[owner] == JUMP_START;
-  assign o_job.x      = cand_r[owner].start;
-  assign o_job.d1_old = seg_old.d1;
-  assign o_job.d2_old = seg_old.d2;
-  assign o_job.d3_old = seg_old.d3;
-  assign o_job.d1     = seg_new.d1;
-  assign o_job.d2     = seg_new.d2;
-  assign o_job.d3     = seg_new.d3;
+  assign o_job        = jump_job(cand_r[owner].start, seg_old, plan_steps_old, seg_new, plan_steps);
 
   // ==========================================================================
   // Candidate registers
