@@ -131,6 +131,9 @@ elab:
 $(BUILD)/test:
 	mkdir -p $@
 
+# Wall time of a run from its start time $(1), beside its exit code
+run_seconds = echo $$(( $$(date +%s) - $(1) )) > $(@:.rc=.seconds)
+
 cases: $(CASE_FILES)
 
 $(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py \
@@ -140,32 +143,34 @@ $(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py \
 unit: $(UNIT_RCS)
 
 $(BUILD)/test/unit_%.rc: FORCE | $(BUILD)/test
-	-$(call sim_cmd,tb_bcy_$*,$(SEED),-f dv/unit/$*/files.f $(MODEL_SRC)) \
-	  > $(BUILD)/test/unit_$*.log 2>&1; echo $$? > $@
+	-start=$$(date +%s); $(call sim_cmd,tb_bcy_$*,$(SEED),-f dv/unit/$*/files.f $(MODEL_SRC)) \
+	  > $(BUILD)/test/unit_$*.log 2>&1; echo $$? > $@; $(call run_seconds,$$start)
 	@echo "unit $*: $$(tail -n 1 $(BUILD)/test/unit_$*.log)"
 
 top: $(TOP_RCS)
 
 $(BUILD)/test/top_%.rc: FORCE $(CASE_FILES) | $(BUILD)/test
-	-$(call sim_cmd,tb,$(subst .,,$(suffix $*)),-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) \
-	  +case=$(BUILD)/cases/$(basename $*) $(ARGS.$*)) > $(BUILD)/test/top_$*.log 2>&1; echo $$? > $@
+	-start=$$(date +%s); $(call sim_cmd,tb,$(subst .,,$(suffix $*)),-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) \
+	  +case=$(BUILD)/cases/$(basename $*) $(ARGS.$*)) > $(BUILD)/test/top_$*.log 2>&1; echo $$? > $@; \
+	  $(call run_seconds,$$start)
 	@echo "top $*: $$(tail -n 1 $(BUILD)/test/top_$*.log)"
 
 $(BUILD)/verilator/vtb: FORCE | $(BUILD)/test
-	-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	-start=$$(date +%s); verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	  --top-module tb -Mdir $(BUILD)/verilator -o vtb \
 	  -f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
-	  > $(BUILD)/test/verilate.log 2>&1; echo $$? > $(BUILD)/test/verilate.rc
+	  > $(BUILD)/test/verilate.log 2>&1; echo $$? > $(BUILD)/test/verilate.rc; \
+	  echo $$(( $$(date +%s) - $$start )) > $(BUILD)/test/verilate.seconds
 
 $(BUILD)/test/verilator_smoke.rc: $(BUILD)/verilator/vtb $(CASE_FILES)
-	-$(BUILD)/verilator/vtb +case=$(BUILD)/cases/smoke +seed=$(SEED) \
-	  > $(BUILD)/test/verilator_smoke.log 2>&1; echo $$? > $@
+	-start=$$(date +%s); $(BUILD)/verilator/vtb +case=$(BUILD)/cases/smoke +seed=$(SEED) \
+	  > $(BUILD)/test/verilator_smoke.log 2>&1; echo $$? > $@; $(call run_seconds,$$start)
 	@echo "verilator smoke: $$(tail -n 5 $(BUILD)/test/verilator_smoke.log | grep passed)"
 
 verilate: $(BUILD)/test/verilator_smoke.rc
 
 test:
-	rm -f $(BUILD)/test/*.rc
+	rm -f $(BUILD)/test/*.rc $(BUILD)/test/*.seconds
 	$(MAKE) -j$(JOBS) unit top verilate
 	@$(PYTHON) dv/summarize.py $(BUILD)/test $(KNOWN_FAIL)
 
@@ -203,13 +208,15 @@ $(COV_DIR)/unit_%/vtb: FORCE | $(COV_DIR)/run
 # plusargs of a run are passed on, because its other arguments are the
 # simulator's own options.
 $(COV_DIR)/run/top_%.rc: $(COV_DIR)/tb/vtb $(CASE_FILES) | $(COV_DIR)/run
-	-$(COV_DIR)/tb/vtb +case=$(BUILD)/cases/$(basename $*) +seed=$(subst .,,$(suffix $*)) \
+	-start=$$(date +%s); $(COV_DIR)/tb/vtb +case=$(BUILD)/cases/$(basename $*) +seed=$(subst .,,$(suffix $*)) \
 	  +verilator+seed+$(subst .,,$(suffix $*)) $(filter +%,$(ARGS.$*)) \
-	  +verilator+coverage+file+$(@:.rc=.dat) > $(@:.rc=.log) 2>&1; echo $$? > $@
+	  +verilator+coverage+file+$(@:.rc=.dat) > $(@:.rc=.log) 2>&1; echo $$? > $@; \
+	  $(call run_seconds,$$start)
 
 $(COV_DIR)/run/unit_%.rc: $(COV_DIR)/unit_%/vtb | $(COV_DIR)/run
-	-$(COV_DIR)/unit_$*/vtb +verilator+seed+$(SEED) \
-	  +verilator+coverage+file+$(@:.rc=.dat) > $(@:.rc=.log) 2>&1; echo $$? > $@
+	-start=$$(date +%s); $(COV_DIR)/unit_$*/vtb +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(@:.rc=.dat) > $(@:.rc=.log) 2>&1; echo $$? > $@; \
+	  $(call run_seconds,$$start)
 
 coverage: $(CASE_FILES)
 	rm -rf $(COV_DIR)/run $(COV_DIR)/merged.dat $(COV_DIR)/annotated
