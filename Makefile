@@ -84,10 +84,21 @@ ARGS.rate_change.172 := $(FORMAL_CHECKERS)
 # run and are reported, but do not fail the suite
 KNOWN_FAIL     :=
 
+# Runs start longest first, by the times that dv/run_times.py measured in
+# a full make test; a run missing from the table starts first
+RUN_TIMES      := dv/run_times.tsv
+TIMED_RUNS     := $(shell tail -n +2 $(RUN_TIMES) | cut -f1)
+longest_first   = $(filter-out $(TIMED_RUNS),$(1)) $(filter $(1),$(TIMED_RUNS))
+
 CASES          := $(sort $(basename $(TOP_RUNS)))
 CASE_FILES     := $(foreach c,$(CASES),$(BUILD)/cases/$(c)/case.txt)
 UNIT_RCS       := $(foreach u,$(UNIT_TESTS),$(BUILD)/test/unit_$(u).rc)
 TOP_RCS        := $(foreach r,$(TOP_RUNS),$(BUILD)/test/top_$(r).rc)
+
+# Every run of make test by name, the Verilator build as verilate
+TEST_RUNS      := verilate verilator_smoke $(foreach u,$(UNIT_TESTS),unit_$(u)) \
+                  $(foreach r,$(TOP_RUNS),top_$(r))
+test_target     = $(if $(filter verilate,$(1)),$(BUILD)/verilator/vtb,$(BUILD)/test/$(1).rc)
 
 .PHONY: all setup lint elab test unit top cases verilate coverage formal mutants clean help FORCE
 
@@ -171,7 +182,7 @@ verilate: $(BUILD)/test/verilator_smoke.rc
 
 test:
 	rm -f $(BUILD)/test/*.rc $(BUILD)/test/*.seconds
-	$(MAKE) -j$(JOBS) unit top verilate
+	$(MAKE) -j$(JOBS) $(foreach r,$(call longest_first,$(TEST_RUNS)),$(call test_target,$(r)))
 	@$(PYTHON) dv/summarize.py $(BUILD)/test $(KNOWN_FAIL)
 
 # ============================================================================
@@ -220,7 +231,7 @@ $(COV_DIR)/run/unit_%.rc: $(COV_DIR)/unit_%/vtb | $(COV_DIR)/run
 
 coverage: $(CASE_FILES)
 	rm -rf $(COV_DIR)/run $(COV_DIR)/merged.dat $(COV_DIR)/annotated
-	$(MAKE) -j$(JOBS) $(foreach r,$(COV_RUNS),$(COV_DIR)/run/$(r).rc)
+	$(MAKE) -j$(JOBS) $(foreach r,$(call longest_first,$(COV_RUNS)),$(COV_DIR)/run/$(r).rc)
 	-verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/run/*.dat \
 	  > $(COV_DIR)/merge.log 2>&1
 	-verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 \
@@ -270,7 +281,7 @@ mutants: cases
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) \
 	  --unit-cmd '$(call sim_cmd,tb_bcy_{unit},1,-f dv/unit/{unit}/files.f $(MODEL_SRC))' \
 	  --top-cmd '$(call sim_cmd,tb,1,-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) +case=$(BUILD)/cases/{case})' \
-	  --build-cmd '$(MUTANT_BUILD)' --known '$(MUTANT_KNOWN)'
+	  --build-cmd '$(MUTANT_BUILD)' --known '$(MUTANT_KNOWN)' --times $(RUN_TIMES)
 
 # ============================================================================
 # Implementation

@@ -55,6 +55,18 @@ def prepare(row, root, work):
     return copy, ""
 
 
+def load_times(path):
+    """Measured seconds by test (unit:name, top:case), the longest seed of a case."""
+    times = {}
+    if path and pathlib.Path(path).exists():
+        for line in pathlib.Path(path).read_text().splitlines()[1:]:
+            name, seconds = line.split("\t")
+            kind, _, rest = name.partition("_")
+            test = f"{kind}:{rest.rsplit('.', 1)[0] if kind == 'top' else rest}"
+            times[test] = max(times.get(test, 0), int(seconds))
+    return times
+
+
 def command_for(test, unit_cmd, top_cmd):
     kind, name = test.split(":", 1)
     if kind == "unit":
@@ -103,6 +115,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--seconds", type=int, default=900)
     parser.add_argument("--known", default="", help="survivors waived in the README")
+    parser.add_argument("--times", default="", help="run times; rows start longest test first")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -114,9 +127,13 @@ def main():
         rows = [row for row in rows if row["unit"] in units]
     waivers = load_waivers(args.waivers)
 
+    # A test without a measured time starts first; plusargs are not looked up
+    times = load_times(args.times)
+    order = sorted(rows, key=lambda row: -times.get(row["test"].split()[0], float("inf")))
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, root, work, args.unit_cmd, args.top_cmd,
-                               args.build_cmd, args.seconds) for row in rows]
+                               args.build_cmd, args.seconds) for row in order]
         outcomes = {f.result()[0]: f.result()[1:] for f in futures}
 
     killed = failed = 0

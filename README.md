@@ -89,6 +89,16 @@ target ends with a result line, which for `make test`, `make coverage` and
 `build/` and the virtual environment with it, so `make setup` must then be
 run again.
 
+The runs of `make test` start longest first, in the order of
+`dv/run_times.tsv`, so that the last runs to start are short ones. The
+coverage runs and the mutant rows take the order of the same tests, and a
+run that is not in the table starts first. Every run of `make test` leaves
+its wall time beside its exit code in `build/test`, and after a full
+`make test` the command `python3 dv/run_times.py build/test` writes the
+table again. The table of release 1.3 comes from one full `make test` with
+`JOBS=2` on a machine shared with other jobs, so its times give the order
+of the runs and not their length in CI.
+
 CI runs `bash .ci/run`, which runs `make setup`, `make lint`, `make elab`,
 `make test`, `make coverage`, `make formal` and `make mutants`. The
 implementation targets run outside CI. The simulator, synthesis, layout and
