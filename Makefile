@@ -87,10 +87,21 @@ ARGS.rate_refill.174 := $(FORMAL_CHECKERS)
 # run and are reported, but do not fail the suite
 KNOWN_FAIL     :=
 
+# Runs start longest first, by the times that dv/run_times.py measured in
+# a full make test; a run missing from the table starts first
+RUN_TIMES      := dv/run_times.tsv
+TIMED_RUNS     := $(shell tail -n +2 $(RUN_TIMES) | cut -f1)
+longest_first   = $(filter-out $(TIMED_RUNS),$(1)) $(filter $(1),$(TIMED_RUNS))
+
 CASES          := $(sort $(basename $(TOP_RUNS)))
 CASE_FILES     := $(foreach c,$(CASES),$(BUILD)/cases/$(c)/case.txt)
 UNIT_RCS       := $(foreach u,$(UNIT_TESTS),$(BUILD)/test/unit_$(u).rc)
 TOP_RCS        := $(foreach r,$(TOP_RUNS),$(BUILD)/test/top_$(r).rc)
+
+# Every run of make test by name, the Verilator build as verilate
+TEST_RUNS      := verilate verilator_smoke $(foreach u,$(UNIT_TESTS),unit_$(u)) \
+                  $(foreach r,$(TOP_RUNS),top_$(r))
+test_target     = $(if $(filter verilate,$(1)),$(BUILD)/verilator/vtb,$(BUILD)/test/$(1).rc)
 
 .PHONY: all setup lint elab test unit top cases verilate coverage formal mutants clean help FORCE
 
@@ -134,6 +145,9 @@ elab:
 $(BUILD)/test:
 	mkdir -p $@
 
+# Wall time of a run from its start time $(1), beside its exit code
+run_seconds = echo $$(( $$(date +%s) - $(1) )) > $(@:.rc=.seconds)
+
 cases: $(CASE_FILES)
 
 $(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py \
@@ -143,33 +157,35 @@ $(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py \
 unit: $(UNIT_RCS)
 
 $(BUILD)/test/unit_%.rc: FORCE | $(BUILD)/test
-	-$(call sim_cmd,tb_bcy_$*,$(SEED),-f dv/unit/$*/files.f $(MODEL_SRC)) \
-	  > $(BUILD)/test/unit_$*.log 2>&1; echo $$? > $@
+	-start=$$(date +%s); $(call sim_cmd,tb_bcy_$*,$(SEED),-f dv/unit/$*/files.f $(MODEL_SRC)) \
+	  > $(BUILD)/test/unit_$*.log 2>&1; echo $$? > $@; $(call run_seconds,$$start)
 	@echo "unit $*: $$(tail -n 1 $(BUILD)/test/unit_$*.log)"
 
 top: $(TOP_RCS)
 
 $(BUILD)/test/top_%.rc: FORCE $(CASE_FILES) | $(BUILD)/test
-	-$(call sim_cmd,tb,$(subst .,,$(suffix $*)),-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) \
-	  +case=$(BUILD)/cases/$(basename $*) $(ARGS.$*)) > $(BUILD)/test/top_$*.log 2>&1; echo $$? > $@
+	-start=$$(date +%s); $(call sim_cmd,tb,$(subst .,,$(suffix $*)),-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) \
+	  +case=$(BUILD)/cases/$(basename $*) $(ARGS.$*)) > $(BUILD)/test/top_$*.log 2>&1; echo $$? > $@; \
+	  $(call run_seconds,$$start)
 	@echo "top $*: $$(tail -n 1 $(BUILD)/test/top_$*.log)"
 
 $(BUILD)/verilator/vtb: FORCE | $(BUILD)/test
-	-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	-start=$$(date +%s); verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	  --top-module tb -Mdir $(BUILD)/verilator -o vtb \
 	  -f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
-	  > $(BUILD)/test/verilate.log 2>&1; echo $$? > $(BUILD)/test/verilate.rc
+	  > $(BUILD)/test/verilate.log 2>&1; echo $$? > $(BUILD)/test/verilate.rc; \
+	  echo $$(( $$(date +%s) - $$start )) > $(BUILD)/test/verilate.seconds
 
 $(BUILD)/test/verilator_smoke.rc: $(BUILD)/verilator/vtb $(CASE_FILES)
-	-$(BUILD)/verilator/vtb +case=$(BUILD)/cases/smoke +seed=$(SEED) \
-	  > $(BUILD)/test/verilator_smoke.log 2>&1; echo $$? > $@
+	-start=$$(date +%s); $(BUILD)/verilator/vtb +case=$(BUILD)/cases/smoke +seed=$(SEED) \
+	  > $(BUILD)/test/verilator_smoke.log 2>&1; echo $$? > $@; $(call run_seconds,$$start)
 	@echo "verilator smoke: $$(tail -n 5 $(BUILD)/test/verilator_smoke.log | grep passed)"
 
 verilate: $(BUILD)/test/verilator_smoke.rc
 
 test:
-	rm -f $(BUILD)/test/*.rc
-	$(MAKE) -j$(JOBS) unit top verilate
+	rm -f $(BUILD)/test/*.rc $(BUILD)/test/*.seconds
+	$(MAKE) -j$(JOBS) $(foreach r,$(call longest_first,$(TEST_RUNS)),$(call test_target,$(r)))
 	@$(PYTHON) dv/summarize.py $(BUILD)/test $(KNOWN_FAIL)
 
 # ============================================================================
@@ -206,17 +222,19 @@ $(COV_DIR)/unit_%/vtb: FORCE | $(COV_DIR)/run
 # plusargs of a run are passed on, because its other arguments are the
 # simulator's own options.
 $(COV_DIR)/run/top_%.rc: $(COV_DIR)/tb/vtb $(CASE_FILES) | $(COV_DIR)/run
-	-$(COV_DIR)/tb/vtb +case=$(BUILD)/cases/$(basename $*) +seed=$(subst .,,$(suffix $*)) \
+	-start=$$(date +%s); $(COV_DIR)/tb/vtb +case=$(BUILD)/cases/$(basename $*) +seed=$(subst .,,$(suffix $*)) \
 	  +verilator+seed+$(subst .,,$(suffix $*)) $(filter +%,$(ARGS.$*)) \
-	  +verilator+coverage+file+$(@:.rc=.dat) > $(@:.rc=.log) 2>&1; echo $$? > $@
+	  +verilator+coverage+file+$(@:.rc=.dat) > $(@:.rc=.log) 2>&1; echo $$? > $@; \
+	  $(call run_seconds,$$start)
 
 $(COV_DIR)/run/unit_%.rc: $(COV_DIR)/unit_%/vtb | $(COV_DIR)/run
-	-$(COV_DIR)/unit_$*/vtb +verilator+seed+$(SEED) \
-	  +verilator+coverage+file+$(@:.rc=.dat) > $(@:.rc=.log) 2>&1; echo $$? > $@
+	-start=$$(date +%s); $(COV_DIR)/unit_$*/vtb +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(@:.rc=.dat) > $(@:.rc=.log) 2>&1; echo $$? > $@; \
+	  $(call run_seconds,$$start)
 
 coverage: $(CASE_FILES)
 	rm -rf $(COV_DIR)/run $(COV_DIR)/merged.dat $(COV_DIR)/annotated
-	$(MAKE) -j$(JOBS) $(foreach r,$(COV_RUNS),$(COV_DIR)/run/$(r).rc)
+	$(MAKE) -j$(JOBS) $(foreach r,$(call longest_first,$(COV_RUNS)),$(COV_DIR)/run/$(r).rc)
 	-verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/run/*.dat \
 	  > $(COV_DIR)/merge.log 2>&1
 	-verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 \
@@ -268,7 +286,7 @@ mutants: cases
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) \
 	  --unit-cmd '$(call sim_cmd,tb_bcy_{unit},1,-f dv/unit/{unit}/files.f $(MODEL_SRC))' \
 	  --top-cmd '$(call sim_cmd,tb,1,-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) +case=$(BUILD)/cases/{case})' \
-	  --build-cmd '$(MUTANT_BUILD)' --known '$(MUTANT_KNOWN)'
+	  --build-cmd '$(MUTANT_BUILD)' --known '$(MUTANT_KNOWN)' --times $(RUN_TIMES)
 
 # ============================================================================
 # Implementation
