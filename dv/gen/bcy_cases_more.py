@@ -1021,7 +1021,10 @@ def build_arm_lost_wait(case):
     # after the check. Had the arm requested them, its older request would
     # be granted first and theirs would time out. They are granted and
     # start on their stamps, and lane 0 keeps 24-35.
-    ask = 16 * turn + 8
+    # They leave the sequencer late enough to ask for the descriptor port
+    # after lane 0's next command, which may ask up to 17 ticks after the
+    # dropped arm's last word (16 * turn + 8), so the port order is fixed.
+    ask = 16 * turn + 24
     for lane, desc in ((1, r1), (2, r2)):
         done = max(done, case.lane_cmd(lane, "LANE_START", 16 * (turn + 4),
                                        issue=ask, desc=desc, start=turn + 4))
@@ -1382,7 +1385,15 @@ def build_swap_same_frame(case, lead=17):
                       data=G.cal_words(cal_b)),
                  push_swap())
     case.at_tick(16 * (free - 3) + 2, read_bank(0))
-    later = free + 35
+
+    # The load starts in the tick after the sample point that follows lane
+    # 1's last reference. Lane 2 leaves the sequencer only after the latest
+    # sample point of the swap, so it latches B for any host memory within
+    # the testbench's bound.
+    start = 16 * (free + 1) + 1
+    words = len(G.cal_words(cal_b))
+    ready = (start + 12 * 4 + 3 * words + 15) // 16 + 2
+    later = ready + -(-G.LEAD_TICKS // 16) + 1
     case.at_tick(16 * (later - 5) + 2, read_bank(1))
     done = case.lane_cmd(2, "LANE_START", 16 * later, desc=m2, start=later,
                          cal=cal_b)
@@ -3948,8 +3959,10 @@ def build_swap_poles(case):
     ready = (hold + 12 * 4 + 3 * words + 15) // 16 + 2
     case.at_tick(16 * ready + 2, read_bank(1))
 
-    # Lane 2 coasts back and lane 4 starts, both on C
-    later = ready + 10
+    # Lane 2 coasts back and lane 4 starts, both on C. Both leave the
+    # sequencer after the read that shows C playing, because a lane that
+    # takes its command while the load may still run could latch bank 0.
+    later = ready + -(-G.LEAD_TICKS // 16) + 1
     done = case.lane_cmd(2, "LANE_START", 16 * later, desc=b2, start=later,
                          cal=cal_c)
     done = max(done, case.lane_cmd(4, "LANE_START", 16 * (later + 3),
