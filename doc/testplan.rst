@@ -1264,6 +1264,10 @@ The checks of a case run are listed below.
    * - With ``start_check``, every lane start in its planned frame, which
        the generator takes from the staging rules
      - 8.1
+   * - The model counts no timing ambiguity, so that no outcome depends on
+       where in a range of the specification, such as a load's completion
+       window, an event of the block falls
+     - 7.4, 8.1
 
 5 Cover points
 ==============

@@ -4723,6 +4723,8 @@ int bcy_model_fault_dropped(void)
 
 int bcy_model_aborted(void) { return M ? M->aborted : 0; }
 
+int bcy_model_ambiguities(void) { return M ? M->ambiguous : 0; }
+
 /* STATUS.ABORT and ABORT_DONE, and LANE_STATE in and right after an
  * abort, for a read whose address is accepted in tick. The read shows the
  * state of the next tick. Bits are known only away from the ticks that

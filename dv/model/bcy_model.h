@@ -47,6 +47,10 @@ const char *bcy_model_error(void);
 const char *bcy_model_name(void);
 void        bcy_model_summary(void);
 
+/* Timing ambiguities that no read of the case closes. The testbench fails
+ * a case that has any. */
+int         bcy_model_ambiguities(void);
+
 /* Last tick the testbench needs to run to, and the model's frame range */
 int64_t     bcy_model_run_ticks(void);
 int         bcy_model_frames(void);

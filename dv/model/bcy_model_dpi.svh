@@ -33,6 +33,7 @@ import "DPI-C" function void bcy_model_close();
 import "DPI-C" function string bcy_model_error();
 import "DPI-C" function string bcy_model_name();
 import "DPI-C" function void bcy_model_summary();
+import "DPI-C" function int bcy_model_ambiguities();
 import "DPI-C" function longint bcy_model_run_ticks();
 import "DPI-C" function int bcy_model_frames();
 import "DPI-C" function longint bcy_model_param(input string key);

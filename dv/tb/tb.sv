@@ -1671,6 +1671,9 @@ module tb;
         finish_test();
       end
       bcy_model_summary();
+      check(bcy_model_ambiguities() == 0, $sformatf(
+            "model: %0d timing ambiguities that no read of the case closes",
+            bcy_model_ambiguities()));
       run_ticks        = longint'(bcy_model_run_ticks());
       u_host.use_model = 1'b1;
       read_case_keys();
