@@ -102,7 +102,10 @@ the pins do not show. They are listed below.
    * - ``lane_go``
      - Lane start frames against the model, branch latency
    * - ``pos``, ``vel``, ``loc``, ``lane_ctx``
-     - Planned endpoints, end positions, locate and reversal coverage
+     - Planned endpoints, end positions, evaluate flags against the model,
+       locate and reversal coverage
+   * - ``abort_done``
+     - ``STATUS.ABORT_DONE`` in every tick against the model
    * - ``lane_state``, ``lane_cmd*``, ``win_cmd*``, ``zone_cfg``
      - Junction, gate and rate coverage
    * - ``bank``, ``abort``, ``tbl_wr``
@@ -1268,6 +1271,15 @@ The checks of a case run are listed below.
        where in a range of the specification, such as a load's completion
        window, an event of the block falls
      - 7.4, 8.1
+   * - ``STATUS.ABORT_DONE`` equals the model's in every tick in which the
+       model knows it. A flag set up to 15 ticks before tick ``16G + 39``
+       passes, because the block sets it once the last ramp record of frame
+       ``G`` has settled
+     - 11
+   * - A lane whose evaluate flag is set in frame ``F``, other than the first
+       ramp frame of an abort, has the first electrode of its window
+       evaluated by the model in ``F``
+     - 4.4, 11
 
 5 Cover points
 ==============

@@ -730,6 +730,103 @@ module tb;
     end
   end
 
+  // ==========================================================================
+  // Abort done and evaluate flags against the model
+  // ==========================================================================
+
+  // Both checks read probes, so a run checked at the ports only leaves them
+  // out. They are armed in a plain case run only, because the directed tests
+  // make aborts and resets that the model does not know.
+  bit          state_check;
+  int unsigned done_ticks;
+  int unsigned done_early_max;
+  int unsigned eval_flags;
+
+`ifndef TB_PORTS_ONLY
+  logic                      probe_abort_done;
+  logic [31:0]               status_done_mask = '0;
+  bit                        done_ok_prev;
+  bit                        eval_abort_prev;
+  bit          [N_LANES-1:0] eval_bad_prev;
+
+  assign probe_abort_done = u_dut.abort_done;
+
+  // STATUS.ABORT_DONE in every tick in which the model knows it. The block
+  // sets it once the last ramp record of frame G has settled, which can be
+  // up to 15 ticks before tick 16G + 39, so only an earlier rise fails.
+  always @(posedge clk) begin
+    int known;
+    int value;
+    bit ok;
+
+    if (!rst_n || !state_check || !case_running) begin
+      done_ok_prev = 1'b1;
+    end else begin
+      if (status_done_mask == '0) begin
+        status_done_mask = 32'(header("BCY_STATUS_ABORT_DONE_MASK"));
+      end
+      value = bcy_model_reg_read(int'(REG_STATUS), longint'(tick) - 1, known);
+      if ((32'(known) & status_done_mask) != 0) begin
+        done_ticks++;
+        ok = probe_abort_done == ((32'(value) & status_done_mask) != 0);
+        for (int early = 1; early < 16 && !ok && probe_abort_done; early++) begin
+          value = bcy_model_reg_read(int'(REG_STATUS), longint'(tick) - 1 + early, known);
+          if ((32'(known) & 32'(value) & status_done_mask) != 0) begin
+            ok = 1'b1;
+            if (early > done_early_max) begin
+              done_early_max = early;
+            end
+          end
+        end
+        if (!ok && done_ok_prev) begin
+          fail($sformatf("STATUS.ABORT_DONE %0d in tick %0d, model %0d", probe_abort_done, tick,
+                         !probe_abort_done));
+        end
+        done_ok_prev = ok;
+      end
+    end
+  end
+
+  // A lane's evaluate flag at every fan-out, against the model's evaluated
+  // electrodes of that frame. The first ramp frame of an abort is left out,
+  // because the flag was set at the sample point at which the abort rose and
+  // the ramp overrides it.
+  always @(posedge clk) begin
+    int frame;
+
+    if (!rst_n || !state_check || !case_running) begin
+      eval_abort_prev = 1'b0;
+      eval_bad_prev   = '0;
+    end else if (tick[3:0] == PHASE_W'(PH_FANOUT)) begin
+      frame = int'(tick >> 4);
+      if (frame < bcy_model_frames() && !(probe_abort && !eval_abort_prev)) begin
+        for (int l = 0; l < N_LANES; l++) begin
+          if (!probe_lane_ctx[l].eval) begin
+            eval_bad_prev[l] = 1'b0;
+            continue;
+          end
+          eval_flags++;
+          if (bcy_model_evaluated(frame, int'(probe_lane_ctx[l].win_lo)) != 0) begin
+            eval_bad_prev[l] = 1'b0;
+          end else if (!eval_bad_prev[l]) begin
+            eval_bad_prev[l] = 1'b1;
+            fail($sformatf("lane %0d evaluates in frame %0d, model does not evaluate electrode %0d",
+                           l, frame, probe_lane_ctx[l].win_lo));
+          end
+        end
+      end
+      eval_abort_prev = probe_abort;
+    end
+  end
+`endif
+
+  function automatic void report_state_checks();
+    if (state_check) begin
+      $display("state: %0d ticks of ABORT_DONE compared, set up to %0d ticks early, %0d lane evaluate flags compared",
+               done_ticks, done_early_max, eval_flags);
+    end
+  endfunction
+
   // Planned endpoints from the generator's plan, independent of the model
   function automatic void read_plan();
     int fd;
@@ -1194,6 +1291,7 @@ module tb;
     u_sb.check_lanes();
     u_sb.check_latency();
     u_sb.report_frames();
+    report_state_checks();
     if (line_check) begin
       report_line();
       u_board.report();
@@ -1704,6 +1802,7 @@ module tb;
         end else if (reset_mid != 0) begin
           test_reset_mid();
         end else begin
+          state_check = 1'b1;
           run_case(completed);
           check(completed, "case did not complete");
         end
