@@ -259,11 +259,17 @@ MUTANT_UNITS   := regs,seq,junction,traj,locate,horner,post,dacout,readout,fb,tt
 # Survivors waived in the mutant README; reported, not failed
 MUTANT_KNOWN   :=
 
+# Rows to run, all when empty, and units whose RTL assertions are compiled
+# out of the copies, to show that a row is killed by the testbench alone
+MUTANT_ROWS      ?=
+MUTANT_NO_ASSERT ?=
+
 mutants: cases
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(JOBS) \
 	  --unit-cmd '$(call sim_cmd,tb_bcy_{unit},1,-f dv/unit/{unit}/files.f $(MODEL_SRC))' \
 	  --top-cmd '$(call sim_cmd,tb,1,-f $(SIM_LIST) -f $(TB_LIST) $(MODEL_SRC) +case=$(BUILD)/cases/{case})' \
-	  --build-cmd '$(MUTANT_BUILD)' --known '$(MUTANT_KNOWN)'
+	  --build-cmd '$(MUTANT_BUILD)' --known '$(MUTANT_KNOWN)' \
+	  --rows '$(MUTANT_ROWS)' --no-assert '$(MUTANT_NO_ASSERT)'
 
 # ============================================================================
 # Implementation

@@ -31,7 +31,16 @@ def load_waivers(path):
     return waivers
 
 
-def prepare(row, root, work):
+def drop_assertions(copy, units):
+    """Compiles the files of units in the copy as synthesis reads them, so
+    that their assertion sections drop out."""
+    for unit in units:
+        for path in sorted((copy / "rtl").glob(f"bcy_{unit}*.sv")):
+            text = path.read_text()
+            path.write_text("`define SYNTHESIS\n" + text + "\n`undef SYNTHESIS\n")
+
+
+def prepare(row, root, work, unchecked=()):
     copy = work / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -52,6 +61,7 @@ def prepare(row, root, work):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    drop_assertions(copy, unchecked)
     return copy, ""
 
 
@@ -62,8 +72,8 @@ def command_for(test, unit_cmd, top_cmd):
     return top_cmd.format(case=name)
 
 
-def run_one(row, root, work, unit_cmd, top_cmd, build_cmd, seconds):
-    copy, problem = prepare(row, root, work)
+def run_one(row, root, work, unit_cmd, top_cmd, build_cmd, seconds, unchecked):
+    copy, problem = prepare(row, root, work, unchecked)
     if copy is None:
         return row["id"], "gone", problem
 
@@ -103,6 +113,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--seconds", type=int, default=900)
     parser.add_argument("--known", default="", help="survivors waived in the README")
+    parser.add_argument("--rows", default="", help="comma list; empty runs every row")
+    parser.add_argument("--no-assert", default="",
+                        help="comma list of units run without their RTL assertions")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -112,11 +125,15 @@ def main():
     units = {u for u in args.units.split(",") if u}
     if units:
         rows = [row for row in rows if row["unit"] in units]
+    idents = {i for i in args.rows.split(",") if i}
+    if idents:
+        rows = [row for row in rows if row["id"] in idents]
+    unchecked = [u for u in args.no_assert.split(",") if u]
     waivers = load_waivers(args.waivers)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, root, work, args.unit_cmd, args.top_cmd,
-                               args.build_cmd, args.seconds) for row in rows]
+                               args.build_cmd, args.seconds, unchecked) for row in rows]
         outcomes = {f.result()[0]: f.result()[1:] for f in futures}
 
     killed = failed = 0
