@@ -324,6 +324,33 @@ reviewed in the same way before design work. The findings are listed below.
      - low
      - The two-pole runs showed about 0.03% of codes off round-to-nearest, so a factor of 1.2 fits. The coupled accuracy run is built first at the two-pole swings, and a shortfall is fixed with a finer ``u``, never with a smaller swing or weaker coupling.
      - top-level ``accuracy_couple`` run (share of codes equal to round-to-nearest printed, at least 99.5% required) and ``throughput_couple`` run
+The review found no fault in the worst decision-to-strobe path of an armed
+start (63 cycles with five cycles of mixing, so the mixing may not take
+longer), the TTL path, a uniform shift of beats and strobe that keeps five
+cycles of skid slack, the underrun handling, the slot and pipeline indexing of
+the neighbor window, the order of a history write and the next frame's read,
+the widths of coefficients and products, or split, merge and the choice of
+bank per owner. The four products of an electrode stay in carry-save form and
+are resolved once, because a carry-propagate add of about 50 bits in one
+stage is marginal at the slow corner.
+
+6 Review of camera correction
+=============================
+
+The closed-loop endpoint correction, with its camera port on a second clock,
+the lane trims seen by the locators, the correction play of lane control and
+the correction windows, was reviewed in the same way before design work. The
+findings are listed below.
+
+.. list-table:: Findings on camera correction
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - 46
      - Lane 0 stages on bank 0, plays and rests. Software swaps to bank 1, rewrites bank 0 with new tables and swaps back. A camera record arrives, the latched bank 0 equals ``P`` again, and the correction play evaluates old row bases in new coefficients under a resting ion.
      - high
@@ -350,12 +377,11 @@ reviewed in the same way before design work. The findings are listed below.
      - A merge whose donor is correcting waits until the donor's play and settle frames end, as a command to a correcting lane does, so the window reaches its result first (interface specification, section 14.4).
      - top-level ``cam_merge_donor`` case (a merge issued during the donor's correction play, the donor's result posted before the merge and the sequencer's wait resolving), planned
 
-The review found no fault in the worst decision-to-strobe path of an armed
-start (63 cycles with five cycles of mixing, so the mixing may not take
-longer), the TTL path, a uniform shift of beats and strobe that keeps five
-cycles of skid slack, the underrun handling, the slot and pipeline indexing of
-the neighbor window, the order of a history write and the next frame's read,
-the widths of coefficients and products, or split, merge and the choice of
-bank per owner. The four products of an electrode stay in carry-save form and
-are resolved once, because a carry-propagate add of about 50 bits in one
-stage is marginal at the slow corner.
+The review found no fault in the bound from a record to the strobe of the
+first frame evaluated with the moved trim, the two-stage add of ``x + T``
+inside the hand-off slack of a start frame at one fine step per frame, the
+armed start of 63 cycles (a resting lane's trim is fixed before any decision),
+flops for the FIFO, the trims and eight more result sources, the 60 record
+bits in 64, convergence within one ulp at a gain of one without noise, a
+correction play beside a pending swap, release, clear and split hand-over
+moving no code, or stale records after a start or release being refused.
