@@ -64,6 +64,12 @@ module tb;
   logic            [     N_TTL-1:0]             ttl;
   logic                                         irq;
 
+  logic                                         cam_clk;
+  logic                                         cam_rst_n;
+  logic                                         cam_valid;
+  logic                                         cam_ready;
+  cam_rec_t                                     cam_data;
+
   // ==========================================================================
   // Clock, reset and tick
   // ==========================================================================
@@ -166,7 +172,12 @@ module tb;
       .o_dac_pair  (dac_pair),
       .o_dac_update(dac_update),
       .o_ttl       (ttl),
-      .o_irq       (irq)
+      .o_irq       (irq),
+      .i_cam_clk   (cam_clk),
+      .i_cam_rst_n (cam_rst_n),
+      .i_cam_valid (cam_valid),
+      .o_cam_ready (cam_ready),
+      .i_cam_data  (cam_data)
   );
 
   // ==========================================================================
@@ -215,6 +226,20 @@ module tb;
       .o_rresp  (m_rresp),
       .o_rlast  (m_rlast),
       .o_rid    (m_rid)
+  );
+
+  // ==========================================================================
+  // Camera
+  // ==========================================================================
+
+  tb_cam u_cam (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .o_cam_clk  (cam_clk),
+      .o_cam_rst_n(cam_rst_n),
+      .o_cam_valid(cam_valid),
+      .i_cam_ready(cam_ready),
+      .o_cam_data (cam_data)
   );
 
   // ==========================================================================
@@ -679,7 +704,7 @@ module tb;
   longint                 cal_margin_seen;
   longint                 cal_read_last    [N_TABLE_BANKS];
 
-  result_rec_t            popped_results   [$];
+  popped_result_t         popped_results   [$];
   fault_rec_t             popped_faults    [$];
   int                     clamp_refaults;
   longint                 zone_reads;
@@ -1224,16 +1249,20 @@ module tb;
   task automatic pop_results();
     logic [31:0] data;
     for (int i = 0; i < 4096; i++) begin
-      result_rec_t record;
+      popped_result_t record;
       reg_read(REG_RESULT_POP, data);
       if (field(data, "BCY_RESULT_POP_VALID") == 0) begin
         break;
       end
-      record.channel = DET_W'(field(data, "BCY_RESULT_POP_CHANNEL"));
-      record.window  = WIN_NUM_W'(field(data, "BCY_RESULT_POP_WINDOW"));
-      record.result  = result_e'(field(data, "BCY_RESULT_POP_RESULT"));
+      record.window = int'(field(data, "BCY_RESULT_POP_WINDOW"));
+      record.result = int'(field(data, "BCY_RESULT_POP_RESULT"));
+      if (u_cam.active && field(data, "BCY_RESULT_POP_SOURCE") != 0) begin
+        record.channel = CAM_SOURCE + int'(field(data, "BCY_RESULT_POP_LANE"));
+      end else begin
+        record.channel = int'(field(data, "BCY_RESULT_POP_CHANNEL"));
+        u_cover.sample_result(record.result);
+      end
       popped_results.push_back(record);
-      u_cover.sample_result(int'(record.result));
     end
   endtask
 
@@ -1267,6 +1296,7 @@ module tb;
     drain_queues();
 
     u_sb.check_results(popped_results);
+    u_cam.report();
     u_sb.check_faults(popped_faults);
     u_sb.check_ttl();
     u_sb.check_lanes();
@@ -1368,6 +1398,9 @@ module tb;
       check(dma_fast_seen >= 0, $sformatf("first beat at 0x%016h never accepted", dma_fast_addr));
       $display("dma: first beat at 0x%016h accepted in tick %0d", dma_fast_addr, dma_fast_seen);
     end
+    if (u_cam.active) begin
+      check_camera_registers();
+    end
     check_zone_counts(reset_count, "end of case");
     $write("zone counts: %0d reads, %0d in the tick a pulse is seen, %0d in the tick after, ",
            zone_reads, zone_at_seen, zone_after_seen);
@@ -1376,6 +1409,41 @@ module tb;
 `ifndef TB_PORTS_ONLY
     report_zone_decisions();
 `endif
+  endtask
+
+  // ==========================================================================
+  // Camera registers
+  // ==========================================================================
+
+  // CAM_COUNT, and every lane's trim and target as they show in the tick of
+  // the read
+  task automatic check_camera_registers();
+    logic [31:0] low;
+    logic [31:0] high;
+    longint      at;
+    longint      trim;
+    longint      target;
+    int          base;
+    int          stride;
+
+    reg_expect(REG_ADDR_W'(header("BCY_REG_CAM_COUNT")), 32'hffff_ffff,
+               32'(bcy_model_cam_count()), "CAM_COUNT");
+    base   = int'(header("BCY_REG_CAM_LANE_BASE"));
+    stride = int'(header("BCY_REG_CAM_LANE_STRIDE"));
+    for (int l = 0; l < N_LANES; l++) begin
+      reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TRIM_LO_OFFSET"))), low);
+      at = read_accept_tick();
+      reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TRIM_HI_OFFSET"))), high);
+      void'(bcy_model_cam_trim(l, int'((at - 1) / 16), trim, target));
+      check({high, low} == 64'(trim), $sformatf(
+            "CAM_TRIM %0d reads 0x%08h%08h, model 0x%016h", l, high, low, trim));
+      reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TARGET_LO_OFFSET"))), low);
+      at = read_accept_tick();
+      reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TARGET_HI_OFFSET"))), high);
+      void'(bcy_model_cam_trim(l, int'((at - 1) / 16), trim, target));
+      check({high, low} == 64'(target), $sformatf(
+            "CAM_TARGET %0d reads 0x%08h%08h, model 0x%016h", l, high, low, target));
+    end
   endtask
 
   // ==========================================================================
@@ -1662,6 +1730,7 @@ module tb;
     read_plan();
     load_pulses();
     u_det.start();
+    u_cam.start();
     clamp_refaults = 0;
     clear_zone_counts();
     fork
@@ -1671,6 +1740,7 @@ module tb;
 
     run_script(epoch);
     wait_cycle_of(run_ticks, epoch);
+    u_cam.stop();
     if (reset_count == epoch) begin
       end_of_case();
       completed = 1'b1;
@@ -1787,6 +1857,7 @@ module tb;
       bcy_model_summary();
       run_ticks        = longint'(bcy_model_run_ticks());
       u_host.use_model = 1'b1;
+      u_cam.configure();
       read_case_keys();
 `ifdef TB_PORTS_ONLY
       if (line_check) begin

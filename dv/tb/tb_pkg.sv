@@ -83,6 +83,19 @@ package tb_pkg;
   endfunction
 
   // ==========================================================================
+  // Popped results
+  // ==========================================================================
+
+  // Channel 32 + l is camera lane l, as the model numbers result sources
+  localparam int CAM_SOURCE = 32;
+
+  typedef struct {
+    int channel;
+    int window;
+    int result;
+  } popped_result_t;
+
+  // ==========================================================================
   // Random numbers
   // ==========================================================================
 

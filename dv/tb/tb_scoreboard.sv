@@ -598,11 +598,13 @@ module tb_scoreboard
     return !withheld_seen || now < 16 * withheld_frame + STROBE_TICK - 1;
   endfunction
 
-  function automatic void check_results(input result_rec_t popped[$]);
+  function automatic void check_results(input popped_result_t popped[$]);
     int count;
     int compared;
+    int readout;
     count    = bcy_model_result_count();
     compared = 0;
+    readout  = 0;
     for (int i = 0; i < count; i++) begin
       int     channel;
       int     window;
@@ -638,23 +640,28 @@ module tb_scoreboard
           result
           ));
 `ifndef TB_PORTS_ONLY
-      if (i >= decisions.size()) begin
+      // Camera outcomes have no readout decision
+      if (channel >= CAM_SOURCE) begin
+        continue;
+      end
+      readout++;
+      if (readout > decisions.size()) begin
         fail($sformatf("result %0d has no decision seen at the readout", i));
         continue;
       end
       check(
-          decisions[i].channel == channel && decisions[i].window == window &&
-            decisions[i].result == result && in_window(
-          decisions[i].tick, tick_lo, tick_hi), $sformatf(
+          decisions[readout-1].channel == channel && decisions[readout-1].window == window &&
+            decisions[readout-1].result == result && in_window(
+          decisions[readout-1].tick, tick_lo, tick_hi), $sformatf(
           {
             "decision %0d channel %0d window %0d result %0d at tick %0d, ",
             "model %0d %0d %0d in [%0d, %0d]"
           },
           i,
-          decisions[i].channel,
-          decisions[i].window,
-          decisions[i].result,
-          decisions[i].tick,
+          decisions[readout-1].channel,
+          decisions[readout-1].window,
+          decisions[readout-1].result,
+          decisions[readout-1].tick,
           channel,
           window,
           result,
@@ -667,8 +674,8 @@ module tb_scoreboard
       check(popped.size() == count, $sformatf(
             "%0d results popped, model has %0d", popped.size(), count));
 `ifndef TB_PORTS_ONLY
-      check(decisions.size() == count, $sformatf(
-            "%0d decisions seen, model has %0d", decisions.size(), count));
+      check(decisions.size() == readout, $sformatf(
+            "%0d decisions seen, model has %0d", decisions.size(), readout));
 `endif
     end
     $display("results: %0d compared, %0d popped, %0d decisions seen", compared, popped.size(),
