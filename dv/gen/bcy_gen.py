@@ -78,6 +78,11 @@ OP = {name: H["OPCODE_" + name] for name in (
     "LOOP_SET", "LOOP", "LANE_START", "LANE_ARM", "LANE_RELEASE", "SPLIT",
     "MERGE", "WINDOW", "TTL", "IRQ", "ABORT", "HALT")}
 
+# Correction instructions, at the codes of the interface specification
+# (section 14.5) where the header does not list them yet
+OP.update({name: H.get("OPCODE_" + name, code) for name, code in (
+    ("CAM_WAIT", 0x09), ("CAM_BRANCH", 0x0A), ("CAM_WINDOW", 0x1C))})
+
 RES_BRIGHT = H["RESULT_BRIGHT"]
 RES_DARK = H["RESULT_DARK"]
 RES_UNDECIDED = H["RESULT_UNDECIDED"]
@@ -119,6 +124,17 @@ REG_ABORT_ENABLE = H["REG_ABORT_ENABLE"]
 REG_LANE_STATE = H["REG_LANE_STATE_BASE"]
 REG_ZONE_BASE = H["REG_ZONE_BASE"]
 REG_TTL_BASE = H["REG_TTL_BASE"]
+
+# Camera registers (interface specification, section 14.9)
+REG_CAM_GAIN = H.get("REG_CAM_GAIN", 0x0100)
+REG_CAM_ERR_MAX = H.get("REG_CAM_ERR_MAX", 0x0104)
+REG_CAM_TRIM_MAX = H.get("REG_CAM_TRIM_MAX", 0x0108)
+REG_CAM_TRIM_STEP = H.get("REG_CAM_TRIM_STEP", 0x010C)
+REG_CAM_COUNT = H.get("REG_CAM_COUNT", 0x0110)
+REG_CAM_LANE = H.get("REG_CAM_LANE_BASE", 0x0140)
+REG_CAM_TARGET_SET = H.get("REG_CAM_TARGET_SET_BASE", 0x01C0)
+CAM_LIMIT_SHIFT = 20
+CAM_GAIN_ONE = 0x8000
 
 CTRL_RUN = H["CTRL_RUN_MASK"]
 CTRL_ABORT = H["CTRL_ABORT_MASK"]
@@ -745,6 +761,12 @@ class Case:
         self.setup_words = 0
         self.setup_ops = 0
         self.imem_patch = {}
+
+        # camera correction
+        self.camera = None
+        self.cam_regs = []
+        self.trim_max = 0
+        self.no_margin = set()
 
     # ------------------------------------------------------------------
     # Tables
@@ -1430,6 +1452,8 @@ class Case:
                                            self.ttl_delay.get(ch, 0)))
             script.append("W %04x %08x" % (REG_TTL_BASE + 8 * ch + 4,
                                            self.ttl_safe.get(ch, 0)))
+        for addr, value in self.cam_regs:
+            script.append("W %04x %08x" % (addr, value))
         script += ["W %04x %08x" % (REG_ABORT_ENABLE, 0),
                    "W %04x %08x" % (REG_CTRL, CTRL_COMMIT),
                    "W %04x %08x" % (REG_SEQ_START, 0),
@@ -1480,8 +1504,52 @@ class Case:
             return self.run_at + 20 * self.setup_ops + 1000
         return self.setup_ticks(self.setup_words, self.setup_ops)
 
+    def check_trim_margin(self):
+        """Every primitive that a case with trims plays keeps its start,
+        endpoint and partner end at least TRIM_MAX inside its grid
+        (interface specification, section 14.3). Descriptors listed in
+        no_margin are left without it on purpose."""
+        if self.trim_max <= 0:
+            return
+        for st in self.starts:
+            if st["desc"] in self.no_margin:
+                continue
+            d = self.start_desc(st)
+            shp = d["shape"]
+            ends = [d["traj"].start, d["traj"].endpoint]
+            if d["part"]:
+                ends.append(d["part"][2])
+            for p in ends:
+                if p - self.trim_max < shp.origin or \
+                        p + self.trim_max > shp.origin + shp.length:
+                    raise ValueError("descriptor %d on %s has %s within "
+                                     "TRIM_MAX of its grid's end" %
+                                     (st["desc"], shp.name, to_um(p)))
+
+    def camera_lines(self):
+        """camera.txt: clock, trigger, latency, shots, strays, corrupted
+        records and camera-side resets."""
+        cam = self.camera
+        out = ["clock %d %d" % (cam["period_fs"], cam["phase_fs"]),
+               "trigger %d" % cam["trigger"],
+               "latency %d" % cam["latency"]]
+        for n, lane, noise in cam["shots"]:
+            out.append("shot %d %d %r" % (n, lane, float(noise)))
+        for lane, x_lo, x_hi, offset in cam["strays"]:
+            out.append("stray %d %016x %016x %r" % (
+                lane, mask(x_lo, 64), mask(x_hi, 64), float(offset)))
+        for item in cam.get("corrupts", []):
+            out.append("corrupt " + " ".join(str(v) for v in item))
+        for assert_fs, release_fs in cam.get("resets", []):
+            out.append("cam_reset %d %d" % (assert_fs, release_fs))
+        return out
+
     def write(self, out, frames):
         os.makedirs(os.path.join(out, "tables"), exist_ok=True)
+        self.check_trim_margin()
+        if self.camera is not None:
+            with open(os.path.join(out, "camera.txt"), "w") as fp:
+                fp.write("\n".join(self.camera_lines()) + "\n")
         run_by = self.run_by()
         words, loads, script = self.host_and_script()
         first_wait = self.prog.code[0]
@@ -3105,7 +3173,9 @@ BUILDERS = {
 import bcy_cases_more  # noqa: E402
 import bcy_cases_rate  # noqa: E402
 import bcy_cases_couple  # noqa: E402
-for module in (bcy_cases_more, bcy_cases_rate, bcy_cases_couple):
+import bcy_cases_cam  # noqa: E402
+for module in (bcy_cases_more, bcy_cases_rate, bcy_cases_couple,
+               bcy_cases_cam):
     module.G = sys.modules[__name__]
     BUILDERS.update(module.CASES)
     BUILDERS.update(module.RANDOM_CASES)
