@@ -59,7 +59,11 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   split_refuse_hold.190 abort_load_coef.191 \
                   cal_edge_couple.192 cal_edge_couple.193 \
                   swap_behind_load_couple.194 swap_behind_load_couple.195 \
-                  cal_late_couple.196 cal_early_couple.197
+                  cal_late_couple.196 cal_early_couple.197 \
+                  cam_converge.200 cam_outcomes.201 cam_latency.203 cam_latency_slow.204 \
+                  cam_swap_twice.205 cam_no_swap.206 cam_reset_cam.207 \
+                  cam_trim_chain.208 cam_no_margin.209 cam_target_transport.210 \
+                  cam_merge_donor.211
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs
@@ -137,7 +141,8 @@ $(BUILD)/test:
 cases: $(CASE_FILES)
 
 $(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py \
-                           dv/gen/bcy_cases_rate.py dv/gen/bcy_cases_couple.py
+                           dv/gen/bcy_cases_rate.py dv/gen/bcy_cases_couple.py \
+                           dv/gen/bcy_cases_cam.py
 	$(PYTHON) dv/gen/bcy_gen.py --case $* --out $(BUILD)/cases/$* --seed $(SEED) > /dev/null
 
 unit: $(UNIT_RCS)

@@ -1415,6 +1415,41 @@ module tb;
   // Camera registers
   // ==========================================================================
 
+  // With cam_ion_tol, the ion of every lane with a stray offset must sit at
+  // x + T + s within the tolerance of x, with T as read at the end. With
+  // cam_ion_frame as well, the model's T of that frame must meet the first
+  // tolerance; the per-frame code checks tie that T to the design's.
+  task automatic check_ion(input int lane, input longint trim);
+    longint offset;
+    longint tolerance;
+    longint frame;
+    longint error;
+    longint early;
+    longint target;
+    tolerance = bcy_model_param("cam_ion_tol");
+    offset    = bcy_model_param($sformatf("cam_stray_%0d", lane));
+    if (tolerance <= 0 || offset == -1) begin
+      return;
+    end
+    error = trim + offset;
+    $display("camera ion %0d: %.3e um from its planned position at the end, limit %.3e um",
+             lane, real'(error) / 2.0 ** 48, real'(tolerance) / 2.0 ** 48);
+    check(error <= tolerance && error >= -tolerance, $sformatf(
+          "ion of lane %0d at %0d / 2^48 um from x, limit %0d", lane, error, tolerance));
+    frame = bcy_model_param("cam_ion_frame");
+    if (frame < 0) begin
+      return;
+    end
+    tolerance = bcy_model_param("cam_ion_first_tol");
+    void'(bcy_model_cam_trim(lane, int'(frame), early, target));
+    error = early + offset;
+    $display("camera ion %0d: %.3e um from its planned position in frame %0d, limit %.3e um",
+             lane, real'(error) / 2.0 ** 48, frame, real'(tolerance) / 2.0 ** 48);
+    check(error <= tolerance && error >= -tolerance, $sformatf(
+          "ion of lane %0d at %0d / 2^48 um from x in frame %0d, limit %0d", lane, error, frame,
+          tolerance));
+  endtask
+
   // CAM_COUNT, and every lane's trim and target as they show in the tick of
   // the read
   task automatic check_camera_registers();
@@ -1437,6 +1472,7 @@ module tb;
       void'(bcy_model_cam_trim(l, int'((at - 1) / 16), trim, target));
       check({high, low} == 64'(trim), $sformatf(
             "CAM_TRIM %0d reads 0x%08h%08h, model 0x%016h", l, high, low, trim));
+      check_ion(l, longint'({high, low}));
       reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TARGET_LO_OFFSET"))), low);
       at = read_accept_tick();
       reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TARGET_HI_OFFSET"))), high);
