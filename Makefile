@@ -63,7 +63,8 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   cam_converge.200 cam_outcomes.201 cam_latency.203 cam_latency_slow.204 \
                   cam_swap_twice.205 cam_no_swap.206 cam_reset_cam.207 \
                   cam_trim_chain.208 cam_no_margin.209 cam_target_transport.210 \
-                  cam_merge_donor.211
+                  cam_merge_donor.211 cam_accuracy.212 cam_throughput.213 \
+                  cam_arm_phases.214
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs

@@ -80,7 +80,9 @@ def random_offset(case, limit_um):
 # ============================================================================
 
 def cam_window(case, lane, frame, length=WINDOW_FRAMES):
-    case.action(16 * frame, 16 * frame - 100, "CAM_WINDOW", a=lane,
+    """A window runs when the sequencer executes it, so it is issued late
+    enough to open at the frame's sample point."""
+    case.action(16 * frame, 16 * frame - 24, "CAM_WINDOW", a=lane,
                 imm=length)
 
 
@@ -229,13 +231,6 @@ def build_cam_outcomes(case):
     for lane in (0, 1, 2, 3, 5, 6):
         cam_window(case, lane, r0)
 
-    # Lane 4 moves back when its window opens
-    shp = shapes[4]
-    back = G.prim(case, shp, "linear",
-                  G.glide(ends[4], shp.origin + shp.length * 4 // 10, 30))
-    case.start(4, back, r0 + 1)
-    cam_window(case, 4, r0 + 2)
-
     # Lane 5 has a start queued for later, lane 6 plays a written target
     shp = shapes[5]
     later = G.prim(case, shp, "linear",
@@ -245,8 +240,16 @@ def build_cam_outcomes(case):
     target_set(case, 16 * (r0 - 6) + 4, 6, 0.8)
 
     # Lane 2's record has its found flag clear, and lane 7 has no window
-    n0 = shot(case, r0 + 4, lanes)
+    n0 = shot(case, r0 + 4, (0, 1, 2, 3, 5, 6, 7))
     corrupt(case, n0, 2, "lost")
+
+    # Lane 4 starts moving back before its window opens
+    shp = shapes[4]
+    back = G.prim(case, shp, "linear",
+                  G.glide(ends[4], shp.origin + shp.length * 4 // 10, 30))
+    case.start(4, back, r0 + 1)
+    cam_window(case, 4, r0 + 6)
+    shot(case, r0 + 10, (4,))
 
     # Round 1: a wrong number, a second record, a timeout and an IDLE lane
     r1 = r0 + ROUND_FRAMES
@@ -257,19 +260,40 @@ def build_cam_outcomes(case):
     corrupt(case, n1, 0, "window", 77)
     corrupt(case, n1, 1, "dup")
 
-    # Round 2: a swap clears every bank-current bit before lane 7's record
+    # Round 2: lane 2 splits with the IDLE lane 3 as partner, which has no
+    # primitive of its own yet
     r2 = r1 + ROUND_FRAMES
-    case.at_tick(16 * (r2 - 10) + 2,
+    shp = shapes[2]
+    part_end = G.elec_x(67)
+    split = G.prim(case, shp, "split", G.glide(ends[2], G.elec_x(52), 30),
+                   part=(62, 71, part_end))
+    settle = case.lane_cmd(2, "SPLIT", 16 * (r1 + 24), desc=split,
+                           partner=3, start=r1 + 24)
+    case.sets.append((3, settle, part_end))
+    cam_window(case, 3, r2)
+    shot(case, r2 + 4, (3,))
+
+    # Round 3: a swap clears every bank-current bit before lane 7's record
+    r3 = r2 + ROUND_FRAMES
+    case.at_tick(16 * (r3 - 10) + 2,
                  "W %04x %08x" % (G.REG_DMA_PUSH, G.H["DMA_PUSH_SWAP"]))
-    cam_window(case, 7, r2)
-    shot(case, r2 + 4, (7,))
+    cam_window(case, 7, r3)
+    shot(case, r3 + 4, (7,))
+
+    # Round 4: an abort ends lane 0's window, and a record that arrives
+    # during the abort is stray
+    r4 = r3 + ROUND_FRAMES
+    cam_window(case, 0, r4)
+    case.at_tick(16 * (r4 + 3) - 12, "W %04x %08x" % (G.REG_CTRL,
+                                                      G.CTRL_ABORT))
+    shot(case, r4 + 2, (1,), tick=8)
+    case.aborted = 1
 
     case.emit_actions()
     case.prog.emit("HALT")
-    case.end_state.update({lane: G.LANE_HOLD for lane in lanes if lane != 3})
-    case.end_state[3] = G.LANE_IDLE
-    case.notes.append("rounds at frames %d, %d and %d" % (r0, r1, r2))
-    return r2 + ROUND_FRAMES
+    case.notes.append("rounds at frames %d, %d, %d, %d and %d" %
+                      (r0, r1, r2, r3, r4))
+    return r4 + ROUND_FRAMES
 
 
 def latency_case(case, period_ns):
@@ -497,17 +521,18 @@ def build_cam_merge_donor(case):
     # 0.5 um gives e = 0.5 um exactly and a play of 128 step frames
     end3 = (part_end + G.from_um(20.0)) >> 16 << 16
     own = G.prim(case, part, "linear", G.glide(part_end, end3, 20))
-    rest = case.lane_cmd(3, "LANE_START", 16 * (settle + 4), desc=own,
-                         start=settle + 4)
+    rest = case.lane_cmd(3, "LANE_START", 16 * (settle + 14),
+                         issue=16 * (settle + 2), desc=own,
+                         start=settle + 14)
     offset = 1 << 47
     stray(case, 3, part, offset)
 
     frame = rest + 4
-    cam_window(case, 3, frame, length=8)
+    cam_window(case, 3, frame)
     tick, decided = decision(case, frame + 2)
     shot(case, frame + 2, (3,), tick=tick)
     n = play_frames(offset, G.ONE_UM >> 8) - 2
-    play_end = decided // 16 + 1 + n + 2
+    play_end = decided // 16 + 1 + n + 2 + 2
     merge_issue = decided // 16 + 30
     done = case.lane_cmd(2, "MERGE", 16 * (merge_issue + 10),
                          issue=16 * merge_issue, desc=mg, partner=3,
@@ -524,6 +549,88 @@ def build_cam_merge_donor(case):
     return done + 40
 
 
+def build_cam_accuracy(case):
+    """Every lane moves in three random transports on a coupled two-pole
+    calibration, and a record after each transport trims it, so that the
+    later transports run with T nonzero. The codes are compared with the
+    model's double path at x + T."""
+    import bcy_cases_couple as couple
+    case.cal = couple.coupled_two_pole(case)
+    setup(case, gain=G.CAM_GAIN_ONE, err_max=2.0, trim_max=0.5, step=0.05)
+    camera(case, 4.0 + case.rng.uniform(0.0, 3.0))
+    rng = case.rng
+    lanes = list(range(G.N_LANES))
+    shapes = []
+    place = {}
+    for lane in lanes:
+        shp = case.shape("lane%d" % lane, 24 * lane, 24 * lane + 23,
+                         int(rng.integers(36, 60)),
+                         float(rng.uniform(24.0, 38.0)))
+        shapes.append(shp)
+        place[lane] = shp.origin + shp.length // 2
+        stray(case, lane, shp, random_offset(case, 0.4))
+
+    frame = case.f0
+    for _ in range(3):
+        end = frame
+        for lane in lanes:
+            traj = G.random_trajectory(rng, shapes[lane], place[lane],
+                                       int(rng.integers(300, 400)))
+            end = max(end, case.start(lane, case.desc(shapes[lane],
+                                                      "linear", traj),
+                                      frame + lane))
+            place[lane] = traj.endpoint
+        for lane in lanes:
+            cam_window(case, lane, end + 2)
+        shot(case, end + 4, lanes)
+        frame = end + 2 + ROUND_FRAMES
+    case.emit_actions()
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in lanes})
+    return frame + 20
+
+
+def build_cam_throughput(case):
+    """Every lane rests, takes a software target of its own, plays it and
+    then moves for 10,000 frames with the trim on, with no underrun."""
+    setup(case, gain=G.CAM_GAIN_ONE, err_max=2.0, trim_max=1.0, step=0.1)
+    camera(case, 4.0 + case.rng.uniform(0.0, 3.0))
+    rng = case.rng
+    shapes = G.disjoint_shapes(case, 56, 40.0)
+    first = case.f0
+    start_at = first + 60
+    last = 0
+    for lane, shp in enumerate(shapes):
+        a = shp.origin + int(rng.uniform(0.3, 0.7) * shp.length)
+        b = shp.origin + int(rng.uniform(0.3, 0.7) * shp.length)
+        d = G.prim(case, shp, "linear", G.glide(a, b, 20))
+        case.start(lane, d, first + lane)
+        target_set(case, 16 * (first + 30) + 4 * lane + 2, lane,
+                   float(rng.uniform(-0.9, 0.9)))
+        traj = G.random_trajectory(rng, shp, b, 10000)
+        d = case.desc(shp, "linear", traj)
+        last = max(last, case.start(lane, d, start_at))
+    case.emit_actions()
+    case.prog.emit("HALT")
+    case.end_state.update({lane: G.LANE_HOLD for lane in range(G.N_LANES)})
+    case.notes.append("all lanes move frames %d..%d with T nonzero" %
+                      (start_at, start_at + 9999))
+    return last + 40
+
+
+def build_cam_arm_phases(case):
+    """The armed starts of arm_phases over all 16 decision phases, with
+    lane 0 trimmed by 0.3 um before the first arm, so that every armed
+    start locates a trimmed position. The first arm comes 20 frames later
+    than in arm_phases, because a queued arm holds off the correction."""
+    import bcy_cases_couple as couple
+    setup(case, gain=G.CAM_GAIN_ONE, err_max=2.0, trim_max=0.5, step=0.5)
+    camera(case, 5.0)
+    g = case.f0 + 10
+    target_set(case, 16 * (g + 3) + 4, 0, 0.3)
+    return couple.build_arm_phases(case, first_arm=30)
+
+
 CASES = {
     "cam_converge": build_cam_converge,
     "cam_outcomes": build_cam_outcomes,
@@ -536,6 +643,9 @@ CASES = {
     "cam_no_margin": build_cam_no_margin,
     "cam_target_transport": build_cam_target_transport,
     "cam_merge_donor": build_cam_merge_donor,
+    "cam_accuracy": build_cam_accuracy,
+    "cam_throughput": build_cam_throughput,
+    "cam_arm_phases": build_cam_arm_phases,
 }
 
 RANDOM_CASES = {}

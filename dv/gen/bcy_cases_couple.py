@@ -351,7 +351,7 @@ def build_abort_couple(case):
 ARM_RATES = (1, 64)
 
 
-def build_arm_phases(case):
+def build_arm_phases(case, first_arm=10):
     g = case.f0 + 10
     x = G.elec_x
     prog = case.prog
@@ -369,7 +369,7 @@ def build_arm_phases(case):
         case.zones[phase] = G.zone(2, x(124), x(126), 1 << 40, w1=400,
                                    w0=350, bright=40, dark=-300,
                                    gate_delay=(phase - G.END_TICK) % 16)
-    frame = g + 10
+    frame = g + first_arm
     numbers = {}
     for rate in ARM_RATES:
         order = case.rng.permutation(16)
