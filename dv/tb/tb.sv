@@ -229,20 +229,6 @@ module tb;
   );
 
   // ==========================================================================
-  // Camera
-  // ==========================================================================
-
-  tb_cam u_cam (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .o_cam_clk  (cam_clk),
-      .o_cam_rst_n(cam_rst_n),
-      .o_cam_valid(cam_valid),
-      .i_cam_ready(cam_ready),
-      .o_cam_data (cam_data)
-  );
-
-  // ==========================================================================
   // DAC arrays
   // ==========================================================================
 
@@ -1929,5 +1915,20 @@ module tb;
     endcase
     finish_test();
   end
+
+  // ==========================================================================
+  // Camera port
+  // ==========================================================================
+
+  // Placed last so that every process above keeps its random seed
+  tb_cam u_cam (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .o_cam_clk  (cam_clk),
+      .o_cam_rst_n(cam_rst_n),
+      .o_cam_valid(cam_valid),
+      .i_cam_ready(cam_ready),
+      .o_cam_data (cam_data)
+  );
 
 endmodule
