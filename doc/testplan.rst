@@ -1108,6 +1108,61 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        (48 to 63 cycles measured)
      - 8.1, 12
      - Passes
+   * - ``cam_converge``
+     - Eight resting lanes with different stray offsets, one record each at K = 1 without noise, then six each at K = 0.5 with noise of at most 0.02 um
+     - Every ion within one ulp of ``m`` (2^-32 um) of its planned position after the first record, and within the bound of section 14.12 at the end, printed per lane
+     - 14.6, 14.12
+     - Not run
+   * - ``cam_outcomes``
+     - Every correction outcome, the six reasons to refuse, TIMEOUT, ABORTED and four kinds of stray record
+     - Outcomes, camera faults and ``CAM_COUNT`` against the model
+     - 14.4 to 14.10
+     - Not run
+   * - ``cam_latency``, ``cam_latency_slow``
+     - 32 corrections of one lane with the trigger moved a tick each round, at about 250 MHz and 75 MHz
+     - Record to the first strobe with the moved trim at most 128 cycles, range printed
+     - 14.7
+     - Not run
+   * - ``cam_swap_twice``, ``cam_no_swap``
+     - A record after two swaps and a rewrite of the lane's bank, and the same without the swaps
+     - REFUSED with the codes held, and APPLIED
+     - 14.4
+     - Not run
+   * - ``cam_reset_cam``
+     - A camera-side reset in mid-traffic
+     - Withdrawn records never accepted, their windows TIMEOUT, trims kept, the next shot taken
+     - 14.11
+     - Not run
+   * - ``cam_trim_chain``, ``cam_no_margin``
+     - A lane trimmed by -3 um playing four primitives with the margin, and one without it
+     - No ``OUTSIDE_GRID``, and the fault of the clamped start against the model
+     - 14.3
+     - Not run
+   * - ``cam_target_transport``
+     - ``T*`` written during a transport with the next start queued
+     - ``T`` unchanged across the start, played at the next rest
+     - 14.4, 14.8
+     - Not run
+   * - ``cam_merge_donor``
+     - A merge issued during its donor's correction play
+     - Merge starts after the play, the window's result first, ``CAM_WAIT`` resolves
+     - 14.4
+     - Not run
+   * - ``cam_accuracy``
+     - Coupled two-pole calibration, transports with trims
+     - The case's accuracy figures at ``x + T``
+     - 4.6, 14.3
+     - Not run
+   * - ``cam_throughput``
+     - Eight lanes moving 10,000 frames with nonzero trims
+     - No underrun
+     - 4.5, 14.3
+     - Not run
+   * - ``cam_arm_phases``
+     - ``arm_phases`` with a trimmed lane
+     - Decision to armed strobe at most 64 cycles in every phase
+     - 12, 14.3
+     - Not run
    * - Formal checkers in simulation
      - ``lanes8``, ``junction_tie``, ``split_merge``, ``abort_pass``,
        ``acquire_timeout``, ``collision``, ``photon_gate`` and
@@ -1316,6 +1371,13 @@ The checks of a case run are listed below.
    * - With ``start_check``, every lane start in its planned frame, which
        the generator takes from the staging rules
      - 8.1
+   * - With a camera, every record accepted at the model's camera edge,
+       ``o_cam_ready`` low while a side is in reset, no record accepted in
+       camera reset, and ``CAM_COUNT``, ``CAM_TRIM`` and ``CAM_TARGET`` at
+       the end against the model (``dv/README.rst``, section 12)
+     - 14.2, 14.9, 14.11
+   * - Camera outcomes in the popped results, in the model's order
+     - 14.5
 
 5 Cover points
 ==============
