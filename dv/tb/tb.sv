@@ -1466,6 +1466,8 @@ module tb;
       check({high, low} == 64'(target), $sformatf(
             "CAM_TARGET %0d reads 0x%08h%08h, model 0x%016h", l, high, low, target));
     end
+    $display("camera registers: CAM_COUNT, and CAM_TRIM and CAM_TARGET of %0d lanes compared",
+             N_LANES);
   endtask
 
   // ==========================================================================

@@ -344,6 +344,8 @@ module tb_cam
         expected_withdrawn++;
       end
     end
+    $display("camera records: %0d offered, %0d accepted at the model's edge, %0d withdrawn",
+             records.size(), accepted_on_time, withdrawn);
     check(next_record == records.size(), $sformatf(
           "camera driver reached record %0d of %0d", next_record, records.size()));
     check(accepted_on_time == expected && withdrawn == expected_withdrawn, $sformatf(
