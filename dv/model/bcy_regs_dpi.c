@@ -134,6 +134,21 @@ static const header_entry entries[] = {
     ENTRY(BCY_FAULT_OUTSIDE_GRID),
     ENTRY(BCY_TABLE_IMEM),
     ENTRY(BCY_TABLE_CAL),
+
+    /* Camera correction, served once the header lists it */
+#ifdef BCY_REG_CAM_COUNT
+    ENTRY(BCY_REG_CAM_COUNT),
+    ENTRY(BCY_REG_CAM_LANE_BASE),
+    ENTRY(BCY_REG_CAM_LANE_STRIDE),
+    ENTRY(BCY_CAM_TRIM_LO_OFFSET),
+    ENTRY(BCY_CAM_TRIM_HI_OFFSET),
+    ENTRY(BCY_CAM_TARGET_LO_OFFSET),
+    ENTRY(BCY_CAM_TARGET_HI_OFFSET),
+    ENTRY(BCY_RESULT_POP_SOURCE_SHIFT),
+    ENTRY(BCY_RESULT_POP_SOURCE_MASK),
+    ENTRY(BCY_RESULT_POP_LANE_SHIFT),
+    ENTRY(BCY_RESULT_POP_LANE_MASK),
+#endif
 };
 
 /* Value of a macro of the header; returns 0 when the name is not served */

@@ -49,27 +49,29 @@ module tb_cam
     longint release_fs;
   } reset_t;
 
-  bit      active;
-  bit      running;
-  longint  period_fs;
-  longint  phase_fs;
-  longint  origin_fs;
+  // Initialized here, because the testbench configures the driver at time
+  // zero, possibly before the initial blocks below run
+  bit      active    = 1'b0;
+  bit      running   = 1'b0;
+  longint  period_fs = IDLE_PERIOD_FS;
+  longint  phase_fs  = IDLE_PHASE_FS;
+  longint  origin_fs = 0;
   record_t records       [$];
   reset_t  resets        [$];
   int      next_record;
-  bit      released;
+  bit      released  = 1'b0;
 
   // Tallies
   int      accepted;
   int      accepted_on_time;
   int      withdrawn;
-  int      ready_in_reset;
-  int      taken_in_reset;
+  int      ready_in_reset = 0;
+  int      taken_in_reset = 0;
   longint  worst_latency;
   longint  best_latency;
   int      latency_count;
-  int      core_reset_edges;
-  int      core_reset_seen;
+  int      core_reset_edges = 0;
+  int      core_reset_seen  = 0;
 
   // ==========================================================================
   // Case set-up
@@ -170,17 +172,7 @@ module tb_cam
   endfunction
 
   initial begin
-    o_cam_clk   = 1'b0;
-    origin_fs   = 0;
-    active      = 1'b0;
-    running     = 1'b0;
-    released    = 1'b0;
-    period_fs   = IDLE_PERIOD_FS;
-    phase_fs    = IDLE_PHASE_FS;
-    core_reset_edges = 0;
-    core_reset_seen  = 0;
-    ready_in_reset   = 0;
-    taken_in_reset   = 0;
+    o_cam_clk = 1'b0;
     forever begin
       longint rise;
       rise = next_rise_fs(longint'($time));
