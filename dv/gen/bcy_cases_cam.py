@@ -106,11 +106,14 @@ def corrupt(case, number, lane, kind, value=None):
     case.camera["corrupts"].append(tuple(item))
 
 
-def target_set(case, tick, lane, um):
+def target_line(lane, um):
     """Software write of T* as signed Q4.28 um."""
     value = int(round(um * (1 << 28))) & 0xFFFFFFFF
-    case.at_tick(tick, "W %04x %08x" % (G.REG_CAM_TARGET_SET + 4 * lane,
-                                        value))
+    return "W %04x %08x" % (G.REG_CAM_TARGET_SET + 4 * lane, value)
+
+
+def target_set(case, tick, lane, um):
+    case.at_tick(tick, target_line(lane, um))
 
 
 def read_trims(case, tick, lanes):
@@ -179,10 +182,11 @@ def build_cam_converge(case):
     settled = first + ROUND_FRAMES
     read_trims(case, 16 * settled + 5, lanes)
 
-    # K = 0.5 with noise of at most V
+    # K = 0.5 with noise of at most V. The results are popped after every
+    # round, because the 56 outcomes would overflow the result queue.
     noise_max = 0.02
     half = 0x4000
-    case.at_tick(16 * settled + 40,
+    case.at_tick(16 * (settled + 4) + 2,
                  "W %04x %08x" % (G.REG_CAM_GAIN, half),
                  "W %04x %08x" % (G.REG_CTRL, G.CTRL_COMMIT))
     rounds = 6
@@ -193,6 +197,7 @@ def build_cam_converge(case):
         noise = {lane: float(case.rng.uniform(-noise_max, noise_max))
                  for lane in lanes}
         shot(case, frame + 2, lanes, noise)
+        case.at_tick(16 * (frame + 40) + 2, "Q")
         frame += ROUND_FRAMES
 
     case.emit_actions()
@@ -213,6 +218,7 @@ def build_cam_converge(case):
 
 def build_cam_outcomes(case):
     """Every correction outcome and every kind of stray record."""
+    both_banks(case)
     trim_max, err_max, step = 1.0, 3.0, 0.05
     setup(case, gain=G.CAM_GAIN_ONE, err_max=err_max, trim_max=trim_max,
           step=step)
@@ -327,10 +333,18 @@ def build_cam_latency_slow(case):
     return latency_case(case, 13.3)
 
 
+def both_banks(case):
+    """Loads the tables into bank 1 and then bank 0, so that the lanes play
+    bank 0 and a swap never shows a bank that was not written."""
+    case.bank_sets = [dict(bank=1, cal=None, descs=None),
+                      dict(bank=0, cal=None, descs=None)]
+
+
 def swap_case(case, swaps):
-    """Lane 0 rests on bank 1. With swaps, software swaps to bank 0, loads
-    a new calibration into bank 1 and swaps back before the record, which
+    """Lane 0 rests on bank 0. With swaps, software swaps to bank 1, loads
+    a new calibration into bank 0 and swaps back before the record, which
     must then be REFUSED with the codes held."""
+    both_banks(case)
     setup(case, gain=G.CAM_GAIN_ONE, err_max=4.0, trim_max=3.0, step=0.25)
     camera(case, 5.0)
     shapes, _, rest = rest_lanes(case, [0])
@@ -341,7 +355,7 @@ def swap_case(case, swaps):
         case.at_tick(16 * (rest + 4) + 2, swap)
         new_cal = G.make_cal(case.rng)
         case.at_tick(16 * (rest + 12) + 2,
-                     dict(table=G.TBL_CAL, bank=1, first=0,
+                     dict(table=G.TBL_CAL, bank=0, first=0,
                           data=G.cal_words(new_cal)))
         case.at_tick(16 * (rest + 40) + 2, swap)
     cam_window(case, 0, record)
@@ -600,16 +614,17 @@ def build_cam_throughput(case):
     first = case.f0
     start_at = first + 60
     last = 0
+    writes = []
     for lane, shp in enumerate(shapes):
         a = shp.origin + int(rng.uniform(0.3, 0.7) * shp.length)
         b = shp.origin + int(rng.uniform(0.3, 0.7) * shp.length)
         d = G.prim(case, shp, "linear", G.glide(a, b, 20))
         case.start(lane, d, first + lane)
-        target_set(case, 16 * (first + 30) + 4 * lane + 2, lane,
-                   float(rng.uniform(-0.9, 0.9)))
+        writes.append(target_line(lane, float(rng.uniform(-0.9, 0.9))))
         traj = G.random_trajectory(rng, shp, b, 10000)
         d = case.desc(shp, "linear", traj)
         last = max(last, case.start(lane, d, start_at))
+    case.at_tick(16 * (first + 30) + 2, *writes)
     case.emit_actions()
     case.prog.emit("HALT")
     case.end_state.update({lane: G.LANE_HOLD for lane in range(G.N_LANES)})
