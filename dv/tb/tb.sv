@@ -1436,6 +1436,12 @@ module tb;
           tolerance));
   endtask
 
+  // The model keeps trims up to its last frame, after which they hold
+  function automatic int trim_frame(input longint at);
+    return int'((at - 1) / 16) < bcy_model_frames() ? int'((at - 1) / 16) :
+        bcy_model_frames() - 1;
+  endfunction
+
   // CAM_COUNT, and every lane's trim and target as they show in the tick of
   // the read
   task automatic check_camera_registers();
@@ -1455,14 +1461,14 @@ module tb;
       reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TRIM_LO_OFFSET"))), low);
       at = read_accept_tick();
       reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TRIM_HI_OFFSET"))), high);
-      void'(bcy_model_cam_trim(l, int'((at - 1) / 16), trim, target));
+      void'(bcy_model_cam_trim(l, trim_frame(at), trim, target));
       check({high, low} == 64'(trim), $sformatf(
             "CAM_TRIM %0d reads 0x%08h%08h, model 0x%016h", l, high, low, trim));
       check_ion(l, longint'({high, low}));
       reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TARGET_LO_OFFSET"))), low);
       at = read_accept_tick();
       reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TARGET_HI_OFFSET"))), high);
-      void'(bcy_model_cam_trim(l, int'((at - 1) / 16), trim, target));
+      void'(bcy_model_cam_trim(l, trim_frame(at), trim, target));
       check({high, low} == 64'(target), $sformatf(
             "CAM_TARGET %0d reads 0x%08h%08h, model 0x%016h", l, high, low, target));
     end
