@@ -117,13 +117,17 @@ def target_set(case, tick, lane, um):
 
 
 def read_trims(case, tick, lanes):
-    """Trim and target reads in the script, checked against the model."""
+    """Trim and target reads accepted 8 ticks apart from tick on, each
+    compared with the model's value in its tick. Returns the tick after
+    the last."""
     lines = []
     for lane in lanes:
         base = G.REG_CAM_LANE + 16 * lane
-        lines += ["R %04x 00000000 00000000" % a
-                  for a in (base, base + 4, base + 8, base + 12)]
-    case.at_tick(tick, *lines)
+        for addr in (base, base + 4, base + 8, base + 12):
+            lines.append("Y %d %04x ffffffff" % (tick, addr))
+            tick += 8
+    case.at_tick(lines and int(lines[0].split()[1]) - 20, *lines)
+    return tick
 
 
 def play_frames(delta_q, step_q):
@@ -180,17 +184,17 @@ def build_cam_converge(case):
         cam_window(case, lane, first)
     shot(case, first + 2, lanes)
     settled = first + ROUND_FRAMES
-    read_trims(case, 16 * settled + 5, lanes)
+    done = read_trims(case, 16 * settled + 5, lanes)
 
     # K = 0.5 with noise of at most V. The results are popped after every
     # round, because the 56 outcomes would overflow the result queue.
     noise_max = 0.02
     half = 0x4000
-    case.at_tick(16 * (settled + 4) + 2,
+    case.at_tick(done + 20,
                  "W %04x %08x" % (G.REG_CAM_GAIN, half),
                  "W %04x %08x" % (G.REG_CTRL, G.CTRL_COMMIT))
     rounds = 6
-    frame = settled + 8
+    frame = done // 16 + 8
     for _ in range(rounds):
         for lane in lanes:
             cam_window(case, lane, frame)
@@ -212,7 +216,7 @@ def build_cam_converge(case):
                         noise_max * G.ONE_UM + 2.0))
     cam_ion_keys(case, offsets, tol, frame=settled, first_tolerance=first_tol)
     case.notes.append("K = 1 record at frame %d, K = 0.5 from frame %d" %
-                      (first + 2, settled + 10))
+                      (first + 2, done // 16 + 10))
     return frame + 20
 
 
