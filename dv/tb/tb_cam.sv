@@ -29,6 +29,10 @@ module tb_cam
   localparam longint STROBE_TICKS   = 46;
   localparam longint LATENCY_LIMIT  = 128;
 
+  // Fates of a record in the model
+  localparam int     FATE_PROCESSED = 0;
+  localparam int     FATE_TAKEN     = 2;
+
   // Core reset reaches the camera side through a two-stage synchronizer, so
   // o_cam_ready may stay high for this many camera edges after the core
   // enters reset
@@ -299,7 +303,7 @@ module tb_cam
     longint accept_cycle;
     longint decided;
     longint cycles;
-    if (record.fate != 0 || record.tick < 0) begin
+    if ((record.fate != FATE_PROCESSED && record.fate != FATE_TAKEN) || record.tick < 0) begin
       return;
     end
     accept_cycle = record.accept_fs / CORE_PERIOD_FS;
