@@ -690,7 +690,7 @@ module tb;
   longint                 cal_margin_seen;
   longint                 cal_read_last    [N_TABLE_BANKS];
 
-  result_rec_t            popped_results   [$];
+  popped_result_t         popped_results   [$];
   fault_rec_t             popped_faults    [$];
   int                     clamp_refaults;
   longint                 zone_reads;
@@ -1332,16 +1332,20 @@ module tb;
   task automatic pop_results();
     logic [31:0] data;
     for (int i = 0; i < 4096; i++) begin
-      result_rec_t record;
+      popped_result_t record;
       reg_read(REG_RESULT_POP, data);
       if (field(data, "BCY_RESULT_POP_VALID") == 0) begin
         break;
       end
-      record.channel = DET_W'(field(data, "BCY_RESULT_POP_CHANNEL"));
-      record.window  = WIN_NUM_W'(field(data, "BCY_RESULT_POP_WINDOW"));
-      record.result  = result_e'(field(data, "BCY_RESULT_POP_RESULT"));
+      record.window = int'(field(data, "BCY_RESULT_POP_WINDOW"));
+      record.result = int'(field(data, "BCY_RESULT_POP_RESULT"));
+      if (u_cam.active && field(data, "BCY_RESULT_POP_SOURCE") != 0) begin
+        record.channel = CAM_SOURCE + int'(field(data, "BCY_RESULT_POP_LANE"));
+      end else begin
+        record.channel = int'(field(data, "BCY_RESULT_POP_CHANNEL"));
+        u_cover.sample_result(record.result);
+      end
       popped_results.push_back(record);
-      u_cover.sample_result(int'(record.result));
     end
   endtask
 
@@ -1375,6 +1379,7 @@ module tb;
     drain_queues();
 
     u_sb.check_results(popped_results);
+    u_cam.report();
     u_sb.check_faults(popped_faults);
     u_sb.check_ttl();
     u_sb.check_lanes();
@@ -1477,6 +1482,9 @@ module tb;
       check(dma_fast_seen >= 0, $sformatf("first beat at 0x%016h never accepted", dma_fast_addr));
       $display("dma: first beat at 0x%016h accepted in tick %0d", dma_fast_addr, dma_fast_seen);
     end
+    if (u_cam.active) begin
+      check_camera_registers();
+    end
     check_zone_counts(reset_count, "end of case");
     $write("zone counts: %0d reads, %0d in the tick a pulse is seen, %0d in the tick after, ",
            zone_reads, zone_at_seen, zone_after_seen);
@@ -1485,6 +1493,85 @@ module tb;
 `ifndef TB_PORTS_ONLY
     report_zone_decisions();
 `endif
+  endtask
+
+  // ==========================================================================
+  // Camera registers
+  // ==========================================================================
+
+  // With cam_ion_tol, the ion of every lane with a stray offset must sit at
+  // x + T + s within the tolerance of x, with T as read at the end. With
+  // cam_ion_frame as well, the model's T of that frame must meet the first
+  // tolerance; the per-frame code checks tie that T to the design's.
+  task automatic check_ion(input int lane, input longint trim);
+    longint offset;
+    longint tolerance;
+    longint frame;
+    longint error;
+    longint early;
+    longint target;
+    tolerance = bcy_model_param("cam_ion_tol");
+    offset    = bcy_model_param($sformatf("cam_stray_%0d", lane));
+    if (tolerance <= 0 || offset == -1) begin
+      return;
+    end
+    error = trim + offset;
+    $display("camera ion %0d: %.3e um from its planned position at the end, limit %.3e um",
+             lane, real'(error) / 2.0 ** 48, real'(tolerance) / 2.0 ** 48);
+    check(error <= tolerance && error >= -tolerance, $sformatf(
+          "ion of lane %0d at %0d / 2^48 um from x, limit %0d", lane, error, tolerance));
+    frame = bcy_model_param("cam_ion_frame");
+    if (frame < 0) begin
+      return;
+    end
+    tolerance = bcy_model_param("cam_ion_first_tol");
+    void'(bcy_model_cam_trim(lane, int'(frame), early, target));
+    error = early + offset;
+    $display("camera ion %0d: %.3e um from its planned position in frame %0d, limit %.3e um",
+             lane, real'(error) / 2.0 ** 48, frame, real'(tolerance) / 2.0 ** 48);
+    check(error <= tolerance && error >= -tolerance, $sformatf(
+          "ion of lane %0d at %0d / 2^48 um from x in frame %0d, limit %0d", lane, error, frame,
+          tolerance));
+  endtask
+
+  // The model keeps trims up to its last frame, after which they hold
+  function automatic int trim_frame(input longint at);
+    return int'((at - 1) / 16) < bcy_model_frames() ? int'((at - 1) / 16) :
+        bcy_model_frames() - 1;
+  endfunction
+
+  // CAM_COUNT, and every lane's trim and target as they show in the tick of
+  // the read
+  task automatic check_camera_registers();
+    logic [31:0] low;
+    logic [31:0] high;
+    longint      at;
+    longint      trim;
+    longint      target;
+    int          base;
+    int          stride;
+
+    reg_expect(REG_ADDR_W'(header("BCY_REG_CAM_COUNT")), 32'hffff_ffff,
+               32'(bcy_model_cam_count()), "CAM_COUNT");
+    base   = int'(header("BCY_REG_CAM_LANE_BASE"));
+    stride = int'(header("BCY_REG_CAM_LANE_STRIDE"));
+    for (int l = 0; l < N_LANES; l++) begin
+      reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TRIM_LO_OFFSET"))), low);
+      at = read_accept_tick();
+      reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TRIM_HI_OFFSET"))), high);
+      void'(bcy_model_cam_trim(l, trim_frame(at), trim, target));
+      check({high, low} == 64'(trim), $sformatf(
+            "CAM_TRIM %0d reads 0x%08h%08h, model 0x%016h", l, high, low, trim));
+      check_ion(l, longint'({high, low}));
+      reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TARGET_LO_OFFSET"))), low);
+      at = read_accept_tick();
+      reg_read(REG_ADDR_W'(base + stride * l + int'(header("BCY_CAM_TARGET_HI_OFFSET"))), high);
+      void'(bcy_model_cam_trim(l, trim_frame(at), trim, target));
+      check({high, low} == 64'(target), $sformatf(
+            "CAM_TARGET %0d reads 0x%08h%08h, model 0x%016h", l, high, low, target));
+    end
+    $display("camera registers: CAM_COUNT, and CAM_TRIM and CAM_TARGET of %0d lanes compared",
+             N_LANES);
   endtask
 
   // ==========================================================================
@@ -1771,6 +1858,7 @@ module tb;
     read_plan();
     load_pulses();
     u_det.start();
+    u_cam.start();
     clamp_refaults = 0;
     clear_zone_counts();
     fork
@@ -1780,6 +1868,7 @@ module tb;
 
     run_script(epoch);
     wait_cycle_of(run_ticks, epoch);
+    u_cam.stop();
     if (reset_count == epoch) begin
       end_of_case();
       completed = 1'b1;
@@ -1899,6 +1988,7 @@ module tb;
             bcy_model_ambiguities()));
       run_ticks        = longint'(bcy_model_run_ticks());
       u_host.use_model = 1'b1;
+      u_cam.configure();
       read_case_keys();
 `ifdef TB_PORTS_ONLY
       if (line_check) begin
@@ -1940,25 +2030,15 @@ module tb;
   // Camera port
   // ==========================================================================
 
-  // Camera clock at 250 MHz, reset with the core and no records. These
-  // processes come last so that every process above keeps its random seed.
-  localparam int unsigned CAM_HALF_PS = 2000;
-
-  initial begin
-    cam_clk = 1'b0;
-    forever begin
-      #(CAM_HALF_PS) cam_clk = ~cam_clk;
-    end
-  end
-
-  initial begin
-    cam_rst_n = 1'b0;
-    cam_valid = 1'b0;
-    cam_data  = '0;
-  end
-
-  always @(posedge cam_clk) begin
-    cam_rst_n <= rst_n;
-  end
+  // Placed last so that every process above keeps its random seed
+  tb_cam u_cam (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .o_cam_clk  (cam_clk),
+      .o_cam_rst_n(cam_rst_n),
+      .o_cam_valid(cam_valid),
+      .i_cam_ready(cam_ready),
+      .o_cam_data (cam_data)
+  );
 
 endmodule
