@@ -148,7 +148,9 @@ module bcy_regs_cam
   // Reads
   // ==========================================================================
 
-  // A _LO read latches the upper half of the same value for its _HI read
+  // A _LO read latches the upper half of the same value for its _HI read.
+  // The lane is taken from the offset into the block, because the block's
+  // base has bit 6 set.
   lane_t                                  rd_lane;
   logic  [           1:0]                 rd_word;
   logic  [   N_LANES-1:0][CAM_HALF_W-1:0] trim_hi_r;
@@ -156,7 +158,7 @@ module bcy_regs_cam
   logic  [REG_DATA_W-1:0]                 rd_data_r;
   logic                                   rd_hit_r;
 
-  assign rd_lane = i_rd_addr[CAM_LANE_LSB+:LANE_W];
+  assign rd_lane = lane_t'((i_rd_addr - REG_CAM_TRIM) >> CAM_LANE_LSB);
   assign rd_word = i_rd_addr[WORD_LSB+:2];
 
   always_ff @(posedge i_clk) begin
