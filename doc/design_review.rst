@@ -385,3 +385,47 @@ flops for the FIFO, the trims and eight more result sources, the 60 record
 bits in 64, convergence within one ulp at a gain of one without noise, a
 correction play beside a pending swap, release, clear and split hand-over
 moving no code, or stale records after a start or release being refused.
+
+7 Review of release 1.3
+=======================
+
+Release 1.3 was read as a whole after it was built: the mixing window, the
+carry-save products and their sum, the neighbor table and resting decision,
+the refill allowance of the segment buffer, the test lists, the mutant table
+and its waivers, the layout settings and the equivalence scripts. The
+findings that needed a fix or a new check are listed below.
+
+.. list-table:: Findings on release 1.3
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 51
+     - bcy_regs, laid out from the release 1.3 RTL, failed hold at the fast corner by 39.2 ps with the default repair margin and by 44.4 ps with 20 ps, on about 3,000 outputs driven straight from registers. The port clock kept the tree's arrival at the slow corner (301.9 ps) at both corners, while the tree reaches the registers after about 161 ps at the fast corner, so every such output looked 140 ps early and the hold repair ran out of buffers.
+     - high
+     - In the layout runs the port delays count from the clock pin of one register of the unit (``-reference_pin`` in the constraints file), so the port clock takes the tree's own arrival at each corner in every step, the hold repair and the final reports included. The port delays, margins and period are unchanged. The hook that aligned a virtual port clock was dropped, and so were the hold margins of bcy_seq, bcy_junction, bcy_traj and bcy_regs, which meet hold with the default margin.
+     - ``make pnr`` of every unit (bcy_regs meets hold at the fast corner by +18.1 ps, and the corner report shows the port clock inside the tree's range of arrivals at each corner) and ``make equiv`` of every routed netlist
+   * - 52
+     - Mutants M33 (the ramp-done flag of bcy_post following the abort's age alone) and M56 (a lane's evaluate flag kept through an abort ramp) were killed only by assertions of the design (``a_done_after_ramp_frame``, ``a_no_read_write_collision``). A run without those assertions missed both.
+     - medium
+     - The testbench compares ``STATUS.ABORT_DONE`` with the model in every tick, and each lane's evaluate flag with the electrodes the model evaluates at every fan-out. M33 runs against ``abort_pass``, whose ramp takes 10 frames. M56 changes no output of the block, so its nearest observable effect, the evaluate flag, is checked.
+     - ``make mutants MUTANT_ROWS=M33,M56 MUTANT_NO_ASSERT=post,junction,horner`` (both killed by the testbench checks with the assertions of those units compiled out); top-level ``abort_pass`` and ``abort_load_coef`` runs
+   * - 53
+     - With the mixing, the last calibration read of a lane's last settle frame comes 19 cycles after the sample point that ends its bank reference. The margin to the first write of a load that waited for that reference was never derived, and only ``a_cal_write_unread`` checked it. No case placed a calibration load's first write or its last beat at the limit, and one waiting load's start tick was checked per case.
+     - medium
+     - The interface specification (section 7.4) derives the margin. The load starts at ``R + 17``, offers its first address at ``R + 19``, has its first beat accepted at ``R + 20`` at the earliest, and a word is written at the earliest three cycles after its beat, so the first write comes at ``R + 23``, four cycles after the last read at ``R + 19``. The testbench can hold the last beat of a load of any table to a chosen tick. No RTL change.
+     - top-level ``cal_early_couple`` (first beat at ``R + 20``, margin measured at 4 cycles), ``cal_late_couple`` (last beat six ticks before its swap's sample point, codes against the model), and the start tick of every waiting load with a margin of at least 4 cycles in ``cal_edge_couple``, ``abort_load``, ``load_wait`` and ``swap_mid``
+   * - 54
+     - ``swap_poles``, ``swap_same_frame`` and ``swap_tick_after`` took a lane command inside the completion window of a 192-word calibration load that no read closed, and ``arm_lost_wait`` left the order of two descriptor requests to the model. Each passed only because the testbench's host memory was fast, and the model's count of such ambiguities was printed but never checked.
+     - medium
+     - The three swap cases issue the command, and the ``STATUS.BANK`` read, after the swap's latest sample point. ``arm_lost_wait`` issues lanes 1 and 2 one frame later. The testbench fails any run whose model counts a timing ambiguity.
+     - every top-level run; the earlier ``swap_poles`` fails the new check
+   * - 55
+     - At ``r > 1`` a plan uses only the segments that one refill a frame is sure to have brought. If a refill were served later than that rule assumes, behind the prefetches of the other seven lanes or behind staging reads, a lane would step with a segment it does not hold. The bound on the wait was argued, not proved.
+     - medium
+     - No RTL change. The wait of a refill at the segment port is proved to be at most 7 cycles with free lanes and staging reads, and the interface specification (section 4.2) derives from it that the refill requested at tick ``16F + 2`` is read by tick ``16F + 11``, six ticks before the next plan at ``16F + 17``.
+     - ``a_refill_wait`` proved by ``bcy_traj:refill`` (k-induction, depth 2, 8 lanes); ``bcy_traj:cover`` reaches the 7-cycle wait on every lane; the checker is bound in the ``traj`` unit test and in ``rate_refill``
