@@ -54,7 +54,6 @@ pnr_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
           DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$(1) \
           NETLIST=$(abspath $(2)) WORK_HOME=$(abspath $(3)) \
           OPENROAD_EXE=$(ROUTER_EXE) \
-          POST_SYNTH_TCL=$(abspath tools/hooks/align_ports.tcl) \
           NUM_CORES=$(PNR_CORES) finish \
           > $(3).log 2>&1
 
