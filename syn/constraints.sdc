@@ -12,9 +12,8 @@ set output_min    50
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
-# Port delays count from a virtual copy of the clock. The registers beyond
-# the ports sit on the same clock tree, so the layout aligns this clock with
-# the tree it builds rather than timing ports against an ideal edge.
+# Port delays count from a virtual copy of the clock in synthesis, where
+# every clock is ideal.
 create_clock -name port_clock -period $clock_period
 
 # Hold compares two arrivals of the same edge, so period jitter does not
@@ -45,26 +44,48 @@ foreach port [all_inputs] {
 }
 
 # ----------------------------------------------------------------------------
+# Port reference
+# ----------------------------------------------------------------------------
+
+# The registers beyond a unit's ports sit on the same clock tree, so in the
+# layout runs the port delays count from the clock pin of one of the unit's
+# own registers. The port clock then takes the tree's own arrival at each
+# corner, where a fixed latency would keep that of one corner only. The
+# register is the first by name, macros left out.
+set port_clock_args [list -clock port_clock]
+if {[info exists ::env(BCY_LAYOUT)]} {
+  set tree_pins [list]
+  foreach pin [all_registers -clock core_clock -edge_triggered -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {[string match {DFF*} [get_property $cell ref_name]]} {
+      lappend tree_pins [get_full_name $pin]
+    }
+  }
+  set tree_pin [lindex [lsort $tree_pins] 0]
+  set port_clock_args [list -clock core_clock -reference_pin [get_pins $tree_pin]]
+}
+
+# ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
 
-set_input_delay  -max $input_max  -clock port_clock $data_inputs
-set_input_delay  -min $input_min  -clock port_clock $data_inputs
-set_output_delay -max $output_max -clock port_clock [all_outputs]
-set_output_delay -min $output_min -clock port_clock [all_outputs]
+set_input_delay  -max $input_max  {*}$port_clock_args $data_inputs
+set_input_delay  -min $input_min  {*}$port_clock_args $data_inputs
+set_output_delay -max $output_max {*}$port_clock_args [all_outputs]
+set_output_delay -min $output_min {*}$port_clock_args [all_outputs]
 
 # Reset is synchronous but has no buffer tree before placement, so it is
 # timed only in the layout runs, which set BCY_LAYOUT.
 if {[info exists ::env(BCY_LAYOUT)] && [llength $reset_inputs] > 0} {
-  set_input_delay -max $input_max -clock port_clock $reset_inputs
-  set_input_delay -min $input_min -clock port_clock $reset_inputs
+  set_input_delay -max $input_max {*}$port_clock_args $reset_inputs
+  set_input_delay -min $input_min {*}$port_clock_args $reset_inputs
 }
 
 # Detectors and trigger are asynchronous and enter through two-flop
 # synchronizers, so no path from them is timed. Their delays are set only
 # so that every port carries a minimum and a maximum.
 if {[llength $async_inputs] > 0} {
-  set_input_delay  -max $input_max  -clock port_clock $async_inputs
-  set_input_delay  -min $input_min  -clock port_clock $async_inputs
+  set_input_delay  -max $input_max  {*}$port_clock_args $async_inputs
+  set_input_delay  -min $input_min  {*}$port_clock_args $async_inputs
   set_false_path -from $async_inputs
 }
