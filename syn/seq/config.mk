@@ -10,8 +10,3 @@
 # the lower density spreads the cells.
 export MACRO_PLACE_HALO = 10 10
 export PLACE_DENSITY    = 0.30
-
-# The hold repair before routing left 2.1 ps of hold violation at the fast
-# corner after extraction, as it did in bcy_horner. A wider margin at
-# repair covers the difference.
-export HOLD_SLACK_MARGIN = 20
