@@ -2,9 +2,9 @@
 # config.mk : layout settings of bcy_horner
 # ============================================================================
 
-# The 16 pipelines read their coefficient macros with short paths into the
-# first multiply stage, and the hold repair before routing left a few ps of
-# hold violation at the fast corner after extraction (2.5 ps with a margin
-# of 5 ps, 4.3 ps with 20 ps once the slot tag output was added). A wider
-# margin at repair covers the difference between the two.
+# The coefficient macros take their write data from registers over short
+# paths, and the clock reaches the macros later than the registers. With
+# the default margin of 5 ps the hold repair before routing left 10.9 ps of
+# hold violation on these paths at the fast corner after extraction, and
+# with 30 ps the unit meets hold there by 10.4 ps.
 export HOLD_SLACK_MARGIN = 30
