@@ -112,8 +112,8 @@ the implementation targets come from the release runs, beside other jobs.
 | `make formal` | SymbiYosys proofs of ownership, ordering, single counting, progress, exact jumps and the carry-save sums (formal/README.rst) | 4 min |
 | `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test | 9 min |
 | `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 30 min |
-| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 3 to 53 min a unit |
-| `make equiv` | Each routed unit netlist proved equal to its RTL | under 14 min a unit |
+| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 58 min a unit |
+| `make equiv` | Each routed unit netlist proved equal to its RTL | under 9 min a unit |
 | `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | 3 min after `make synth` |
 
 ## Features
@@ -223,30 +223,23 @@ cycles later.
 | Formal proofs | every job | 15 of 15 jobs pass: ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), and the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits) | yes | `make formal` |
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +39.1 ps in the timing report (a reciprocal product of bcy_locate), 0 failing endpoints, 1,829,500 cells; bcy_post +49.0 ps (gain product), its mixing stage +54.9 ps; worst path between units +274.4 ps, and all 28 unit outputs driven through logic timed, worst +313.5 ps | yes | `make synth` |
-| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit but bcy_regs. The nine units changed by release 1.3 were laid out from its RTL; bcy_post meets setup by +168.7 ps (WC) and hold by +6.7 ps (BC), 940,255 cells placed, no router violation. bcy_regs fails BC hold by 44.4 ps on register-driven output ports in both of its layouts (known issues). Worst WC setup +55.0 ps in bcy_traj, worst BC hold of the clean units +5.1 ps in bcy_locate. bcy_seq and bcy_ttl are unchanged | no | `make pnr` |
-| Routed unit netlists proved equal to the RTL | every unit | the five units laid out clean from the release 1.3 RTL, each with the x of the RTL free; the layouts of bcy_post, bcy_junction, bcy_regs and bcy_traj from the release 1.3 RTL were not proved (known issues) | no | `make equiv` |
+| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all eleven from the release 1.3 RTL, with the port clock at the tree's arrival at each corner. Worst WC setup +136.0 ps in bcy_post (894,418 cells placed), worst BC hold +5.3 ps in bcy_readout, no router violation. bcy_regs meets BC hold by +18.1 ps with 95,409 cells, where its layouts with the port clock fixed at the slow corner's latency failed by 44.4 ps with 136,725 cells | yes | `make pnr` |
+| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout), each with the x of the RTL free; 13 s to 520 s a unit | yes | `make equiv` |
 | Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,670 checks passed, 0 failed, in 156 s | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
 
 ## Known issues
 
-The release has no known data corruption or hang. It misses one layout
-figure, and the other known limitations follow, each with its reason.
+The release has no known data corruption or hang. Its known limitations
+follow, each with its reason.
 
-- bcy_regs fails hold at the fast corner in both of its release 1.3 layouts,
-  by 39.2 ps with the default repair margin and by 44.4 ps (total
-  -82,860.3 ps) with 20 ps (syn/README.rst section 4). Every failing
-  endpoint is one of about 3,000 output ports driven straight from a
-  register. The layout times ports against a port clock whose latency
-  follows the tree's arrival at the slow corner (301.9 ps) at both corners,
-  while the tree reaches the registers after about 161 ps at the fast
-  corner, and the hold repair reached its buffer limit before it could pad
-  every such port. Paths between registers of the unit meet hold at the
-  fast corner by 14.9 ps, and the routed netlist is proved equal to the RTL.
-  The release 1.2 layout of the same netlist but for the ID constant met
-  hold by 13.0 ps.
-
+- The ports of each unit are timed in its layout against the clock's
+  arrival at one of its own registers, which follows the tree at each
+  corner but may lie anywhere in the tree's spread (up to 69 ps, and
+  199 ps in bcy_seq with the clock pins of its macros; syn/README.rst
+  section 2). The layout of a unit cannot see a register beyond its ports
+  that the clock reaches earlier or later than that.
 - The full top is synthesized and timed as one netlist but laid out unit by
   unit, because it has over a million cells. The paths between units are
   therefore timed only by the synthesis of the top (`make synth`, worst
