@@ -35,13 +35,17 @@ module bcy_cam_fifo #(
     return value;
   endfunction
 
-  // Reset hand-off. The core side requests the link and the camera side
-  // acknowledges it. A camera reset raises the camera's down flag, which
-  // holds until the core side has dropped its request. Each side clears its
-  // pointer only while the other side ignores it.
+  // Reset hand-off. Each side's reset raises its down flag, which holds
+  // until the other side echoes it with its seen flag, so that no reset goes
+  // unnoticed and no flag sent before a reset is taken for one sent after
+  // it. Then the core side requests the link and the camera side
+  // acknowledges it.
   logic             core_req_r;
+  logic             core_down_r;
+  logic             core_seen_r;
   logic             cam_ack_r;
   logic             cam_down_r;
+  logic             cam_seen_r;
 
   logic [PTR_W-1:0] wptr_r;
   logic [PTR_W-1:0] wgray_r;
@@ -54,6 +58,8 @@ module bcy_cam_fifo #(
 
   logic [PTR_W-1:0] cam_rgray;
   logic             cam_req;
+  logic             cam_core_down;
+  logic             cam_core_seen;
 
   bcy_sync #(
       .WIDTH(PTR_W)
@@ -64,15 +70,13 @@ module bcy_cam_fifo #(
       .o_sync (cam_rgray)
   );
 
-  // The flag synchronizers are not reset, so that a side leaving its reset
-  // sees the other side's real flags at once and never a stale zero
   bcy_sync #(
-      .WIDTH(1)
-  ) u_cam_req_sync (
+      .WIDTH(3)
+  ) u_cam_flag_sync (
       .i_clk  (i_cam_clk),
-      .i_rst_n(1'b1),
-      .i_async(core_req_r),
-      .o_sync (cam_req)
+      .i_rst_n(i_cam_rst_n),
+      .i_async({core_req_r, core_down_r, core_seen_r}),
+      .o_sync ({cam_req, cam_core_down, cam_core_seen})
   );
 
   logic             cam_open;
@@ -81,28 +85,40 @@ module bcy_cam_fifo #(
   logic             push;
   logic [PTR_W-1:0] wptr_nxt;
 
-  assign cam_open    = cam_ack_r && cam_req && !cam_down_r;
+  assign cam_open    = cam_ack_r && cam_req && !cam_down_r && !cam_core_down && !cam_core_seen;
   assign cam_full    = (wgray_r == {~cam_rgray[PTR_W-1:PTR_W-2], cam_rgray[PTR_W-3:0]});
   assign o_cam_ready = i_cam_rst_n && cam_open && !cam_full;
   assign push        = i_cam_valid && o_cam_ready;
 
-  assign cam_clear   = i_cam_rst_n && !cam_req;
+  // While down, the pointer is cleared only once the core side has counted
+  // the drop and echoed it. The flag synchronizers read zero for two cycles
+  // after this side's reset, and the down flag masks that stale request.
+  assign cam_clear   = i_cam_rst_n && (cam_down_r ? cam_core_seen : (!cam_req || cam_core_down));
   assign wptr_nxt    = cam_clear ? '0 : wptr_r + PTR_W'(push);
 
   always_ff @(posedge i_cam_clk) begin
     if (!i_cam_rst_n) begin
       cam_down_r <= 1'b1;
+      cam_seen_r <= 1'b0;
       cam_ack_r  <= 1'b0;
-    end else if (!cam_req) begin
-      cam_down_r <= 1'b0;
-      cam_ack_r  <= 1'b0;
-    end else if (!cam_down_r && (cam_rgray == wgray_r)) begin
-      cam_ack_r <= 1'b1;
+    end else begin
+      cam_seen_r <= cam_core_down;
+
+      if (cam_core_seen) begin
+        cam_down_r <= 1'b0;
+      end
+
+      if (!cam_req || cam_down_r || cam_core_down || cam_core_seen) begin
+        cam_ack_r <= 1'b0;
+      end else if (cam_rgray == wgray_r) begin
+        cam_ack_r <= 1'b1;
+      end
     end
   end
 
-  // Kept through this side's reset, so that the core side counts exactly
-  // the records it had not read and never sees the pointer jump
+  // Kept through this side's reset, because a pointer cleared at the reset
+  // edge could reach the core side before the down flag and be read there
+  // as records or miscounted as drops
   always_ff @(posedge i_cam_clk) begin
     wptr_r  <= wptr_nxt;
     wgray_r <= to_gray(wptr_nxt);
@@ -134,9 +150,12 @@ module bcy_cam_fifo #(
   // Core side
   // ==========================================================================
 
+  localparam logic [1:0] QUIET_CYCLES = 2'd3;
+
   logic [PTR_W-1:0] core_wgray;
   logic             core_cam_ack;
   logic             core_cam_down;
+  logic             core_cam_seen;
 
   bcy_sync #(
       .WIDTH(PTR_W)
@@ -148,18 +167,19 @@ module bcy_cam_fifo #(
   );
 
   bcy_sync #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) u_core_flag_sync (
       .i_clk  (i_clk),
-      .i_rst_n(1'b1),
-      .i_async({cam_ack_r, cam_down_r}),
-      .o_sync ({core_cam_ack, core_cam_down})
+      .i_rst_n(i_rst_n),
+      .i_async({cam_ack_r, cam_down_r, cam_seen_r}),
+      .o_sync ({core_cam_ack, core_cam_down, core_cam_seen})
   );
 
   logic               linked_r;
-  logic               quiet_r;
+  logic [        1:0] quiet_r;
   logic               answer_r;
   logic [COUNT_W-1:0] drop_count_r;
+  logic               core_quiet;
   logic               core_clear;
   logic               core_lost;
   logic [  PTR_W-1:0] held;
@@ -171,28 +191,51 @@ module bcy_cam_fifo #(
   assign o_rd_valid = i_rst_n && core_open && (core_wgray != rgray_r);
   assign pop        = o_rd_valid && i_rd_ready;
 
-  assign core_clear = i_rst_n && !core_req_r && quiet_r && !core_cam_ack && !core_cam_down;
+  assign core_quiet = !core_cam_ack && !core_cam_down && !core_cam_seen;
+  assign core_clear = i_rst_n && !core_req_r && !answer_r && !core_down_r && !core_seen_r &&
+                      core_quiet && (quiet_r == QUIET_CYCLES);
   assign rptr_nxt   = core_clear ? '0 : rptr_r + PTR_W'(pop);
   assign held       = from_gray(core_wgray) - rptr_r;
 
-  // The request rises again only after both camera flags have read low in
-  // two cycles running. A camera reset drops the acknowledgment and raises
-  // the down flag at one edge, and the two can cross a cycle apart.
+  // The request rises again only after the camera flags have read low in
+  // two cycles running, as a camera reset drops the acknowledgment and
+  // raises the down flag at one edge and the two can cross a cycle apart.
+  // The count must reach three, because the flag synchronizer shows two
+  // stale zeros after this side's reset.
   //
-  // A lost link is answered one cycle after it is seen. A record written
-  // just before the camera reset can reach the write pointer's synchronizer
-  // a cycle after the down flag does, and the count must include it.
+  // A lost link is answered one cycle after it is seen, because a record
+  // written just before the camera reset can reach the write pointer's
+  // synchronizer a cycle after the down flag, and the count must include it.
+  // The down flag is echoed only after that, so the write pointer is
+  // cleared only once the count is taken.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       core_req_r   <= 1'b0;
+      core_down_r  <= 1'b1;
+      core_seen_r  <= 1'b0;
       linked_r     <= 1'b0;
-      quiet_r      <= 1'b0;
+      quiet_r      <= '0;
       answer_r     <= 1'b0;
       drop_count_r <= '0;
     end else begin
       answer_r     <= core_lost;
-      quiet_r      <= !core_cam_ack && !core_cam_down;
       drop_count_r <= answer_r ? COUNT_W'(held) : '0;
+
+      if (!core_quiet) begin
+        quiet_r <= '0;
+      end else if (quiet_r != QUIET_CYCLES) begin
+        quiet_r <= quiet_r + 1'b1;
+      end
+
+      if (core_cam_seen) begin
+        core_down_r <= 1'b0;
+      end
+
+      if (!core_cam_down) begin
+        core_seen_r <= 1'b0;
+      end else if (!core_lost && !answer_r) begin
+        core_seen_r <= 1'b1;
+      end
 
       if (answer_r) begin
         core_req_r <= 1'b0;
@@ -205,6 +248,9 @@ module bcy_cam_fifo #(
     end
   end
 
+  // Kept through this side's reset and cleared only by the hand-off, because
+  // a pointer cleared at the reset edge could reach the camera side while it
+  // is still open and be taken there as room
   always_ff @(posedge i_clk) begin
     rptr_r  <= rptr_nxt;
     rgray_r <= to_gray(rptr_nxt);
