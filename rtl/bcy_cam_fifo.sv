@@ -37,9 +37,9 @@ module bcy_cam_fifo #(
 
   // Reset hand-off. Each side's reset raises its down flag, which holds
   // until the other side echoes it with its seen flag, so that no reset goes
-  // unnoticed and no flag sent before a reset is taken for one sent after
-  // it. Then the core side requests the link and the camera side
-  // acknowledges it.
+  // unnoticed and no flag sent before the other side's reset is taken for
+  // one sent after it. Then the core side requests the link and the camera
+  // side acknowledges it.
   logic             core_req_r;
   logic             core_down_r;
   logic             core_seen_r;
