@@ -9,9 +9,9 @@ pdr
 
 [options]
 idle: mode bmc
-idle: depth 17
+idle: depth 19
 reset: mode bmc
-reset: depth 44
+reset: depth 66
 pdr: mode prove
 multiclock on
 

@@ -20,7 +20,8 @@ module bcy_cam_fifo_env #(
   // Every input is a register of its own domain, as the synchronous resets
   // and the stream ports are in the block. At power-up neither reset is
   // released before each clock has run three edges after the other clock
-  // started, so that every flag synchronizer holds reset values.
+  // started, so that neither side reads the other's flags before they hold
+  // reset values. After that either reset may begin at any step.
   localparam int unsigned SETTLE_EDGES = 3;
 
 `ifdef BCY_CAM_FIFO_IDLE
@@ -35,11 +36,11 @@ module bcy_cam_fifo_env #(
   logic [1:0] core_settle_r = SETTLE_START;
   logic       settled;
 
-  // A reset begins only while both sides are open, so no reset falls into
-  // the other side's recovery
-  logic       both_open;
+  // A reset may begin at any step, also during the other side's reset or
+  // recovery, but not again during its own side's recovery
+  logic       cam_recovering_r = 1'b0;
+  logic       core_recovering_r = 1'b0;
 
-  assign both_open = u_fifo.cam_open && u_fifo.core_open;
   assign settled   = (cam_settle_r == 2'(SETTLE_EDGES)) && (core_settle_r == 2'(SETTLE_EDGES));
 
   logic             cam_rst_n_r;
@@ -55,7 +56,12 @@ module bcy_cam_fifo_env #(
     if (core_started_r && (cam_settle_r != 2'(SETTLE_EDGES))) begin
       cam_settle_r <= cam_settle_r + 1'b1;
     end
-    cam_rst_n_r <= (i_cam_rst_n || (cam_rst_n_r && !both_open)) && settled;
+    cam_rst_n_r <= (i_cam_rst_n || (cam_rst_n_r && cam_recovering_r)) && settled;
+    if (!cam_rst_n_r) begin
+      cam_recovering_r <= 1'b1;
+    end else if (u_fifo.cam_open) begin
+      cam_recovering_r <= 1'b0;
+    end
     if (!(cam_valid_r && !cam_ready) || !cam_rst_n_r) begin
       cam_valid_r <= i_cam_valid;
       cam_data_r  <= i_cam_data;
@@ -67,7 +73,12 @@ module bcy_cam_fifo_env #(
     if (cam_started_r && (core_settle_r != 2'(SETTLE_EDGES))) begin
       core_settle_r <= core_settle_r + 1'b1;
     end
-    rst_n_r    <= (i_rst_n || (rst_n_r && !both_open)) && settled;
+    rst_n_r    <= (i_rst_n || (rst_n_r && core_recovering_r)) && settled;
+    if (!rst_n_r) begin
+      core_recovering_r <= 1'b1;
+    end else if (u_fifo.core_open) begin
+      core_recovering_r <= 1'b0;
+    end
     rd_ready_r <= i_rd_ready;
   end
 

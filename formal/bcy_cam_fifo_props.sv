@@ -26,9 +26,12 @@ module bcy_cam_fifo_props #(
     input logic               i_core_clear,
     input logic               i_answer,
     input logic               i_core_req,
+    input logic               i_core_down,
+    input logic               i_core_seen,
     input logic               i_linked,
     input logic               i_cam_ack,
     input logic               i_cam_down,
+    input logic               i_cam_seen,
     input logic [  PTR_W-1:0] i_wptr,
     input logic [  PTR_W-1:0] i_wgray,
     input logic [  PTR_W-1:0] i_rptr,
@@ -36,9 +39,10 @@ module bcy_cam_fifo_props #(
 );
 
   // Record numbers wrap at 2^INDEX_W. Comparisons take the difference, so
-  // a run needs fewer than 2^(INDEX_W-1) records in flight.
+  // a run needs fewer than 2^(INDEX_W-1) records in flight, and as many
+  // between the camera-side and core-side drop marks.
 `ifdef FORMAL
-  localparam int unsigned INDEX_W = 4;
+  localparam int unsigned INDEX_W = 7;
 `else
   localparam int unsigned INDEX_W = 16;
 `endif
@@ -225,7 +229,8 @@ module bcy_cam_fifo_props #(
   // Both sides open and empty, at any pointer value
   always_comb begin
     if (init_r) begin
-      assume (i_core_req && i_linked && i_cam_ack && !i_cam_down && !i_answer);
+      assume (i_core_req && i_linked && i_cam_ack && !i_cam_down && !i_answer && !i_core_down &&
+              !i_core_seen && !i_cam_seen);
       assume (i_wptr == i_rptr && i_wgray == (i_wptr ^ (i_wptr >> 1)) && i_rgray == i_wgray);
       assume (i_drop_count == '0);
     end
@@ -357,9 +362,12 @@ bind bcy_cam_fifo bcy_cam_fifo_props #(
     .i_core_clear(core_clear),
     .i_answer    (answer_r),
     .i_core_req  (core_req_r),
+    .i_core_down (core_down_r),
+    .i_core_seen (core_seen_r),
     .i_linked    (linked_r),
     .i_cam_ack   (cam_ack_r),
     .i_cam_down  (cam_down_r),
+    .i_cam_seen  (cam_seen_r),
     .i_wptr      (wptr_r),
     .i_wgray     (wgray_r),
     .i_rptr      (rptr_r),
