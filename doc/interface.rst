@@ -3129,8 +3129,11 @@ carried to the other side through the synchronizers, so neither side takes
 a reset pointer for a step of the other. While either side is in reset, or
 until both have left reset with equal pointers and the other side has
 acknowledged it, ``o_cam_ready`` is low. No port accepts a transfer while
-the logic behind it is in reset. The actions of each reset alone are listed
-below.
+the logic behind it is in reset. Either reset may be asserted at any time,
+also while the other side is in reset or still recovering from its own. The
+time from the release of a reset to the rise of ``o_cam_ready`` depends on
+both clocks and is not fixed, so a camera must wait for ``o_cam_ready``. The
+actions of each reset alone are listed below.
 
 .. list-table:: Camera resets
    :header-rows: 1

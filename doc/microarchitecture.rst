@@ -1612,7 +1612,7 @@ The modules of bcy_cam are listed in the table below.
    * - bcy_cam_fifo
      - 1
      - Eight-entry asynchronous FIFO with Gray pointers through bcy_sync,
-       reset hand-shake between the two clock domains
+       reset hand-off between the two clock domains
    * - bcy_cam_calc
      - 1
      - Arithmetic pipeline shared by the eight lanes
@@ -1624,6 +1624,52 @@ The modules of bcy_cam are listed in the table below.
 Everything except the write side of bcy_cam_fifo runs on ``i_clk``. The
 FIFO's read side is always ready, so a record is taken from the FIFO in the
 cycle in which ``o_rd_valid`` first shows it.
+
+The two sides of bcy_cam_fifo pass the flags listed below, each through
+bcy_sync, which is reset by the receiving side's reset. Every register of
+the hand-off is reset by its own side's reset.
+
+.. list-table:: Camera FIFO hand-off flags
+   :header-rows: 1
+
+   * - Flag
+     - From
+     - Set
+     - Cleared
+   * - ``down``
+     - Each side
+     - By that side's reset
+     - When the other side's ``seen`` is read high
+   * - ``seen``
+     - Each side
+     - When the other side's ``down`` is read high (on the core side, once
+       the drop count is taken)
+     - When the other side's ``down`` is read low
+   * - ``req``
+     - Core
+     - When no camera flag has read high for two cycles and no ``down`` or
+       ``seen`` of the core side is high
+     - By a core reset, and one cycle after a lost link is seen
+   * - ``ack``
+     - Camera
+     - When ``req`` reads high, no core flag reads high, the camera side is
+       not down and the two pointers are equal
+     - By a camera reset, or when ``req`` reads low or a core flag reads
+       high
+
+A ``down`` flag holds until the other side has echoed it, so a reset is
+never missed, however short, and a flag that one side sent before the
+other side's reset is not taken for one sent after it. A second reset of
+one side during its own hand-off is a known failure (formal/README.rst,
+section 4.9). The camera side clears its write pointer while the
+core side is down or its request is low, and after a camera reset only
+once the core side has counted the drop and echoed it. The core side
+clears its read pointer when it raises ``req``. Neither pointer is reset by
+its own side's reset. The write pointer must keep its value so that the
+core side counts from it exactly, as a pointer cleared at the reset edge
+can cross ahead of the ``down`` flag. The read pointer keeps its value so
+that the camera side never reads a pointer jump as room while it is still
+open.
 
 14.2 Match and decision slots
 -----------------------------
