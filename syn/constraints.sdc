@@ -13,9 +13,8 @@ set cam_period    4000
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
-# Port delays count from a virtual copy of the clock. The registers beyond
-# the ports sit on the same clock tree, so the layout aligns this clock with
-# the tree it builds rather than timing ports against an ideal edge.
+# Port delays count from a virtual copy of the clock in synthesis, where
+# every clock is ideal.
 create_clock -name port_clock -period $clock_period
 
 # Hold compares two arrivals of the same edge, so period jitter does not
@@ -72,13 +71,35 @@ foreach port [all_outputs] {
 }
 
 # ----------------------------------------------------------------------------
+# Port reference
+# ----------------------------------------------------------------------------
+
+# The registers beyond a unit's ports sit on the same clock tree, so in the
+# layout runs the port delays count from the clock pin of one of the unit's
+# own registers. The port clock then takes the tree's own arrival at each
+# corner, where a fixed latency would keep that of one corner only. The
+# register is the first by name, macros left out.
+set port_clock_args [list -clock port_clock]
+if {[info exists ::env(BCY_LAYOUT)]} {
+  set tree_pins [list]
+  foreach pin [all_registers -clock core_clock -edge_triggered -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {[string match {DFF*} [get_property $cell ref_name]]} {
+      lappend tree_pins [get_full_name $pin]
+    }
+  }
+  set tree_pin [lindex [lsort $tree_pins] 0]
+  set port_clock_args [list -clock core_clock -reference_pin [get_pins $tree_pin]]
+}
+
+# ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
 
-set_input_delay  -max $input_max  -clock port_clock $data_inputs
-set_input_delay  -min $input_min  -clock port_clock $data_inputs
-set_output_delay -max $output_max -clock port_clock $data_outputs
-set_output_delay -min $output_min -clock port_clock $data_outputs
+set_input_delay  -max $input_max  {*}$port_clock_args $data_inputs
+set_input_delay  -min $input_min  {*}$port_clock_args $data_inputs
+set_output_delay -max $output_max {*}$port_clock_args $data_outputs
+set_output_delay -min $output_min {*}$port_clock_args $data_outputs
 
 if {[llength $cam_inputs] > 0} {
   set_input_delay  -max $input_max  -clock cam_port_clock $cam_inputs
@@ -92,8 +113,8 @@ if {[llength $cam_outputs] > 0} {
 # Reset is synchronous but has no buffer tree before placement, so it is
 # timed only in the layout runs, which set BCY_LAYOUT.
 if {[info exists ::env(BCY_LAYOUT)] && [llength $reset_inputs] > 0} {
-  set_input_delay -max $input_max -clock port_clock $reset_inputs
-  set_input_delay -min $input_min -clock port_clock $reset_inputs
+  set_input_delay -max $input_max {*}$port_clock_args $reset_inputs
+  set_input_delay -min $input_min {*}$port_clock_args $reset_inputs
 }
 if {[info exists ::env(BCY_LAYOUT)] && [llength $cam_resets] > 0} {
   set_input_delay -max $input_max -clock cam_port_clock $cam_resets
@@ -104,8 +125,8 @@ if {[info exists ::env(BCY_LAYOUT)] && [llength $cam_resets] > 0} {
 # synchronizers, so no path from them is timed. Their delays are set only
 # so that every port carries a minimum and a maximum.
 if {[llength $async_inputs] > 0} {
-  set_input_delay  -max $input_max  -clock port_clock $async_inputs
-  set_input_delay  -min $input_min  -clock port_clock $async_inputs
+  set_input_delay  -max $input_max  {*}$port_clock_args $async_inputs
+  set_input_delay  -min $input_min  {*}$port_clock_args $async_inputs
   set_false_path -from $async_inputs
 }
 
@@ -132,8 +153,8 @@ if {[llength $cam_ports] > 0} {
   # Reset hand-shake flags. Each is one bit and is held until the other
   # side acknowledges it, so only the delay into the synchronizer is bounded,
   # to keep the hand-shake within its stated latency.
-  set cam_flags  [get_cells -quiet -hierarchical {*u_cam*u_fifo*cam_hold_r* *u_cam*u_fifo*cam_ack_r*}]
-  set core_flags [get_cells -quiet -hierarchical {*u_cam*u_fifo*core_hold_r* *u_cam*u_fifo*core_ack_r*}]
+  set cam_flags  [get_cells -quiet -hierarchical {*u_cam*u_fifo*cam_ack_r* *u_cam*u_fifo*cam_down_r* *u_cam*u_fifo*cam_seen_r*}]
+  set core_flags [get_cells -quiet -hierarchical {*u_cam*u_fifo*core_req_r* *u_cam*u_fifo*core_down_r* *u_cam*u_fifo*core_seen_r*}]
   set core_flag_meta [get_cells -quiet -hierarchical *u_cam*u_fifo*u_core_flag_sync*meta_r*]
   set cam_flag_meta  [get_cells -quiet -hierarchical *u_cam*u_fifo*u_cam_flag_sync*meta_r*]
   set_max_delay -datapath_only $clock_period -from $cam_flags -to $core_flag_meta
