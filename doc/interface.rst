@@ -2605,8 +2605,10 @@ the table below.
        is stray (section 14.7)
    * - A camera record and a bank swap applied at the sample point at which
        it is decided
-     - The swap clears the lane's bank-current bit, so the record is REFUSED.
-       A swap waits for a correcting lane as for a moving one (section 14.4)
+     - The record is decided with current tables, because the lanes see the
+       swap two ticks later. The play cannot start, so the window ends
+       REFUSED at ``D + 16`` and ``T*`` is kept. A swap waits for a
+       correcting lane as for a moving one (section 14.4)
    * - A correction window and an abort
      - The window ends ABORTED at the sample point at which the abort takes
        effect, and ``T`` and ``T*`` are frozen (section 14.8)
@@ -2800,8 +2802,15 @@ current tables. A swap is seen by the lanes two ticks after the sample
 point at which it is applied (the tick after the fan-out cycle). A record
 decided at that sample point is therefore decided with the tables still
 current. If the tables stop being current after a record's decision and
-before its play starts, the play does not start, and the window stays
-settling until the lane starts, is released or is aborted.
+before its play starts, the play does not start.
+
+A lane that rests, is not correcting, has no current tables and has a ``T``
+that differs from ``T*`` cannot start a play until it has staged and played
+a primitive. At every sample point at which it is in that state, it ends
+its window as a lane start does (section 14.7), so a settling window ends
+REFUSED in tick ``S + 1 + l`` and an open or pending window ends REFUSED at
+its first sample point. ``T*`` is kept, and the play starts at the lane's
+first rest after a primitive it has staged and played.
 
 A command that reaches a correcting lane waits in the lane's queue and is
 taken only after the play and its settle frames end. A ``MERGE`` whose donor
@@ -3028,7 +3037,12 @@ earliest strobe is at ``E0 + 79``. A record
 behind ``j`` others in the FIFO adds at most ``j`` cycles. The bound holds
 when no command reaches the lane between ``D`` and ``D + 16``. A command
 taken in that interval is staged, and the play waits for the lane's next
-rest, as for any ``T*`` written while a lane moves (section 14.4).
+rest, as for any ``T*`` written while a lane moves (section 14.4). When the
+command starts, the window ends REFUSED. When the command is dropped
+instead, the play starts at the first sample point at which the lane rests
+with current tables. A lane whose tables stopped being current while the
+command was staged ends the window REFUSED at the first sample point at
+which it rests again (section 14.4).
 
 14.8 Trim rules
 ---------------

@@ -147,6 +147,7 @@ module bcy_junction
   lane_act_t  [    N_LANES-1:0]                    act;
   logic       [    N_LANES-1:0]                    donor_idle;
   logic       [    N_LANES-1:0]                    correct_busy;
+  logic       [    N_LANES-1:0]                    stranded;
   logic       [    N_LANES-1:0]                    split_in;
   logic       [    N_LANES-1:0][N_TABLE_BANKS-1:0] bank_ref;
   logic       [    N_LANES-1:0]                    late_start;
@@ -238,7 +239,8 @@ module bcy_junction
     o_split_to    = '0;
     for (int unsigned l = 0; l < N_LANES; l++) begin
       if (i_time.sample) begin
-        o_lane_leave[l] = act[l].go || act[l].drop_all || donor_idle[l] || split_in[l];
+        o_lane_leave[l] = act[l].go || act[l].drop_all || donor_idle[l] || split_in[l]
+                       || stranded[l];
         o_lane_clear[l] = act[l].drop_all || donor_idle[l];
       end
       if (i_abort_clear) begin
@@ -325,6 +327,7 @@ module bcy_junction
         .o_correct_busy   (correct_busy[l]),
         .o_correct_step   (o_lane_step[l]),
         .o_correct_done   (o_lane_play_done[l]),
+        .o_correct_stranded(stranded[l]),
         .o_fault_valid    (lane_fault_valid[l]),
         .o_fault          (lane_fault[l]),
         .i_fault_take     (lane_fault_take[l])
@@ -650,6 +653,20 @@ module bcy_junction
   endproperty
   a_correcting_holds :
   assert property (p_correcting_holds);
+
+  // A resting lane with T* ahead of T starts its play or leaves, so a window
+  // settling on it always ends
+  logic [N_LANES-1:0] trim_pending;
+
+  assign trim_pending = (i_time.sample && !i_abort)
+                      ? (free_hold & ~o_lane_correcting & i_trim_differs) : '0;
+
+  property p_pending_trim_ends;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (trim_pending & ~(o_lane_step ^ o_lane_leave)) == '0;
+  endproperty
+  a_pending_trim_ends :
+  assert property (p_pending_trim_ends);
 
   property p_stage_request_queued;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -26,6 +26,7 @@ module bcy_junction_correct
     output logic o_busy,
     output logic o_step,
     output logic o_play_done,
+    output logic o_stranded,
     output logic o_eval
 );
 
@@ -106,6 +107,12 @@ module bcy_junction_correct
   assign o_play_done  = i_sample && !i_abort && settled_play;
   assign o_eval       = start || (correcting_r && !settled_play);
 
+  // A resting lane whose tables went stale with T* still ahead of T cannot
+  // play until it has staged a new primitive. It leaves at every such sample
+  // point, so that a window settling on a record never waits for a play.
+  assign o_stranded = i_sample && !i_abort && i_rest && !play_current_r && !correcting_r
+                   && i_trim_differs;
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -137,7 +144,7 @@ module bcy_junction_correct
 
   // Pulses that bcy_cam only looks at in sample-point cycles
   property p_pulses_at_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_step || o_play_done) |-> i_sample;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_step || o_play_done || o_stranded) |-> i_sample;
   endproperty
   a_pulses_at_sample :
   assert property (p_pulses_at_sample);

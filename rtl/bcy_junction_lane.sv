@@ -76,6 +76,7 @@ module bcy_junction_lane
     output logic               o_correct_busy,
     output logic               o_correct_step,
     output logic               o_correct_done,
+    output logic               o_correct_stranded,
 
     // Faults
     output logic   o_fault_valid,
@@ -550,6 +551,7 @@ module bcy_junction_lane
       .o_busy        (correct_busy),
       .o_step        (o_correct_step),
       .o_play_done   (o_correct_done),
+      .o_stranded    (o_correct_stranded),
       .o_eval        (correct_eval)
   );
 
