@@ -3886,7 +3886,8 @@ static void locate_lane(int l, int64_t frame)
 {
   lane_t *ln = &M->lane[l];
   desc_t *d = &ln->desc;
-  int outside = bcy_model_locate(ln->x + cam_trim_now(l), d->origin,
+  int outside = bcy_model_locate(ln->x + cam_trim_located(l, frame),
+                                 d->origin,
                                  d->pitch, d->length,
                                  d->recip, d->shift, d->segments,
                                  &ln->loc_k, &ln->loc_u);
@@ -3901,7 +3902,8 @@ static void locate_lane(int l, int64_t frame)
 static double eval_double(const lane_t *ln, const coef_t *row)
 {
   const desc_t *d = &ln->desc;
-  i128 dx = (i128)ln->x + (i128)cam_trim_now((int)(ln - M->lane)) -
+  i128 dx = (i128)ln->x +
+            (i128)cam_trim_located((int)(ln - M->lane), M->cur_frame) -
             (i128)d->origin;
   double t = 0.0;
   if (dx >= 0 && dx <= (i128)d->length) {

@@ -537,7 +537,7 @@ static void fire_shots(int64_t limit)
         int found = 1;
         int kind = 0, value = 0, k, copies = 1;
         C->host.lane_pos((int)frame, lane, &x);
-        pos = x + hist_trim(frame, lane);
+        pos = x + hist_trim(frame - 1, lane);
         m = bcy_model_cam_measure(pos, stray_offset(lane, x),
                                   C->shots[shot][i].noise);
         for (k = 0; k < C->n_corrupt; k++) {
@@ -1136,7 +1136,12 @@ int64_t cam_busy_until(int lane)
   return ln->trim == ln->target ? ln->last_step + 48 : INT64_MAX;
 }
 
-int64_t cam_trim_now(int lane) { return C ? C->lane[lane].trim : 0; }
+/* The locator takes T in phase 3 of the frame before the one it locates
+ * for, so frame F is evaluated at the T held after sample point 16(F - 1). */
+int64_t cam_trim_located(int lane, int64_t frame)
+{
+  return C ? hist_trim(frame - 1, lane) : 0;
+}
 
 /* ============================================================================
  * DPI-C
