@@ -4393,6 +4393,12 @@ static void cam_frame(int64_t f)
                         ln->qcount == 0 && !ln->staged.valid &&
                         ln->bank_current && ln->has_primitive;
 
+    /* not yet at the sample point that ends the last settle frame */
+    if (ln->has_primitive &&
+        f == ln->f_start + ln->frames_total + SETTLE_FRAMES + 1) {
+      st[l].correctable = 0;
+    }
+
     /* A merge donor meets every rule of a correctable lane, but a play
        there would race the merge, so the model refuses it and counts the
        case. */

@@ -1133,7 +1133,7 @@ int64_t cam_busy_until(int lane)
     return 0;
   }
   ln = &C->lane[lane];
-  return ln->trim == ln->target ? ln->last_step + 48 : INT64_MAX;
+  return ln->trim == ln->target ? ln->last_step + 48 + 1 : INT64_MAX;
 }
 
 /* The locator takes T in phase 3 of the frame before the one it locates
