@@ -3767,7 +3767,7 @@ static void lanes_settle(int64_t frame)
           }
         }
         p->state = LANE_HOLD;
-        cam_split(l, ln->split_partner);
+        cam_split(l, ln->split_partner, frame);
         p->x = ln->desc.part_end;
         p->vel = 0;
         p->reserved_by = -1;

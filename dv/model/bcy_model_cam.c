@@ -170,6 +170,7 @@ typedef struct {
   int64_t     abort_lo[256];/* earlier aborts, first tick to clear */
   int64_t     abort_hi[256];
   int         n_aborts;
+  int64_t     split_frame;  /* sample point of the last trim passed on */
   int64_t    *hist;         /* T and T* per frame and lane */
   int64_t     frames;
 
@@ -687,6 +688,7 @@ int cam_open(const char *dir, int64_t clock_ps, const cam_host_t *host)
   C->clock_fs = clock_ps * 1000;
   C->tstep_sh = C->tstep = 1;
   C->abort_from = -1;
+  C->split_frame = -1;
   C->last_accept_fs = -1;
   C->last_tick = -1;
   for (l = 0; l < CAM_LANES; l++) {
@@ -1110,13 +1112,17 @@ void cam_clear(int lane, int64_t tick)
   }
 }
 
-void cam_split(int from, int to)
+/* Split boundary at sample point 16F. Only the lowest splitting lane of a
+ * sample point passes its trim on. */
+void cam_split(int from, int to, int64_t frame)
 {
-  if (!C) {
+  if (!C || frame == C->split_frame) {
     return;
   }
+  C->split_frame = frame;
   C->lane[to].trim = C->lane[from].trim;
   C->lane[to].target = C->lane[from].trim;
+  log_trim(to, 16 * frame + 1);
 }
 
 int cam_correcting(int lane, int64_t frame)

@@ -64,7 +64,7 @@ void    cam_sample(int64_t frame, const cam_lane_status_t *st, int aborted);
 int     cam_settle(int64_t frame);
 void    cam_abort(int64_t frame);
 void    cam_clear(int lane, int64_t tick);
-void    cam_split(int from, int to);
+void    cam_split(int from, int to, int64_t frame);
 int     cam_correcting(int lane, int64_t frame);
 int64_t cam_busy_until(int lane);
 int64_t cam_trim_located(int lane, int64_t frame);
