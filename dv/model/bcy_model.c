@@ -4400,11 +4400,11 @@ static void cam_frame(int64_t f)
     }
 
     /* A merge donor meets every rule of a correctable lane, but a play
-       there would race the merge, so the model refuses it and counts the
-       case. */
+       there would race the merge, so the model refuses it. The case is
+       counted only where a play would start or a record is decided. */
     if (st[l].correctable && ln->reserved_by >= 0) {
       st[l].correctable = 0;
-      M->ambiguous += cam_active();
+      M->ambiguous += cam_would_correct(l, f);
     }
     st[l].leave = ln->left_frame == f && f > 0;
     st[l].idle = ln->state == LANE_IDLE;

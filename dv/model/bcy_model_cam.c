@@ -1125,6 +1125,20 @@ void cam_split(int from, int to, int64_t frame)
   log_trim(to, 16 * frame + 1);
 }
 
+/* A correctable lane at sample point 16F would start a play or decide a
+ * record there */
+int cam_would_correct(int lane, int64_t frame)
+{
+  cam_lane_t *ln;
+  if (!C) {
+    return 0;
+  }
+  take_records(16 * frame);
+  ln = &C->lane[lane];
+  return !ln->correcting &&
+         (ln->trim != ln->target || ln->win.state == WIN_TAKEN);
+}
+
 int cam_correcting(int lane, int64_t frame)
 {
   (void)frame;

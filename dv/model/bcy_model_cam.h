@@ -66,6 +66,7 @@ void    cam_abort(int64_t frame);
 void    cam_clear(int lane, int64_t tick);
 void    cam_split(int from, int to, int64_t frame);
 int     cam_correcting(int lane, int64_t frame);
+int     cam_would_correct(int lane, int64_t frame);
 int64_t cam_busy_until(int lane);
 int64_t cam_trim_located(int lane, int64_t frame);
 void    cam_frame_done(int64_t frame);
