@@ -297,8 +297,8 @@ module tb_cam
   // ==========================================================================
 
   // Cycles from the accepting camera edge to the update strobe of the first
-  // frame evaluated with the moved trim: decided at the first sample point
-  // at or after the processing tick, played from the next one
+  // frame evaluated with the moved trim. The play starts at the sample point
+  // after the decision, and the trim it moves is located for the frame after.
   function automatic void latency(input record_t record);
     longint accept_cycle;
     longint decided;
@@ -308,7 +308,7 @@ module tb_cam
     end
     accept_cycle = record.accept_fs / CORE_PERIOD_FS;
     decided      = (record.tick + 15) / 16 * 16;
-    cycles       = decided + 16 + STROBE_TICKS - accept_cycle;
+    cycles       = decided + 32 + STROBE_TICKS - accept_cycle;
     latency_count++;
     if (worst_latency < 0 || cycles > worst_latency) begin
       worst_latency = cycles;
