@@ -1802,6 +1802,11 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
 {
   int64_t frame = setup ? 0 : tick / 16;
   if (cam_reg_write(addr, v, setup ? 0 : tick)) {
+    /* a target write applies at the first sample point after it is
+       performed, which the script may not pin down */
+    if (!setup && cam_target_write(addr) && tick / 16 != M->write_hi / 16) {
+      M->ambiguous++;
+    }
     return;
   }
   if (addr >= REG_ZONE_BASE && addr < REG_ZONE_BASE + 64 * N_DET) {

@@ -761,6 +761,11 @@ int cam_reg_write(int addr, uint32_t v, int64_t tick)
          (addr >= REG_CAM_TRIM && addr < REG_CAM_TRIM + 16 * CAM_LANES);
 }
 
+int cam_target_write(int addr)
+{
+  return addr >= REG_CAM_TARGET_SET && addr < REG_CAM_TARGET_SET + 4 * CAM_LANES;
+}
+
 int cam_reg_read(int addr, int64_t tick, uint32_t *value)
 {
   int i;

@@ -50,6 +50,7 @@ int     cam_ambiguous(void);
 
 int     cam_reg_write(int addr, uint32_t v, int64_t tick);
 int     cam_reg_read(int addr, int64_t tick, uint32_t *value);
+int     cam_target_write(int addr);
 void    cam_commit(void);
 void    cam_run(void);
 
