@@ -106,9 +106,13 @@ def corrupt(case, number, lane, kind, value=None):
     case.camera["corrupts"].append(tuple(item))
 
 
-def target_line(lane, um):
-    """Software write of T* as signed Q4.28 um."""
+def target_line(lane, um, tick=None):
+    """Software write of T* as signed Q4.28 um, performed in tick when
+    given."""
     value = int(round(um * (1 << 28))) & 0xFFFFFFFF
+    if tick is not None:
+        return "X %d %04x %08x" % (tick, G.REG_CAM_TARGET_SET + 4 * lane,
+                                   value)
     return "W %04x %08x" % (G.REG_CAM_TARGET_SET + 4 * lane, value)
 
 
@@ -624,11 +628,12 @@ def build_cam_throughput(case):
         b = shp.origin + int(rng.uniform(0.3, 0.7) * shp.length)
         d = G.prim(case, shp, "linear", G.glide(a, b, 20))
         case.start(lane, d, first + lane)
-        writes.append(target_line(lane, float(rng.uniform(-0.9, 0.9))))
+        writes.append(target_line(lane, float(rng.uniform(-0.9, 0.9)),
+                                  16 * (first + 30) + 2 + 8 * lane))
         traj = G.random_trajectory(rng, shp, b, 10000)
         d = case.desc(shp, "linear", traj)
         last = max(last, case.start(lane, d, start_at))
-    case.at_tick(16 * (first + 30) + 2, *writes)
+    case.at_tick(16 * (first + 30) - 18, *writes)
     case.emit_actions()
     case.prog.emit("HALT")
     case.end_state.update({lane: G.LANE_HOLD for lane in range(G.N_LANES)})
