@@ -1116,58 +1116,58 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - Eight resting lanes with different stray offsets, one record each at K = 1 without noise, then six each at K = 0.5 with noise of at most 0.02 um
      - Every ion within one ulp of ``m`` (2^-32 um) of its planned position after the first record, and within the bound of section 14.12 at the end, printed per lane
      - 14.6, 14.12
-     - Fails (A, B)
+     - Passes
    * - ``cam_outcomes``
      - Every correction outcome, the six reasons to refuse, TIMEOUT, ABORTED and four kinds of stray record
      - Outcomes, camera faults and ``CAM_COUNT`` against the model
      - 14.4 to 14.10
-     - Fails (A, B)
+     - Passes
    * - ``cam_latency``, ``cam_latency_slow``
      - 32 corrections of one lane with the trigger moved a tick each round, at about 250 MHz and 75 MHz
      - Record to the first strobe with the moved trim at most 128 cycles, range printed
      - 14.7
-     - Fails (B). Record to strobe 64 to 79 cycles at 250 MHz and 66 to
-       76 cycles at 75 MHz, taken at the model's frame
+     - Passes. Record to strobe 80 to 95 cycles at 250 MHz and 82 to
+       92 cycles at 75 MHz, taken at the model's frame
    * - ``cam_swap_twice``, ``cam_no_swap``
      - A record after two swaps and a rewrite of the lane's bank, and the same without the swaps
      - REFUSED with the codes held, and APPLIED
      - 14.4
-     - ``cam_swap_twice`` passes, ``cam_no_swap`` fails (A, B)
+     - Pass
    * - ``cam_reset_cam``
      - A camera-side reset in mid-traffic
      - Withdrawn records never accepted, their windows TIMEOUT, trims kept, the next shot taken
      - 14.11
-     - Fails (A, B)
+     - Passes
    * - ``cam_trim_chain``, ``cam_no_margin``
      - A lane trimmed by -3 um playing four primitives with the margin, and one without it
      - No ``OUTSIDE_GRID``, and the fault of the clamped start against the model
      - 14.3
-     - Fail (A, B)
+     - Pass
    * - ``cam_target_transport``
      - ``T*`` written during a transport with the next start queued
      - ``T`` unchanged across the start, played at the next rest
      - 14.4, 14.8
-     - Fails (A, B)
+     - Passes
    * - ``cam_merge_donor``
      - A merge issued during its donor's correction play
      - Merge starts after the play, the window's result first, ``CAM_WAIT`` resolves
      - 14.4
-     - Fails (B, C)
+     - Fails (C)
    * - ``cam_accuracy``
      - Coupled two-pole calibration, transports with trims
      - The case's accuracy figures at ``x + T``
      - 4.6, 14.3
-     - Fails (A, B)
+     - Passes
    * - ``cam_throughput``
      - Eight lanes moving 10,000 frames with nonzero trims
      - No underrun
      - 4.5, 14.3
-     - Fails (A, B), no underrun
+     - Passes, no underrun
    * - ``cam_arm_phases``
      - ``arm_phases`` with a trimmed lane
      - Decision to armed strobe at most 64 cycles in every phase
      - 12, 14.3
-     - Fails (A, B), armed latency 48 to 63 cycles
+     - Passes, armed latency 48 to 63 cycles
    * - Formal checkers in simulation
      - ``lanes8``, ``junction_tie``, ``split_merge``, ``abort_pass``,
        ``acquire_timeout``, ``collision``, ``photon_gate`` and
@@ -1184,8 +1184,8 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - 9.1
      - Not written
 
-The camera cases run against the reference model and fail on three
-findings, listed below with the runs that show them. Outcomes, camera
+One camera case fails against the reference model, on the finding listed
+below. Outcomes, camera
 faults, accepting edges and ``CAM_COUNT`` match the model in every camera
 run.
 
@@ -1195,17 +1195,12 @@ run.
 
    * - Mark
      - Finding
-   * - A
-     - ``CAM_TRIM`` and ``CAM_TARGET`` at ``0x0140 + 16l`` read lane
-       ``l + 4`` modulo 8, so lanes 0 to 3 and 4 to 7 are swapped
-   * - B
-     - The first frame of a correction play is evaluated with the trim of
-       the frame before, so the codes of a play lag the model's by one
-       frame until ``T`` has settled (section 14.4 of the interface
-       specification moves ``T`` first)
    * - C
      - A merge that waits for its correcting donor starts one frame before
-       the model's frame
+       the model's frame. The model keeps the merge in the survivor's queue
+       until the donor's play ends. Section 14.4 of the interface
+       specification can also be read as holding only the merge's check,
+       and gives no start tick for that reading
 
 3.1 Unit tests
 --------------
