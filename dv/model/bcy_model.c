@@ -1802,6 +1802,11 @@ static void reg_write(int addr, uint32_t v, int64_t tick, int setup)
 {
   int64_t frame = setup ? 0 : tick / 16;
   if (cam_reg_write(addr, v, setup ? 0 : tick)) {
+    /* a target write applies at the first sample point after it is
+       performed, which the script may not pin down */
+    if (!setup && cam_target_write(addr) && tick / 16 != M->write_hi / 16) {
+      M->ambiguous++;
+    }
     return;
   }
   if (addr >= REG_ZONE_BASE && addr < REG_ZONE_BASE + 64 * N_DET) {
@@ -3767,7 +3772,7 @@ static void lanes_settle(int64_t frame)
           }
         }
         p->state = LANE_HOLD;
-        cam_split(l, ln->split_partner);
+        cam_split(l, ln->split_partner, frame);
         p->x = ln->desc.part_end;
         p->vel = 0;
         p->reserved_by = -1;
@@ -3886,7 +3891,8 @@ static void locate_lane(int l, int64_t frame)
 {
   lane_t *ln = &M->lane[l];
   desc_t *d = &ln->desc;
-  int outside = bcy_model_locate(ln->x + cam_trim_now(l), d->origin,
+  int outside = bcy_model_locate(ln->x + cam_trim_located(l, frame),
+                                 d->origin,
                                  d->pitch, d->length,
                                  d->recip, d->shift, d->segments,
                                  &ln->loc_k, &ln->loc_u);
@@ -3901,7 +3907,8 @@ static void locate_lane(int l, int64_t frame)
 static double eval_double(const lane_t *ln, const coef_t *row)
 {
   const desc_t *d = &ln->desc;
-  i128 dx = (i128)ln->x + (i128)cam_trim_now((int)(ln - M->lane)) -
+  i128 dx = (i128)ln->x +
+            (i128)cam_trim_located((int)(ln - M->lane), M->cur_frame) -
             (i128)d->origin;
   double t = 0.0;
   if (dx >= 0 && dx <= (i128)d->length) {
@@ -4391,12 +4398,18 @@ static void cam_frame(int64_t f)
                         ln->qcount == 0 && !ln->staged.valid &&
                         ln->bank_current && ln->has_primitive;
 
+    /* not yet at the sample point that ends the last settle frame */
+    if (ln->has_primitive &&
+        f == ln->f_start + ln->frames_total + SETTLE_FRAMES + 1) {
+      st[l].correctable = 0;
+    }
+
     /* A merge donor meets every rule of a correctable lane, but a play
-       there would race the merge, so the model refuses it and counts the
-       case. */
+       there would race the merge, so the model refuses it. The case is
+       counted only where a play would start or a record is decided. */
     if (st[l].correctable && ln->reserved_by >= 0) {
       st[l].correctable = 0;
-      M->ambiguous += cam_active();
+      M->ambiguous += cam_would_correct(l, f);
     }
     st[l].leave = ln->left_frame == f && f > 0;
     st[l].idle = ln->state == LANE_IDLE;

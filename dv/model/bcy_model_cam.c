@@ -170,6 +170,7 @@ typedef struct {
   int64_t     abort_lo[256];/* earlier aborts, first tick to clear */
   int64_t     abort_hi[256];
   int         n_aborts;
+  int64_t     split_frame;  /* sample point of the last trim passed on */
   int64_t    *hist;         /* T and T* per frame and lane */
   int64_t     frames;
 
@@ -537,7 +538,7 @@ static void fire_shots(int64_t limit)
         int found = 1;
         int kind = 0, value = 0, k, copies = 1;
         C->host.lane_pos((int)frame, lane, &x);
-        pos = x + hist_trim(frame, lane);
+        pos = x + hist_trim(frame - 1, lane);
         m = bcy_model_cam_measure(pos, stray_offset(lane, x),
                                   C->shots[shot][i].noise);
         for (k = 0; k < C->n_corrupt; k++) {
@@ -687,6 +688,7 @@ int cam_open(const char *dir, int64_t clock_ps, const cam_host_t *host)
   C->clock_fs = clock_ps * 1000;
   C->tstep_sh = C->tstep = 1;
   C->abort_from = -1;
+  C->split_frame = -1;
   C->last_accept_fs = -1;
   C->last_tick = -1;
   for (l = 0; l < CAM_LANES; l++) {
@@ -757,6 +759,11 @@ int cam_reg_write(int addr, uint32_t v, int64_t tick)
   }
   return addr == REG_CAM_COUNT ||
          (addr >= REG_CAM_TRIM && addr < REG_CAM_TRIM + 16 * CAM_LANES);
+}
+
+int cam_target_write(int addr)
+{
+  return addr >= REG_CAM_TARGET_SET && addr < REG_CAM_TARGET_SET + 4 * CAM_LANES;
 }
 
 int cam_reg_read(int addr, int64_t tick, uint32_t *value)
@@ -1110,13 +1117,31 @@ void cam_clear(int lane, int64_t tick)
   }
 }
 
-void cam_split(int from, int to)
+/* Split boundary at sample point 16F. Only the lowest splitting lane of a
+ * sample point passes its trim on. */
+void cam_split(int from, int to, int64_t frame)
 {
-  if (!C) {
+  if (!C || frame == C->split_frame) {
     return;
   }
+  C->split_frame = frame;
   C->lane[to].trim = C->lane[from].trim;
   C->lane[to].target = C->lane[from].trim;
+  log_trim(to, 16 * frame + 1);
+}
+
+/* A correctable lane at sample point 16F would start a play or decide a
+ * record there */
+int cam_would_correct(int lane, int64_t frame)
+{
+  cam_lane_t *ln;
+  if (!C) {
+    return 0;
+  }
+  take_records(16 * frame);
+  ln = &C->lane[lane];
+  return !ln->correcting &&
+         (ln->trim != ln->target || ln->win.state == WIN_TAKEN);
 }
 
 int cam_correcting(int lane, int64_t frame)
@@ -1133,10 +1158,15 @@ int64_t cam_busy_until(int lane)
     return 0;
   }
   ln = &C->lane[lane];
-  return ln->trim == ln->target ? ln->last_step + 48 : INT64_MAX;
+  return ln->trim == ln->target ? ln->last_step + 48 + 1 : INT64_MAX;
 }
 
-int64_t cam_trim_now(int lane) { return C ? C->lane[lane].trim : 0; }
+/* The locator takes T in phase 3 of the frame before the one it locates
+ * for, so frame F is evaluated at the T held after sample point 16(F - 1). */
+int64_t cam_trim_located(int lane, int64_t frame)
+{
+  return C ? hist_trim(frame - 1, lane) : 0;
+}
 
 /* ============================================================================
  * DPI-C

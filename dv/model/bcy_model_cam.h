@@ -50,6 +50,7 @@ int     cam_ambiguous(void);
 
 int     cam_reg_write(int addr, uint32_t v, int64_t tick);
 int     cam_reg_read(int addr, int64_t tick, uint32_t *value);
+int     cam_target_write(int addr);
 void    cam_commit(void);
 void    cam_run(void);
 
@@ -64,10 +65,11 @@ void    cam_sample(int64_t frame, const cam_lane_status_t *st, int aborted);
 int     cam_settle(int64_t frame);
 void    cam_abort(int64_t frame);
 void    cam_clear(int lane, int64_t tick);
-void    cam_split(int from, int to);
+void    cam_split(int from, int to, int64_t frame);
 int     cam_correcting(int lane, int64_t frame);
+int     cam_would_correct(int lane, int64_t frame);
 int64_t cam_busy_until(int lane);
-int64_t cam_trim_now(int lane);
+int64_t cam_trim_located(int lane, int64_t frame);
 void    cam_frame_done(int64_t frame);
 
 #endif
