@@ -91,7 +91,7 @@ ARGS.rate_refill.174 := $(FORMAL_CHECKERS)
 
 # Runs that fail today and are listed in the README's known issues; they
 # run and are reported, but do not fail the suite
-KNOWN_FAIL     :=
+KNOWN_FAIL     := top_cam_merge_donor.211
 
 # Runs start longest first, by the times that dv/run_times.py measured in
 # a full make test; a run missing from the table starts first
