@@ -355,27 +355,27 @@ findings are listed below.
      - Lane 0 stages on bank 0, plays and rests. Software swaps to bank 1, rewrites bank 0 with new tables and swaps back. A camera record arrives, the latched bank 0 equals ``P`` again, and the correction play evaluates old row bases in new coefficients under a resting ion.
      - high
      - Each lane keeps a bank-current bit that staging sets and every applied swap clears. A correction play needs it, and a record decided without it is REFUSED (interface specification, section 14.4).
-     - top-level ``cam_swap_twice`` case (two swaps and a rewrite between a lane's rest and its record, REFUSED with codes held) and ``cam_no_swap`` case (APPLIED), both planned
+     - top-level ``cam_swap_twice`` case (two swaps and a rewrite between a lane's rest and its record, REFUSED with codes held) and ``cam_no_swap`` case (APPLIED)
    * - 47
      - After 13 records both FIFO pointers are 13. ``i_cam_rst_n`` alone clears the write pointer, the core side still holds 13, sees 3 entries and replays records it already took, as strays or, after a window number wraps, as corrections. ``i_rst_n`` alone fails the same way, and the reset pointer jumps several Gray codes in one edge.
      - high
      - Each reset is carried to the other side through the synchronizer wrapper. The side not in reset counts what it held as dropped, resets its own pointer and ignores the other's, and ``o_cam_ready`` stays low until both sides are out of reset with equal pointers and the acknowledgment has returned (interface specification, section 14.11).
-     - bcy_cam unit test (each reset alone in mid-traffic and a transfer in the first cycle after each, no replay and drops counted against the C reference); two-clock proof of bcy_cam_fifo with resets of either side; both planned
+     - bcy_cam unit test (each reset alone in mid-traffic and a transfer in the first cycle after each, no replay and drops counted against the C reference); two-clock proof of bcy_cam_fifo with a reset of either side at any step (bounded, a second reset of the same side during its own recovery excluded, formal README section 4.9); top-level ``cam_reset_cam`` case (a camera reset in mid-traffic against the model). A top-level case of a core reset alone in mid-traffic is not written yet
    * - 48
      - Lane 4 rests at 200 um with ``T = -3`` um and starts an approach whose grid begins at 200 um. The start is located at 197 um, clamped and faulted, the well sits 3 um off for several frames and then jumps, and this repeats on every later primitive.
      - medium
      - ``T`` stays with the lane, so every primitive that a trimmed lane plays must extend its grid by at least ``TRIM_MAX`` beyond its start and end positions. The specification states it as a descriptor rule, and the case generator builds the margin into every primitive of a case with trims (interface specification, section 14.3).
-     - top-level ``cam_trim_chain`` case (a trimmed lane playing several primitives in sequence with no ``OUTSIDE_GRID``) and ``cam_no_margin`` case (one descriptor without the margin, clamped and faulted against the model), both planned
+     - top-level ``cam_trim_chain`` case (a trimmed lane playing several primitives in sequence with no ``OUTSIDE_GRID``) and ``cam_no_margin`` case (one descriptor without the margin, clamped and faulted against the model)
    * - 49
      - Software writes ``T* = 0.5`` um during a 400-frame transport, and ``T`` moves each frame. The next command is staged at frame 20 with ``T = 0.078`` um, the transport ends at ``T = 0.5`` um, and the new primitive's first frame puts the well 0.42 um back.
      - medium
      - ``T`` moves only in the frames of a correction play, and no command of a correcting lane is staged, so ``T`` is constant from a candidate's staging to its start. A target written while the lane moves waits until it rests (interface specification, sections 14.3 and 14.4).
-     - top-level ``cam_target_transport`` case (a write of ``T*`` during a transport with the next command staged, no jump at the start and the correction played at the next rest, against the model), planned
+     - top-level ``cam_target_transport`` case (a write of ``T*`` during a transport with the next command staged, no jump at the start and the correction played at the next rest, against the model)
    * - 50
      - Lane 5's record closes window 12 and its correction play runs for 200 frames. At frame 50 a merge names lane 5 as donor, is accepted because the donor is in HOLD with nothing staged, and lane 5 goes IDLE. Window 12 never settles, cannot time out because it is closed, and a wait on it hangs.
      - medium
      - A merge whose donor is correcting waits until the donor's play and settle frames end, as a command to a correcting lane does, so the window reaches its result first (interface specification, section 14.4).
-     - top-level ``cam_merge_donor`` case (a merge issued during the donor's correction play, the donor's result posted before the merge and the sequencer's wait resolving), planned
+     - top-level ``cam_merge_donor`` case (a merge issued during the donor's correction play, the donor's result posted before the merge and the sequencer's wait resolving), which fails today because the specification leaves open in which frame the waiting merge starts (README, known issues)
 
 The review found no fault in the bound from a record to the strobe of the
 first frame evaluated with the moved trim, the two-stage add of ``x + T``

@@ -10,7 +10,11 @@ SystemVerilog for one clock of 575 MHz on ASAP7.
 
 This is release 1.3, which adds crosstalk compensation between neighboring
 electrodes to release 1.2 (run-time time scaling of primitives), release 1.1
-(two-pole line-filter compensation) and release 1.0. The `ID` register reads
+(two-pole line-filter compensation) and release 1.0. The RTL also carries the
+closed-loop endpoint correction of the next release (a camera port on its own
+clock, lane trims and correction windows), which is built and under
+verification but not yet finished (see Not in this release). The `ID`
+register reads
 `0x4243_0103`: the block code `0x4243` in bits 31:16, the major version 1 in
 bits 15:8 and the minor version 3 in bits 7:0 (interface specification,
 section 9.2, and `include/bcy_iss_regs.h`).
@@ -34,8 +38,9 @@ section 9.2, and `include/bcy_iss_regs.h`).
             bcy_traj --pos, vel--> bcy_readout
                  | next position
             bcy_locate --k, u--> bcy_horner --> bcy_post --> bcy_dacout --> 12 DAC streams
-                                 (16 pipelines)  (mixing,               + o_dac_update
-                                                  pre-emphasis)
+                 ^               (16 pipelines)  (mixing,               + o_dac_update
+                 | trims                          pre-emphasis)
+ i_cam_* --> bcy_cam (camera FIFO, correction, windows) --> bcy_fb, bcy_junction
 ```
 
 ## Documents
@@ -196,7 +201,19 @@ the implementation targets come from the release runs, beside other jobs.
 The following features of the requirements are later work and are not
 contained in release 1.3:
 
-- closed-loop endpoint correction from a camera centroid input,
+- closed-loop endpoint correction from a camera centroid input. Its
+  specification (interface specification, section 14) and its review rows
+  are written, and its RTL is in the tree: the unit bcy_cam (camera FIFO on
+  two clocks, record check, correction arithmetic, trims, windows), the
+  trimmed locate, the correction play of lane control, the correction
+  instructions of bcy_seq, the lane result sources of bcy_fb and the camera
+  registers. The camera port is present on bcy_top. bcy_cam and its FIFO
+  pass their own unit tests, and the FIFO is proved on two clocks (formal
+  README, section 4.9). Release 1.3 programs, tables and registers behave
+  as before with no camera traffic. The feature is not finished: most of its
+  top-level cases still fail (known issues), and its coverage points,
+  mutant rows, synthesis, layout and netlist runs are still to come, so the
+  `ID` register still reads release 1.3,
 - multi-chip timestamp synchronization.
 
 ## Measured results
@@ -230,7 +247,7 @@ cycles later.
 | RTL branch coverage (after exclusions) | at least 90% | 98.0% (1,401 of 1,429 branches); every branch of the bcy_post modules, bcy_traj_play and bcy_junction_play | yes | `make coverage` |
 | Test plan cover points hit | every one | every one of the 40, with the crosstalk points (neighbor kinds, offset classes, slot crossings, resting electrodes, rest values beside a restarted lane, a swap while resting, hit 960 times) | yes | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 43 of 52 killed (M48 to M59 drawn from the lines changed by release 1.3; M55 and M56 by the new cases `split_refuse_hold` and `abort_load_coef`), 9 proved equivalent (M15, M16, M32, M34, M42, M54, M57, M58, M59), none waived; M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
-| Formal proofs | every job | 15 of 15 jobs pass: ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), and the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits) | yes | `make formal` |
+| Formal proofs | every job | 19 of 19 jobs pass: the refill wait at the segment port of bcy_traj (at most 7 cycles with free lanes and staging reads, k-induction at depth 2, and its cover), the camera FIFO on two free clocks losing, repeating and reordering no record with a reset of either side (bounded at 66 and 19 steps, section 4.9 of formal/README.rst), ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), and the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits) | yes | `make formal` |
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +39.1 ps in the timing report (a reciprocal product of bcy_locate), 0 failing endpoints, 1,829,500 cells; bcy_post +49.0 ps (gain product), its mixing stage +54.9 ps; worst path between units +274.4 ps, and all 28 unit outputs driven through logic timed, worst +313.5 ps | yes | `make synth` |
 | Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all eleven from the release 1.3 RTL, with the port clock at the tree's arrival at each corner. Worst WC setup +136.0 ps in bcy_post (894,418 cells placed), worst BC hold +5.3 ps in bcy_readout, no router violation. bcy_regs meets BC hold by +18.1 ps with 95,409 cells, where its layouts with the port clock fixed at the slow corner's latency failed by 44.4 ps with 136,725 cells | yes | `make pnr` |
@@ -241,8 +258,50 @@ The implementation figures and their limits are detailed in syn/README.rst.
 
 ## Known issues
 
-The release has no known data corruption or hang. Its known limitations
-follow, each with its reason.
+The features of release 1.3 have no known data corruption or hang. The
+camera correction of the next release, which is in the RTL but unfinished,
+has the open items listed first. The other known limitations follow, each
+with its reason.
+
+- `cam_merge_donor` fails (listed in `KNOWN_FAIL`): a `MERGE` whose donor
+  is correcting starts one frame earlier in the block than in the model.
+  The specification (section 14.4) says such a merge waits before its
+  check, which can be read as waiting in the survivor's queue (the model)
+  or as taking the merge and holding only its check (the block), and it
+  gives no start tick for the second reading. The donor's result and the
+  sequencer's wait on it come out as specified.
+- No top-level case resets the core alone in camera traffic, and no
+  top-level case makes a transfer in the first cycle after a camera reset,
+  because the model follows no camera record across a core reset and the
+  specification gives no fixed recovery time. Both are covered only by the
+  unit tests of bcy_cam and bcy_cam_fifo.
+- The two-clock proof of the camera FIFO is bounded (66 steps from reset,
+  19 from an open state) and excludes a second reset of one side during
+  that side's own recovery, for which the current RTL fails
+  `a_no_silent_drop` at step 52: a core reset again before the camera's
+  answer has fallen can end the hand-off early and let records be cleared
+  uncounted. Neither depth reaches a full recovery after a reset in
+  traffic. Each side's pointer keeps its value through its own reset, so
+  that the other side can count exactly what it had not read.
+- The camera features still lack their cover points, mutant rows,
+  synthesis of the top, layouts, equivalence proofs and netlist run, and
+  the constraints of the camera clock and its crossings (which pick the
+  FIFO's registers by name) have not been read by a synthesis run. The
+  layouts and proofs in the results above are of the release 1.3 RTL of
+  each unit.
+- Only the lowest of several splits that end at one sample point passes its
+  trim to its partner (section 14.8), because lane control gives bcy_cam
+  one split at a time.
+- A record decided at the sample point at which a swap is applied is
+  decided with current tables, because lane control sees the swap two ticks
+  later. Its play cannot start, so the window ends REFUSED at the next
+  sample point and `T*` is kept (section 14.4).
+- The model check (`dv/model/bcy_model_check.py`, outside CI) reports the
+  camera results, TTL edges and correction plays of the `cam_*` cases as
+  unplanned, because the generator's plan has none of them, and the camera
+  model's own count of ambiguities is printed but does not fail a run.
+- `rtl/bcy_cam_lane.sv` prints eight `unique case` warnings at time zero,
+  before reset, in every run.
 
 - The ports of each unit are timed in its layout against the clock's
   arrival at one of its own registers, which follows the tree at each
@@ -289,11 +348,12 @@ follow, each with its reason.
 - Segments shorter than `r` in consecutive frames are played one a frame,
   because a frame crosses only into a segment already read (interface
   specification, section 4.2), so positions stay exact and the trajectory
-  takes more frames. That one refill a frame is always served in time is
-  argued from the round-robin order of the segment reads and checked by
-  `a_ahead_in_time` in simulation (`rate_refill`, eight lanes of one-step
-  segments at rate 64 from one bank, and the bcy_traj unit test), not
-  proved.
+  takes more frames. The wait of a refill at the segment port is proved to
+  be at most 7 cycles (`bcy_traj:refill`), and that the refill is then in
+  the buffer before the next plan is derived from that bound in the
+  specification. The proof assumes that a lane keeps the bank of a waiting
+  request and that no table write meets a refill request, both checked in
+  simulation only (`a_refill_bank`, `a_refill_no_write`).
 - The splits of bcy_traj_lane (into bcy_traj_play) and bcy_junction_lane
   (into bcy_junction_play) were made with no change of behavior, and every
   test passes unchanged. bcy_junction synthesizes to the netlist of release
@@ -328,27 +388,17 @@ follow, each with its reason.
   only, and `split_merge_couple` and `reset_couple` plan no line-filtered
   voltage. A coupled electrode in a frame with an unowned electrode is
   checked by its codes against the model only.
-- With the mixing, the last calibration read of a lane's last settle frame
-  comes five cycles later, 19 cycles after the sample point that ends the
-  lane's bank reference. A load into that bank waits for the next sample
-  point and then for its host reads, so it writes later still. The margin
-  is not derived, and `a_cal_write_unread` of bcy_post, which never fired,
-  is its only check. `cal_edge_couple` starts such loads in the first tick
-  allowed, with their first words on the lane's own electrodes, but the
-  testbench can hold back the last beat of an instruction load only, so no
-  top-level case places the last beat of a calibration load at the latest
-  cycle before its swap. The testbench also checks the start tick of one
-  waiting load a case.
-- The model places a swap queued behind loads between their earliest
-  completion, from the specification's load timing, and their latest, from
-  the testbench's bound on its host memory, closed further by the case's
-  own reads of the queue and of `STATUS.BANK` (dv/README.rst). In
-  `swap_poles`, `swap_same_frame` and `swap_tick_after` a lane takes a
-  command inside that window and no read closes it, so each counts one
-  timing ambiguity. They pass because the host memory of the testbench
-  completes those loads early enough in every run, which no check makes
-  sure of. `arm_lost_wait` counts one ambiguity of another kind, in the
-  order of two descriptor requests three ticks apart.
+- The calibration read to write margin of 4 cycles after a lane's bank
+  reference (interface specification, section 7.4) is measured by a check
+  that reads nets inside bcy_post, so it does not run in the netlist run.
+  The waiting loads of `swap_same_frame` and `swap_tick_after` have no
+  start-tick check. In `cal_early_couple` the host memory accepts every
+  burst address at once until its fast burst has been seen.
+- The testbench fails a run in which the model counts a timing ambiguity.
+  `swap_after_load`, `swap_mid` and `cal_edge_couple` read `STATUS.BANK`
+  or the DMA queue expecting completion 42 to 144 ticks before the
+  testbench's bound on its host memory, so a slower host memory within
+  that bound would fail those reads rather than pass them silently.
 - The formal proof of the carry-save tree (formal/README.rst) covers its
   operand counts at small widths and the two trees of bcy_post_calc at
   their own width (62 bits), but not the 18-operand tree of
@@ -356,8 +406,14 @@ follow, each with its reason.
   54 bits. Those two are checked in simulation (`unit:post` and the
   coupled runs). Its two mutant rows, M58 and M59, are loop-bound faults
   proved equivalent, so no killed row lies in the tree's logic.
-- `abort_load_coef` kills mutant M56 through the assertion
-  `a_no_read_write_collision` of bcy_horner. The mutant's reads of a
-  coefficient bank during an abort change no code, so the testbench's own
-  checks pass on it. Likewise M33 is killed in `abort_clear_early` by the
-  assertion `a_done_after_ramp_frame` of bcy_post.
+- The block sets `STATUS.ABORT_DONE` once the last ramp record of frame
+  `G` has settled. With a ramp of more than one frame that is up to 10
+  ticks before the tick `16G + 39` of the specification (9 in
+  `abort_pass`, 10 in `clamp_two_pole`), so a clear can be accepted early.
+  The testbench's tick check of the flag passes a flag set up to 15 ticks
+  early, and the discrepancy between the RTL and the specification is
+  open.
+- M56 changes no output of the block. It is killed in `abort_load_coef` by
+  the testbench's check of the lane evaluate flags, and M33 in `abort_pass`
+  by the tick check of `ABORT_DONE`. Both checks read nets inside the top,
+  so a run checked at the ports alone does not kill either mutant.
