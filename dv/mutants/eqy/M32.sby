@@ -25,7 +25,7 @@ smtbmc yices
 !sed -e "s/dec_cand_r    <= 1'b0;/dec_cand_r    <= 1'b1;/" -e "s/^module bcy_junction_lane$/module bcy_junction_lane_m32/" rtl/bcy_junction_lane.sv > rtl/bcy_junction_lane_m32.sv
 !grep -q "dec_cand_r    <= 1'b1;" rtl/bcy_junction_lane_m32.sv
 !grep -q "^module bcy_junction_lane_m32$" rtl/bcy_junction_lane_m32.sv
-read_slang -D SYNTHESIS --top bcy_m32_miter rtl/bcy_pkg.sv rtl/bcy_junction_pkg.sv rtl/bcy_junction_queue.sv rtl/bcy_junction_stamp.sv rtl/bcy_junction_arm.sv rtl/bcy_junction_play.sv rtl/bcy_junction_lane.sv rtl/bcy_junction_lane_m32.sv dv/mutants/eqy/bcy_m32_miter.sv
+read_slang -D SYNTHESIS --top bcy_m32_miter rtl/bcy_pkg.sv rtl/bcy_junction_pkg.sv rtl/bcy_junction_queue.sv rtl/bcy_junction_stamp.sv rtl/bcy_junction_arm.sv rtl/bcy_junction_play.sv rtl/bcy_junction_correct.sv rtl/bcy_junction_lane.sv rtl/bcy_junction_lane_m32.sv dv/mutants/eqy/bcy_m32_miter.sv
 prep -flatten -top bcy_m32_miter
 
 [files]
@@ -35,5 +35,6 @@ rtl/bcy_junction_queue.sv       rtl/bcy_junction_queue.sv
 rtl/bcy_junction_stamp.sv       rtl/bcy_junction_stamp.sv
 rtl/bcy_junction_arm.sv         rtl/bcy_junction_arm.sv
 rtl/bcy_junction_play.sv        rtl/bcy_junction_play.sv
+rtl/bcy_junction_correct.sv     rtl/bcy_junction_correct.sv
 rtl/bcy_junction_lane.sv        rtl/bcy_junction_lane.sv
 dv/mutants/eqy/bcy_m32_miter.sv dv/mutants/eqy/bcy_m32_miter.sv
