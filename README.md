@@ -110,12 +110,15 @@ implementation targets run outside CI. The simulator, synthesis, layout and
 equivalence commands are kept in `tools/tools.mk`, and tools/README.rst says
 which tool runs each step.
 
-The targets are listed below. The run times of the CI targets are those of
-the release's `.ci/run` from a fresh clone, with `JOBS` at its default of
-one per core, on an 8-core machine with no other jobs. The whole `.ci/run`
-of release 1.3 took 37 minutes (2,201 s), against 33 minutes for release
-1.2, with 16 more top-level runs and 3 more formal jobs. The run times of
-the implementation targets come from the release runs, beside other jobs.
+The targets are listed below. The run times of the CI targets in the table
+are those of the release 1.3 `.ci/run` from a fresh clone, with `JOBS` at
+its default of one per core, on an 8-core machine with no other jobs, which
+took 37 minutes (2,201 s). The whole `.ci/run` of the current tree, with the
+runs started longest first, 18 more top-level runs, two more unit tests and
+4 more formal jobs, took 22.5 minutes (about 1,350 s) from a fresh clone on
+the same machine, with `make test` giving 143 passed, 0 failed and one known
+failure. The run times of the implementation targets come from the release
+runs, beside other jobs.
 
 | Target | Runs | Run time |
 |---|---|---|
@@ -243,10 +246,10 @@ cycles later.
 | Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
 | Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run | yes | `make test` |
-| RTL line coverage (after exclusions) | at least 90% | 99.3% (3,910 of 3,936 lines); every line of bcy_post, bcy_post_nbr, bcy_post_mix, bcy_post_pipe, bcy_post_hist, bcy_post_calc, bcy_csa_tree, bcy_traj_play and bcy_junction_play, and 82.5% of bcy_post_mix_sum, whose seven lines left are the constant function of its bias, evaluated at elaboration | yes | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | 98.0% (1,401 of 1,429 branches); every branch of the bcy_post modules, bcy_traj_play and bcy_junction_play | yes | `make coverage` |
-| Test plan cover points hit | every one | every one of the 40, with the crosstalk points (neighbor kinds, offset classes, slot crossings, resting electrodes, rest values beside a restarted lane, a swap while resting, hit 960 times) | yes | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most two waived | 43 of 52 killed (M48 to M59 drawn from the lines changed by release 1.3; M55 and M56 by the new cases `split_refuse_hold` and `abort_load_coef`), 9 proved equivalent (M15, M16, M32, M34, M42, M54, M57, M58, M59), none waived; M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
+| RTL line coverage (after exclusions) | at least 90% | 98.8% over the current tree, camera correction included (the release 1.3 RTL alone had 99.3%, 3,910 of 3,936 lines) | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 97.3% over the current tree, camera correction included (the release 1.3 RTL alone had 98.0%, 1,401 of 1,429 branches) | yes | `make coverage` |
+| Test plan cover points hit | every one | every one of the 40 of release 1.3, with the crosstalk points (neighbor kinds, offset classes, slot crossings, resting electrodes, rest values beside a restarted lane, a swap while resting). The camera correction has no cover points yet (known issues) | yes | `make coverage` |
+| Mutants killed or proved equivalent | every one, at most two waived | 43 of 52 killed (M48 to M59 drawn from the lines changed by release 1.3; M55 and M56 by the cases `split_refuse_hold` and `abort_load_coef`; M33 and M56 by checks of the testbench with the assertions of their units compiled out), 9 proved equivalent (M15, M16, M32, M34, M42, M54, M57, M58, M59), none waived. M12 and M21 follow their lines as changed by the camera correction, and M32's proof was run again on it. M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
 | Formal proofs | every job | 19 of 19 jobs pass: the refill wait at the segment port of bcy_traj (at most 7 cycles with free lanes and staging reads, k-induction at depth 2, and its cover), the camera FIFO on two free clocks losing, repeating and reordering no record with a reset of either side (bounded at 66 and 19 steps, section 4.9 of formal/README.rst), ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), and the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits) | yes | `make formal` |
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +39.1 ps in the timing report (a reciprocal product of bcy_locate), 0 failing endpoints, 1,829,500 cells; bcy_post +49.0 ps (gain product), its mixing stage +54.9 ps; worst path between units +274.4 ps, and all 28 unit outputs driven through logic timed, worst +313.5 ps | yes | `make synth` |
