@@ -2179,6 +2179,35 @@ static void exec_wait_until(int64_t t)
   }
 }
 
+/* Applies the result named by a wait or branch, found by named_result or
+ * cam_named_result with status st. Returns 0 when the instruction goes on
+ * with its result seen, and 1 when the sequencer stops or waits. */
+static int take_named_result(int st, int index, int64_t lo, int64_t hi, int64_t limit)
+{
+  if (st < 0) {
+    post_fault(FLT_RESULT_LOST, index, M->exec_t / 16,
+               (M->exec_t + M->exec_slack) / 16 + 1);
+    M->seq_running = 0;
+    return 1;
+  }
+  if (st == 0) {
+    exec_wait_until(limit);
+    return 1;
+  }
+  lo += SEE_TICKS;
+  hi += SEE_TICKS;
+  if (lo >= limit) {
+    exec_wait_until(limit);
+    return 1;
+  }
+  hi = imax64(M->exec_t + M->exec_slack, hi);
+  M->exec_t = imax64(M->exec_t, lo);
+  M->exec_slack = hi - M->exec_t;
+  M->cursor_lo = M->exec_t + ISSUE_LATENCY;
+  M->cursor_hi = hi + ISSUE_LATENCY;
+  return 0;
+}
+
 /* Runs instructions until the sequencer reaches tick limit or blocks */
 static void seq_advance(int64_t limit)
 {
@@ -2259,27 +2288,9 @@ static void seq_advance(int64_t limit)
         } else {
           st = named_result(ch, window, limit, &result, &lo, &hi);
         }
-        if (st < 0) {
-          post_fault(FLT_RESULT_LOST, ch, M->exec_t / 16,
-                     (M->exec_t + M->exec_slack) / 16 + 1);
-          M->seq_running = 0;
+        if (take_named_result(st, ch, lo, hi, limit)) {
           return;
         }
-        if (st == 0) {
-          exec_wait_until(limit);
-          return;
-        }
-        lo += SEE_TICKS;
-        hi += SEE_TICKS;
-        if (lo >= limit) {
-          exec_wait_until(limit);
-          return;
-        }
-        hi = imax64(M->exec_t + M->exec_slack, hi);
-        M->exec_t = imax64(M->exec_t, lo);
-        M->exec_slack = hi - M->exec_t;
-        M->cursor_lo = M->exec_t + ISSUE_LATENCY;
-        M->cursor_hi = hi + ISSUE_LATENCY;
         if (op == OP_BRANCH && ((fd >> result) & 1)) {
           next = target;
           cost = BRANCH_TICKS;
@@ -2292,27 +2303,9 @@ static void seq_advance(int64_t limit)
         int64_t lo = 0;
         int64_t hi = 0;
         int st = cam_named_result(fa & 7, fc, limit, &result, &lo, &hi);
-        if (st < 0) {
-          post_fault(FLT_RESULT_LOST, fa & 7, M->exec_t / 16,
-                     (M->exec_t + M->exec_slack) / 16 + 1);
-          M->seq_running = 0;
+        if (take_named_result(st, fa & 7, lo, hi, limit)) {
           return;
         }
-        if (st == 0) {
-          exec_wait_until(limit);
-          return;
-        }
-        lo += SEE_TICKS;
-        hi += SEE_TICKS;
-        if (lo >= limit) {
-          exec_wait_until(limit);
-          return;
-        }
-        hi = imax64(M->exec_t + M->exec_slack, hi);
-        M->exec_t = imax64(M->exec_t, lo);
-        M->exec_slack = hi - M->exec_t;
-        M->cursor_lo = M->exec_t + ISSUE_LATENCY;
-        M->cursor_hi = hi + ISSUE_LATENCY;
         if (op == OP_CAM_BRANCH && ((fd >> result) & 1)) {
           next = target;
           cost = BRANCH_TICKS;
