@@ -37,7 +37,10 @@ if {[llength $cam_ports] > 0} {
 # ----------------------------------------------------------------------------
 
 # The same file serves bcy_top and each unit laid out alone, so ports are
-# sorted by name rather than listed.
+# sorted by name rather than listed. A unit without the camera clock port
+# carries its camera signals on the core clock, so only a design with that
+# port has camera port groups.
+set has_cam [expr {[llength $cam_ports] > 0}]
 set async_inputs [list]
 set reset_inputs [list]
 set data_inputs  [list]
@@ -51,9 +54,9 @@ foreach port [all_inputs] {
     lappend async_inputs $port
   } elseif {[string match {i_rst_n*} $name]} {
     lappend reset_inputs $port
-  } elseif {[string match {i_cam_rst_n*} $name]} {
+  } elseif {$has_cam && [string match {i_cam_rst_n*} $name]} {
     lappend cam_resets $port
-  } elseif {[string match {i_cam_*} $name]} {
+  } elseif {$has_cam && [string match {i_cam_*} $name]} {
     lappend cam_inputs $port
   } else {
     lappend data_inputs $port
@@ -63,7 +66,7 @@ foreach port [all_inputs] {
 set cam_outputs  [list]
 set data_outputs [list]
 foreach port [all_outputs] {
-  if {[string match {o_cam_*} [get_full_name $port]]} {
+  if {$has_cam && [string match {o_cam_*} [get_full_name $port]]} {
     lappend cam_outputs $port
   } else {
     lappend data_outputs $port
