@@ -460,8 +460,10 @@ module bcy_post_pipe
 
   // A clear keeps the sticky bit of a fault not yet accepted by the fault
   // arbiter, so a second clamp can never merge into it. The clear counts as
-  // earlier than a clamp flagged in the same cycle.
-  assign held        = (pend_r & ~take_onehot) | out_onehot;
+  // earlier than a clamp flagged in the same cycle. pend_r is used whole
+  // because a fault moving into the output register in this cycle is not
+  // yet in out_onehot.
+  assign held        = pend_r | out_onehot;
   assign sticky_kept = i_clamp_clear ? held : sticky_r;
   assign raise       = flag_clamp_r && !(|(sticky_kept & flag_onehot));
 
