@@ -331,8 +331,31 @@ module bcy_fb
     end
   end
 
+  // Done may rise only where a ramp frame has just left bcy_post, every
+  // FRAME_CYCLES after the first. The settled flags of the early slots can
+  // already hold while the late slots of the same frame are still in the
+  // pipelines, and sampling the ramp flag at any other cycle sets done early.
+  logic [PHASE_W-1:0] frame_phase_r;
+  logic               abort_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !ramp_ran) begin
+      frame_phase_r <= '0;
+    end else begin
+      frame_phase_r <= frame_phase_r + PHASE_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_done_r <= 1'b0;
+    end else begin
+      abort_done_r <= o_abort_done;
+    end
+  end
+
   assign o_abort       = abort_r;
-  assign o_abort_done  = abort_r && ramp_ran && i_ramp_done;
+  assign o_abort_done  = abort_r && ramp_ran && i_ramp_done && (abort_done_r || (frame_phase_r == '0));
   assign o_abort_clear = abort_clear_r;
 
   // ==========================================================================
@@ -340,6 +363,19 @@ module bcy_fb
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   property p_one_fault_accept;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         fault_grant
@@ -355,7 +391,7 @@ module bcy_fb
   assert property (p_fault_always_accepted);
 
   property p_abort_rises_at_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) !abort_r ##1 abort_r |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !abort_r ##1 abort_r |-> $past(
         i_time.sample
     );
   endproperty
@@ -363,7 +399,7 @@ module bcy_fb
   assert property (p_abort_rises_at_sample);
 
   property p_clear_after_done;
-    @(posedge i_clk) disable iff (!i_rst_n) abort_clear_r |-> !abort_r && $past(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && abort_clear_r |-> !abort_r && $past(
         o_abort_done && i_abort_clear_req
     );
   endproperty
@@ -408,7 +444,7 @@ module bcy_fb
     for (genvar s = 0; s < N_RESULT_SLOTS; s++) begin : g_slot
       property p_cam_entry_window;
         @(posedge i_clk) disable iff (!i_rst_n)
-          !(i_cam_pend_valid && (i_cam_pend_lane == LANE_W'(l)) &&
+          i_rst_n && !(i_cam_pend_valid && (i_cam_pend_lane == LANE_W'(l)) &&
             (i_cam_pend_window[SLOT_SEL_W-1:0] == SLOT_SEL_W'(s))) |=> $stable(
             cam_windows_r[l][s]
         );
@@ -418,7 +454,7 @@ module bcy_fb
 
       property p_cam_entry_kept;
         @(posedge i_clk) disable iff (!i_rst_n)
-          (cam_outcomes_r[l][s] != CAM_NONE) |=> (cam_outcomes_r[l][s] != CAM_NONE);
+          i_rst_n && (cam_outcomes_r[l][s] != CAM_NONE) |=> (cam_outcomes_r[l][s] != CAM_NONE);
       endproperty
       a_cam_entry_kept :
       assert property (p_cam_entry_kept);
@@ -426,7 +462,7 @@ module bcy_fb
   end
 
   property p_cam_window_slot;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cam_pend_valid |=> (cam_windows_r[$past(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_cam_pend_valid |=> (cam_windows_r[$past(
         i_cam_pend_lane
     )][$past(
         i_cam_pend_window[SLOT_SEL_W-1:0]
