@@ -18,6 +18,7 @@ module bcy_junction_env
     input lane_req_t [    NUM_LANES-1:0] i_req,
     input lane_act_t [    NUM_LANES-1:0] i_act,
     input logic      [    NUM_LANES-1:0] i_timeout_take,
+    input logic      [    NUM_LANES-1:0] i_withdraw,
     input logic                          i_deadlock_take
 );
 
@@ -99,6 +100,7 @@ module bcy_junction_env
       .o_gjmap          (gjmap),
       .o_timeout_pend   (timeout_pend),
       .i_timeout_take   (i_timeout_take),
+      .i_withdraw       (i_withdraw),
       .o_deadlock_pend  (deadlock_pend),
       .o_deadlock_mask  (deadlock_mask),
       .i_deadlock_take  (i_deadlock_take)

@@ -446,7 +446,8 @@ module bcy_junction_props
       source = 1'b0;
       freed = 1'b0;
       for (int unsigned l = 0; l < NUM_LANES; l++) begin
-        if ((i_owner[e].lane == LANE_W'(l)) && granted_prev_r[l] && claim_prev_r[l][e]) begin
+        if ((i_owner[e].lane == LANE_W'(l)) && granted_prev_r[l] && act_prev_r[l].land
+            && claim_prev_r[l][e]) begin
           source = 1'b1;
         end
         if ((i_owner[e].lane == LANE_W'(l)) && act_prev_r[l].land && act_prev_r[l].donor_valid
@@ -464,8 +465,9 @@ module bcy_junction_props
         if (granted_prev_r[l] && claim_prev_r[l][e] && act_prev_r[l].go && !go_prev[l][e]) begin
           freed = 1'b1;
         end
-        // A granted lane holds its whole claim, less what its own start trims
-        if (granted_prev_r[l] && claim_prev_r[l][e] && !(act_prev_r[l].go && !go_prev[l][e])
+        // A landed grant holds its whole claim, less what its own start trims
+        if (granted_prev_r[l] && act_prev_r[l].land && claim_prev_r[l][e]
+            && !(act_prev_r[l].go && !go_prev[l][e])
             && !(i_owner[e].valid && (i_owner[e].lane == LANE_W'(l)))) begin
           partial = 1'b1;
         end
@@ -482,7 +484,8 @@ module bcy_junction_props
       source = 1'b0;
       freed = 1'b0;
       for (int unsigned l = 0; l < NUM_LANES; l++) begin
-        if ((i_jowner[k].lane == LANE_W'(l)) && granted_prev_r[l] && jclaim_prev_r[l][k]) begin
+        if ((i_jowner[k].lane == LANE_W'(l)) && granted_prev_r[l] && act_prev_r[l].land
+            && jclaim_prev_r[l][k]) begin
           source = 1'b1;
         end
         if ((i_jowner[k].lane == LANE_W'(l)) && act_prev_r[l].land && act_prev_r[l].donor_valid
@@ -498,7 +501,8 @@ module bcy_junction_props
             && act_prev_r[l].go_jdrop[k]) begin
           freed = 1'b1;
         end
-        if (granted_prev_r[l] && jclaim_prev_r[l][k] && !(act_prev_r[l].go && act_prev_r[l].go_jdrop[k])
+        if (granted_prev_r[l] && act_prev_r[l].land && jclaim_prev_r[l][k]
+            && !(act_prev_r[l].go && act_prev_r[l].go_jdrop[k])
             && !(i_jowner[k].valid && (i_jowner[k].lane == LANE_W'(l)))) begin
           partial = 1'b1;
         end
@@ -531,6 +535,7 @@ module bcy_junction_props
   logic                        deadlock_wrong;
   wait_count_t [NUM_LANES-1:0] wait_count_r;
   logic        [NUM_LANES-1:0] drop_due_r;
+  logic        [NUM_LANES-1:0] drop_due;
   logic                        drop_wrong;
 
   always_comb begin
@@ -601,7 +606,22 @@ module bcy_junction_props
     end
   end
 
-  assign drop_wrong = i_drop != drop_due_r;
+  // A request that has left by the drop tick is not dropped
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      drop_due[l] = drop_due_r[l] && i_req[l].valid && (i_req[l].tag == snap_r[l].tag);
+    end
+  end
+
+  assign drop_wrong = i_drop != drop_due;
+
+  logic [NUM_LANES-1:0] grant_gone;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      grant_gone[l] = i_grant[l] && !(i_req[l].valid && (i_req[l].tag == snap_r[l].tag));
+    end
+  end
 
   // ==========================================================================
   // Evaluated entries
@@ -663,6 +683,9 @@ module bcy_junction_props
 
   a_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !drop_wrong);
+
+  a_grant_standing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_gone == '0);
 `else
   a_owner_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -701,7 +724,10 @@ module bcy_junction_props
       rst_prev_r && i_deadlock_pend && !deadlock_prev_r |-> deadlock_due_r);
 
   a_timeout :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop == drop_due_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop == drop_due);
+
+  a_grant_standing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_gone == '0);
 
   a_eval_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -138,6 +138,7 @@ module bcy_junction
   lane_req_t  [    N_LANES-1:0]                    req;
   logic       [    N_LANES-1:0]                    grant;
   logic       [    N_LANES-1:0]                    drop;
+  logic       [    N_LANES-1:0]                    withdraw;
   owner_t     [     N_ELEC-1:0]                    gmap;
   owner_t     [     N_JUNC-1:0]                    gjmap;
   owner_t     [     N_ELEC-1:0]                    view;
@@ -311,6 +312,7 @@ module bcy_junction
         .o_req            (req[l]),
         .i_grant          (grant[l]),
         .i_drop           (drop[l]),
+        .o_withdraw       (withdraw[l]),
         .i_traj_done      (i_traj_done[l]),
         .i_donor_idle     (donor_idle[l]),
         .i_split_in       (split_in[l]),
@@ -384,6 +386,7 @@ module bcy_junction
       .o_gjmap          (gjmap),
       .o_timeout_pend   (timeout_pend),
       .i_timeout_take   (timeout_take),
+      .i_withdraw       (withdraw),
       .o_deadlock_pend  (deadlock_pend),
       .o_deadlock_mask  (deadlock_mask),
       .i_deadlock_take  (deadlock_take)
@@ -526,6 +529,19 @@ module bcy_junction
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   // A decision always finds its own window in its entry, so every broadcast
   // is also in the result file
   for (genvar c = 0; c < N_DET; c++) begin : g_decision_checks
@@ -560,7 +576,7 @@ module bcy_junction
 
   property p_fault_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(
+      i_rst_n && o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(
         o_fault
     );
   endproperty
@@ -589,7 +605,7 @@ module bcy_junction
   assert property (p_go_not_in_abort);
 
   property p_owner_at_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) !$past(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && !$past(
         i_time.sample
     ) && !$past(
         i_abort_clear

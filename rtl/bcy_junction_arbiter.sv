@@ -32,6 +32,7 @@ module bcy_junction_arbiter
     // Faults
     output logic [NUM_LANES-1:0] o_timeout_pend,
     input  logic [NUM_LANES-1:0] i_timeout_take,
+    input  logic [NUM_LANES-1:0] i_withdraw,
     output logic                 o_deadlock_pend,
     output logic [NUM_LANES-1:0] o_deadlock_mask,
     input  logic                 i_deadlock_take
@@ -328,12 +329,17 @@ module bcy_junction_arbiter
   logic [NUM_LANES-1:0] drop_r;
   logic [NUM_LANES-1:0] timeout_pend_r;
   logic [NUM_LANES-1:0] same_req;
+  logic [NUM_LANES-1:0] grant_live;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_LANES; i++) begin
       same_req[i] = i_req[i].valid && (i_req[i].tag == req_r[i].tag);
     end
   end
+
+  // A request can leave its lane between the decision and the grant stage,
+  // so both are checked against the request once more as they go out
+  assign grant_live = grant_r & same_req;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
@@ -346,17 +352,20 @@ module bcy_junction_arbiter
                    && (i_acquire_timeout != '0) && (count_r[i] >= i_acquire_timeout)
                    && !timeout_pend_r[i];
       end
+    end else if (stage_r[ST_GRANT]) begin
+      grant_r <= grant_live;
     end
   end
 
-  assign o_grant = stage_r[ST_GRANT] ? grant_r : '0;
-  assign o_drop  = stage_r[ST_GRANT] ? drop_r : '0;
+  assign o_grant = stage_r[ST_GRANT] ? grant_live : '0;
+  assign o_drop  = stage_r[ST_GRANT] ? (drop_r & same_req) : '0;
 
+  // A lane that disarms in the tick of its drop keeps only its own fault
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       timeout_pend_r <= '0;
     end else begin
-      timeout_pend_r <= (timeout_pend_r & ~i_timeout_take) | o_drop;
+      timeout_pend_r <= (timeout_pend_r & ~i_timeout_take) | (o_drop & ~i_withdraw);
     end
   end
 
@@ -378,7 +387,7 @@ module bcy_junction_arbiter
     for (int unsigned e = 0; e < NUM_ELEC; e++) begin
       gmap_nxt[e] = '0;
       for (int unsigned g = 0; g < NUM_LANES; g++) begin
-        if (grant_r[g] && (mask_r[g][e] || (req_r[g].donor_valid && view_r[e].valid
+        if (grant_live[g] && (mask_r[g][e] || (req_r[g].donor_valid && view_r[e].valid
                                           && (view_r[e].lane == req_r[g].donor)))) begin
           gmap_clash  = gmap_clash || gmap_nxt[e].valid;
           gmap_nxt[e] = '{valid: 1'b1, lane: LANE_W'(g)};
@@ -388,7 +397,7 @@ module bcy_junction_arbiter
     for (int unsigned k = 0; k < NUM_JUNC; k++) begin
       gjmap_nxt[k] = '0;
       for (int unsigned g = 0; g < NUM_LANES; g++) begin
-        if (grant_r[g] && (jmask_r[g][k] || (req_r[g].donor_valid && jview_r[k].valid
+        if (grant_live[g] && (jmask_r[g][k] || (req_r[g].donor_valid && jview_r[k].valid
                                            && (jview_r[k].lane == req_r[g].donor)))) begin
           gmap_clash   = gmap_clash || gjmap_nxt[k].valid;
           gjmap_nxt[k] = '{valid: 1'b1, lane: LANE_W'(g)};

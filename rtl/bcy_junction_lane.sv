@@ -56,6 +56,7 @@ module bcy_junction_lane
     output lane_req_t o_req,
     input  logic      i_grant,
     input  logic      i_drop,
+    output logic      o_withdraw,
 
     // Frame boundary
     input  logic                            i_traj_done,
@@ -389,6 +390,7 @@ module bcy_junction_lane
             dec_valid_r <= 1'b0;
           end else if (i_drop || no_decision || lost) begin
             state_r <= CMD_EMPTY;
+            land_r  <= 1'b0;
           end else begin
             if (i_grant && !granted_r) begin
               granted_r <= 1'b1;
@@ -632,6 +634,9 @@ module bcy_junction_lane
     o_req.donor       = cmd_r.partner;
   end
 
+  // A disarm in the tick of a drop wins over the drop
+  assign o_withdraw = (state_r == CMD_STAGE) && (no_decision || lost);
+
   // ==========================================================================
   // Reservations and status seen by other lanes
   // ==========================================================================
@@ -703,6 +708,19 @@ module bcy_junction_lane
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   property p_go_at_sample;
     @(posedge i_clk) disable iff (!i_rst_n) go |-> sample;
   endproperty
@@ -712,7 +730,7 @@ module bcy_junction_lane
   // The late flag is valid four cycles after the command is loaded and is
   // taken in PH_PREP, two cycles before the start
   property p_late_settled;
-    @(posedge i_clk) disable iff (!i_rst_n) pop |=> !go [* 6];
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && pop |=> !go [* 6];
   endproperty
   a_late_settled :
   assert property (p_late_settled);
@@ -769,7 +787,8 @@ module bcy_junction_lane
   // refused there
   property p_lost_arm_at_check;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == CMD_CHECK) && armed && cmd_r.arm.lost && legal && !i_abort && !i_abort_clear
+      i_rst_n && (state_r == CMD_CHECK) && armed && cmd_r.arm.lost && legal && !i_abort
+      && !i_abort_clear
         |=> o_fault_valid && (o_fault.code == FLT_RESULT_LOST) && (state_r == CMD_EMPTY);
   endproperty
   a_lost_arm_at_check :
@@ -778,14 +797,14 @@ module bcy_junction_lane
   // An arm that loses its window while it waits leaves in the next cycle
   property p_lost_arm_leaves;
     @(posedge i_clk) disable iff (!i_rst_n)
-      watch && cmd_r.arm.lost && !i_abort && !i_abort_clear |=> (state_r == CMD_EMPTY);
+      i_rst_n && watch && cmd_r.arm.lost && !i_abort && !i_abort_clear |=> (state_r == CMD_EMPTY);
   endproperty
   a_lost_arm_leaves :
   assert property (p_lost_arm_leaves);
 
   // The entry is looked up a cycle late, so the check needs a settled window
   property p_check_entry_current;
-    @(posedge i_clk) disable iff (!i_rst_n) (state_r == CMD_CHECK) |-> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && (state_r == CMD_CHECK) |-> $stable(
         {cmd_r.arm.channel, cmd_r.arm.window}
     );
   endproperty

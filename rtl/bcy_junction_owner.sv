@@ -50,6 +50,8 @@ module bcy_junction_owner
   owner_t [ NUM_JUNC-1:0] jowner_r;
   owner_t [ NUM_ELEC-1:0] pre_r;
   owner_t [ NUM_JUNC-1:0] jpre_r;
+  emask_t                 fresh_r;
+  logic   [ NUM_JUNC-1:0] jfresh_r;
 
   // ==========================================================================
   // Last settle frames
@@ -115,13 +117,22 @@ module bcy_junction_owner
     end
   end
 
+  // fresh_r marks entries that were free before this frame's grants
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort_clear) begin
-      pre_r  <= '0;
-      jpre_r <= '0;
+      pre_r    <= '0;
+      jpre_r   <= '0;
+      fresh_r  <= '0;
+      jfresh_r <= '0;
     end else if (pre) begin
       pre_r  <= pre_nxt;
       jpre_r <= jpre_nxt;
+      for (int unsigned e = 0; e < NUM_ELEC; e++) begin
+        fresh_r[e] <= i_gmap[e].valid && !view[e].valid;
+      end
+      for (int unsigned k = 0; k < NUM_JUNC; k++) begin
+        jfresh_r[k] <= i_gjmap[k].valid && !jview[k].valid;
+      end
     end
   end
 
@@ -130,7 +141,9 @@ module bcy_junction_owner
   // ==========================================================================
 
   // A starting lane keeps only its new window, and the junctions that the
-  // candidate not taken would have brought in are freed.
+  // candidate not taken would have brought in are freed. A lane that left
+  // its staged command after the grant does not land it, so the entries
+  // that were free before the grant stay free.
   emask_t [NUM_LANES-1:0] go_mask;
   owner_t [ NUM_ELEC-1:0] owner_nxt;
   owner_t [ NUM_JUNC-1:0] jowner_nxt;
@@ -144,10 +157,16 @@ module bcy_junction_owner
       if (pre_r[e].valid && i_act[pre_r[e].lane].go && !go_mask[pre_r[e].lane][e]) begin
         owner_nxt[e].valid = 1'b0;
       end
+      if (pre_r[e].valid && fresh_r[e] && !i_act[pre_r[e].lane].land) begin
+        owner_nxt[e].valid = 1'b0;
+      end
     end
     for (int unsigned k = 0; k < NUM_JUNC; k++) begin
       jowner_nxt[k] = jpre_r[k];
       if (jpre_r[k].valid && i_act[jpre_r[k].lane].go && i_act[jpre_r[k].lane].go_jdrop[k]) begin
+        jowner_nxt[k].valid = 1'b0;
+      end
+      if (jpre_r[k].valid && jfresh_r[k] && !i_act[jpre_r[k].lane].land) begin
         jowner_nxt[k].valid = 1'b0;
       end
     end
@@ -171,6 +190,19 @@ module bcy_junction_owner
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   // An entry moves from one lane to another only as a split part going to
   // the partner (already in the view), or as a merge donor's entry going to
   // the survivor. Entries freed at this boundary may be granted anew.
@@ -201,7 +233,7 @@ module bcy_junction_owner
   assert property (p_no_steal);
 
   property p_owner_at_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) !$past(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && !$past(
         sample
     ) && !$past(
         i_abort_clear

@@ -187,6 +187,19 @@ module bcy_junction_play
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   // Frames since the endpoint frame of the playing primitive, counted at
   // each sample point
   localparam int unsigned AFTER_W = $clog2(SETTLE_FRAMES + 2);
@@ -244,7 +257,7 @@ module bcy_junction_play
   assert property (p_go_at_sample);
 
   property p_ctx_at_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) !$past(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && !$past(
         i_sample
     ) && !$past(
         i_abort_clear
