@@ -61,6 +61,7 @@ module bcy_readout_env
       .i_cmd_valid(i_cmd_valid),
       .i_cmd      (i_cmd),
       .o_free     (free),
+      .o_idle     (),
       .i_abort    (i_abort),
       .o_dec_valid(),
       .o_dec      (),

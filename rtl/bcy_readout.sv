@@ -78,11 +78,17 @@ module bcy_readout
   // ==========================================================================
 
   logic [N_DET-1:0] chan_free;
+  logic [N_DET-1:0] chan_idle;
   logic [N_DET-1:0] chan_accept;
   logic [N_DET-1:0] chan_timeout;
   logic [N_DET-1:0] chan_count_inc;
+  logic [N_DET-1:0] place_free;
+  logic [N_DET-1:0] place_on_accept;
 
-  assign o_win_cmd_ready = !i_abort && chan_free[i_win_cmd.channel];
+  // A place freed by the acceptance of a held fault is usable in that cycle,
+  // so the fault ready joins only after the channel select.
+  assign o_win_cmd_ready = !i_abort && (place_free[i_win_cmd.channel] ||
+                                        (i_fault_ready && place_on_accept[i_win_cmd.channel]));
 
   always_comb begin
     chan_accept = '0;
@@ -106,6 +112,7 @@ module bcy_readout
         .i_cmd_valid(chan_accept[ch]),
         .i_cmd      (i_win_cmd),
         .o_free     (chan_free[ch]),
+        .o_idle     (chan_idle[ch]),
         .i_abort    (i_abort),
         .o_dec_valid(o_dec_valid[ch]),
         .o_dec      (o_dec[ch]),
@@ -136,23 +143,33 @@ module bcy_readout
   // Timeout faults
   // ==========================================================================
 
-  // A channel posts at most one timeout a cycle, and its two windows can end
-  // close together, so each channel owes up to three faults.
+  // A TIMEOUT window keeps its place from its post until the arbiter accepts
+  // its fault, so a channel owes at most two. The timeout shows in the cycle
+  // before the post and is loaded at once, so a free arbiter accepts it in
+  // the tick of the post and the place is given up on the usual schedule.
   logic   [N_DET-1:0][OWED_W-1:0] owed_r;
+  logic   [N_DET-1:0]             held_r;
+  logic   [N_DET-1:0]             pending;
   logic   [N_DET-1:0]             take;
   logic                           fault_valid_r;
   fault_t                         fault_r;
+  logic                           fault_load;
   logic                           fault_valid_nxt;
   fault_t                         fault_nxt;
+
+  assign fault_load = !fault_valid_r || i_fault_ready;
 
   // Lowest channel first
   always_comb begin
     take            = '0;
     fault_valid_nxt = fault_valid_r && !i_fault_ready;
     fault_nxt       = fault_r;
-    if (!fault_valid_r || i_fault_ready) begin
+    for (int ch = 0; ch < N_DET; ch++) begin
+      pending[ch] = (owed_r[ch] != '0) || chan_timeout[ch];
+    end
+    if (fault_load) begin
       for (int ch = N_DET - 1; ch >= 0; ch--) begin
-        if (owed_r[ch] != '0) begin
+        if (pending[ch]) begin
           take            = '0;
           take[ch]        = 1'b1;
           fault_valid_nxt = 1'b1;
@@ -165,11 +182,15 @@ module bcy_readout
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owed_r        <= '0;
+      held_r        <= '0;
       fault_valid_r <= 1'b0;
       fault_r       <= '{code: FLT_READOUT_TIMEOUT, index: '0};
     end else begin
       for (int ch = 0; ch < N_DET; ch++) begin
         owed_r[ch] <= owed_r[ch] + OWED_W'(chan_timeout[ch]) - OWED_W'(take[ch]);
+      end
+      if (fault_load) begin
+        held_r <= take;
       end
       fault_valid_r <= fault_valid_nxt;
       fault_r       <= fault_nxt;
@@ -180,10 +201,46 @@ module bcy_readout
   assign o_fault       = fault_r;
 
   // ==========================================================================
+  // Window places
+  // ==========================================================================
+
+  // Places held by faults, before the acceptance of this cycle
+  logic [N_DET-1:0][OWED_W-1:0] held_places;
+
+  always_comb begin
+    for (int ch = 0; ch < N_DET; ch++) begin
+      held_places[ch] = owed_r[ch] + OWED_W'(held_r[ch]);
+      unique case (held_places[ch])
+        OWED_W'(0): place_free[ch] = chan_free[ch];
+        OWED_W'(1): place_free[ch] = chan_idle[ch];
+        default:    place_free[ch] = 1'b0;
+      endcase
+      unique case (held_places[ch])
+        OWED_W'(1): place_on_accept[ch] = held_r[ch] && chan_free[ch];
+        OWED_W'(2): place_on_accept[ch] = held_r[ch] && chan_idle[ch];
+        default:    place_on_accept[ch] = 1'b0;
+      endcase
+    end
+  end
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   property p_no_accept_in_abort;
     @(posedge i_clk) i_rst_n && i_abort |-> !o_win_cmd_ready;
   endproperty
@@ -212,6 +269,14 @@ module bcy_readout
     a_owed_no_wrap :
     assert property (p_owed_no_wrap);
 
+    // Windows and held faults never take more than the two places
+    property p_places_bound;
+      @(posedge i_clk) i_rst_n |-> (32'(held_places[ch]) + 32'(!chan_free[ch]) + 32'(!chan_idle[ch])
+          <= 2);
+    endproperty
+    a_places_bound :
+    assert property (p_places_bound);
+
     property p_count_step;
       @(posedge i_clk) i_rst_n && $past(
           i_rst_n
@@ -225,7 +290,7 @@ module bcy_readout
     assert property (p_count_step);
 
     property p_count_from_edge;
-      @(posedge i_clk) i_rst_n && chan_count_inc[ch] |-> $past(
+      @(posedge i_clk) i_rst_n && !reset_began_r && chan_count_inc[ch] |-> $past(
           edge_r[ch]
       );
     endproperty

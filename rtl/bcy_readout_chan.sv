@@ -21,6 +21,7 @@ module bcy_readout_chan
     input  logic                      i_cmd_valid,
     input  win_cmd_t                  i_cmd,
     output logic                      o_free,
+    output logic                      o_idle,
     input  logic                      i_abort,
     output logic                      o_dec_valid,
     output result_t                   o_dec,
@@ -172,6 +173,7 @@ module bcy_readout_chan
 
   assign acc_ctx = live[0];
   assign o_free  = !live[0] || !live[1];
+  assign o_idle  = !live[0] && !live[1];
   assign push    = (i_time.phase == PH_PUSH);
   assign run_any = (state_r[0] == CTX_RUN) || (state_r[1] == CTX_RUN);
 
@@ -303,6 +305,7 @@ module bcy_readout_chan
   end
 
   result_e sprt_result;
+  logic    sprt_timeout;
   logic    sprt_ctx;
   logic    sprt_last;
 
@@ -322,6 +325,7 @@ module bcy_readout_chan
       .i_gate_open (interval_open),
       .i_last      (interval_last),
       .o_result    (sprt_result),
+      .o_timeout   (sprt_timeout),
       .o_ctx       (sprt_ctx),
       .o_last      (sprt_last)
   );
@@ -334,12 +338,10 @@ module bcy_readout_chan
   // first.
   logic    dec_valid_r;
   result_t dec_r;
-  logic    timeout_r;
   logic    abort_sel;
   logic    abort_post;
   logic    dec_valid_nxt;
   result_t dec_nxt;
-  logic    timeout_nxt;
   logic    shadow_load;
 
   assign abort_sel  = (abort_r[old_r] && live[old_r]) ? old_r : !old_r;
@@ -348,13 +350,11 @@ module bcy_readout_chan
   always_comb begin
     dec_valid_nxt = 1'b0;
     dec_nxt       = dec_r;
-    timeout_nxt   = 1'b0;
     post_free     = '0;
     shadow_load   = 1'b0;
     if (sprt_result != RES_NONE) begin
       dec_valid_nxt       = 1'b1;
       dec_nxt             = '{window: window_r[sprt_ctx], result: sprt_result};
-      timeout_nxt         = (sprt_result == RES_TIMEOUT);
       post_free[sprt_ctx] = 1'b1;
       shadow_load         = !sprt_last && (sprt_ctx == old_r);
     end else if (abort_post) begin
@@ -368,17 +368,17 @@ module bcy_readout_chan
     if (!i_rst_n) begin
       dec_valid_r <= 1'b0;
       dec_r       <= '{window: '0, result: RES_NONE};
-      timeout_r   <= 1'b0;
     end else begin
       dec_valid_r <= dec_valid_nxt;
       dec_r       <= dec_nxt;
-      timeout_r   <= timeout_nxt;
     end
   end
 
+  // The timeout is raised in the cycle before its post, so the readout can
+  // offer the fault in the tick of the post.
   assign o_dec_valid = dec_valid_r;
   assign o_dec       = dec_r;
-  assign o_timeout   = timeout_r;
+  assign o_timeout   = sprt_timeout;
 
   // ==========================================================================
   // Counted pulses
@@ -515,6 +515,19 @@ module bcy_readout_chan
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   property p_edge_once;
     @(posedge i_clk) i_rst_n |-> $onehot0(
         count_en
@@ -553,7 +566,8 @@ module bcy_readout_chan
 
     // The frame push inside an interval moves its gate by one tap
     property p_live_gate_steady;
-      @(posedge i_clk) i_rst_n && span[c] && (slot_r[c] != '0) |-> live_gate[c] == $past(
+      @(posedge i_clk) i_rst_n && !reset_began_r && span[c] && (slot_r[c] != '0) |->
+        live_gate[c] == $past(
           live_gate[c]
       );
     endproperty
@@ -562,7 +576,7 @@ module bcy_readout_chan
   end
 
   property p_count_inc_edge;
-    @(posedge i_clk) i_rst_n && o_count_inc |-> $past(
+    @(posedge i_clk) i_rst_n && !reset_began_r && o_count_inc |-> $past(
         i_edge && (count_en != '0)
     );
   endproperty
@@ -570,7 +584,7 @@ module bcy_readout_chan
   assert property (p_count_inc_edge);
 
   property p_timeout_with_dec;
-    @(posedge i_clk) i_rst_n && o_timeout |-> o_dec_valid && (o_dec.result == RES_TIMEOUT);
+    @(posedge i_clk) i_rst_n && o_timeout |=> o_dec_valid && (o_dec.result == RES_TIMEOUT);
   endproperty
   a_timeout_with_dec :
   assert property (p_timeout_with_dec);

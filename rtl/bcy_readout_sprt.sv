@@ -22,6 +22,7 @@ module bcy_readout_sprt
     input  logic        [   N_CTX-1:0]              i_gate_open,
     input  logic        [   N_CTX-1:0]              i_last,
     output result_e                                 o_result,
+    output logic                                    o_timeout,
     output logic                                    o_ctx,
     output logic                                    o_last
 );
@@ -215,9 +216,13 @@ module bcy_readout_sprt
     end
   end
 
-  assign o_result = s3_result;
-  assign o_ctx    = s2_ctx_r;
-  assign o_last   = s2_last_r;
+  // TIMEOUT needs no threshold compare, because an open interval also sets
+  // s2_any_r. The readout offers its fault from this flag to keep the compare
+  // off the fault arbiter path.
+  assign o_result  = s3_result;
+  assign o_timeout = s3_live && s2_last_r && !s2_any_r;
+  assign o_ctx     = s2_ctx_r;
+  assign o_last    = s2_last_r;
 
   // ==========================================================================
   // Assertions
@@ -229,6 +234,12 @@ module bcy_readout_sprt
   endproperty
   a_capture_taken :
   assert property (p_capture_taken);
+
+  property p_timeout_result;
+    @(posedge i_clk) i_rst_n |-> o_timeout == (o_result == RES_TIMEOUT);
+  endproperty
+  a_timeout_result :
+  assert property (p_timeout_result);
 `endif
 
 endmodule
