@@ -274,7 +274,7 @@ module bcy_dacout_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wrong_data == '0);
 
   a_beat_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) changed == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && changed == '0);
 
   a_restart_pair0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) late_restart == '0);
@@ -298,6 +298,8 @@ module bcy_dacout_props
         beat_parity, t, 32'(i_dac_pair[t])
     ));
 
+    // disable iff sees the reset released on its last edge, so the check is
+    // also gated by the sampled i_rst_n
     a_beat_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dac_valid[t] && !i_dac_ready[t] |=>

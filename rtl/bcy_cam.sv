@@ -371,6 +371,9 @@ module bcy_cam
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
+
   logic [N_LANES-1:0] correcting_seen;
 
   assign correcting_seen = i_lane_correcting & i_lane_correctable;
@@ -391,7 +394,7 @@ module bcy_cam
 
   property p_fault_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(
+      i_rst_n && o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(
         o_fault
     );
   endproperty

@@ -290,10 +290,12 @@ module bcy_cam_fifo #(
   a_cam_held :
   assert property (p_cam_held);
 
-  // An offered record stays until taken, unless a camera reset drops it
+  // An offered record stays until taken, unless a camera reset drops it.
+  // disable iff sees the reset released on its last edge, so the check
+  // is also gated by the sampled i_rst_n.
   property p_rd_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-    rd_waiting |=> !i_rst_n || core_lost || (o_rd_valid && $stable(
+    i_rst_n && rd_waiting |=> !i_rst_n || core_lost || (o_rd_valid && $stable(
         o_rd_data
     ));
   endproperty

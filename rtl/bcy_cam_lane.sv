@@ -366,6 +366,19 @@ module bcy_cam_lane
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   property p_result_held;
     @(posedge i_clk) disable iff (!i_rst_n) make |-> !result_valid_r;
   endproperty
@@ -374,7 +387,8 @@ module bcy_cam_lane
 
   property p_trim_limit;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (target_write || (sample && pending_r && !i_abort && !i_split_load && !i_clear)) |=>
+      i_rst_n && (target_write || (sample && pending_r && !i_abort && !i_split_load && !i_clear))
+      |=>
         (target_r <= $past(
         i_trim_max
     )) && (target_r >= -$past(
@@ -386,7 +400,7 @@ module bcy_cam_lane
 
   property p_step_toward;
     @(posedge i_clk) disable iff (!i_rst_n)
-      sample && i_step && !i_abort && !i_split_load && !i_clear && (step_gap >= 0) |=>
+      i_rst_n && sample && i_step && !i_abort && !i_split_load && !i_clear && (step_gap >= 0) |=>
         (trim_r >= $past(
         trim_r
     )) && (trim_r <= $past(
@@ -409,7 +423,8 @@ module bcy_cam_lane
   assert property (p_record_take_open);
 
   property p_calc_own_lane;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_early_valid || i_write_valid) && !i_abort && !$past(
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !reset_began_r && (i_early_valid || i_write_valid) && !i_abort && !$past(
         i_abort
     ) |-> state_r == ST_CALC;
   endproperty

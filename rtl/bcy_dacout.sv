@@ -277,6 +277,9 @@ module bcy_dacout
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
+
   localparam int unsigned SEQ_W = 32;
 
   // Frame sequence and tags of the beats on the streams
@@ -330,7 +333,7 @@ module bcy_dacout
   for (genvar t = 0; t < STREAMS; t++) begin : g_stream_checks
     property p_beat_held;
       @(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[t] && !i_dac_ready[t] |=>
+        i_rst_n && valid_r[t] && !i_dac_ready[t] |=>
           valid_r[t] && $stable(
           data_r[t]
       ) && $stable(
@@ -377,7 +380,7 @@ module bcy_dacout
 
   property p_strobe_period;
     @(posedge i_clk) disable iff (!i_rst_n)
-      update_r && i_cal_valid |-> ##FRAME_CYCLES (update_r || underrun_r);
+      i_rst_n && update_r && i_cal_valid |-> ##FRAME_CYCLES (update_r || underrun_r);
   endproperty
   a_strobe_period :
   assert property (p_strobe_period);
@@ -398,7 +401,7 @@ module bcy_dacout
 
   property p_fault_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-      fault_valid_r && !i_fault_ready |=> fault_valid_r && $stable(
+      i_rst_n && fault_valid_r && !i_fault_ready |=> fault_valid_r && $stable(
         fault_stream_r
     );
   endproperty

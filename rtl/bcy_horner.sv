@@ -217,6 +217,19 @@ module bcy_horner
   // enters, within the stages that the DMA counts
   localparam int unsigned WR_STAGES = 2;
 
+  // Reset history, one bit for each edge of look-back
+  // Look-back checks are held off while any bit of reset_began_r is set,
+  // because their past values still hold the state from before the reset.
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n.
+  logic                 rst_n_q;
+  logic [WR_STAGES-1:0] reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= {reset_began_r[WR_STAGES-2:0], !i_rst_n && rst_n_q};
+  end
+
   if (WR_STAGES + 1 > TBL_WR_STAGES) begin : g_wr_depth_check
     $error(
         "bcy_horner: %0d write stages exceed the %0d the DMA counts", WR_STAGES + 1, TBL_WR_STAGES
@@ -234,7 +247,8 @@ module bcy_horner
     assign pipe_payload[p] = {pipe_wr_bank_r[p], pipe_wr_word_r[p], pipe_wr_data_r[p]};
 
     property p_wr_arrives;
-      @(posedge i_clk) disable iff (!i_rst_n) pipe_wr_valid_r[p] == $past(
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (reset_began_r == '0) |-> pipe_wr_valid_r[p] == $past(
           wr_take && (i_tbl_wr.addr[WORD_ADDR_W+:PIPE_W] == PIPE_W'(p)), WR_STAGES
       );
     endproperty
@@ -242,7 +256,8 @@ module bcy_horner
     assert property (p_wr_arrives);
 
     property p_wr_payload;
-      @(posedge i_clk) disable iff (!i_rst_n) pipe_wr_valid_r[p] |-> (pipe_payload[p] == $past(
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (reset_began_r == '0) && pipe_wr_valid_r[p] |-> (pipe_payload[p] == $past(
           in_payload, WR_STAGES
       ));
     endproperty

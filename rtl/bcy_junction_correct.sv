@@ -118,6 +118,9 @@ module bcy_junction_correct
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
+
   property p_step_in_play;
     @(posedge i_clk) disable iff (!i_rst_n) o_step |-> i_sample && (correcting_r || start);
   endproperty
@@ -137,7 +140,7 @@ module bcy_junction_correct
   assert property (p_play_needs_current);
 
   property p_done_ends_play;
-    @(posedge i_clk) disable iff (!i_rst_n) o_play_done |=> !correcting_r;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_play_done |=> !correcting_r;
   endproperty
   a_done_ends_play :
   assert property (p_done_ends_play);

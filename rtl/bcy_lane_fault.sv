@@ -149,9 +149,12 @@ module bcy_lane_fault
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
+
   property p_fault_held;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(
+      i_rst_n && o_fault_valid && !i_fault_ready |=> o_fault_valid && $stable(
         o_fault
     );
   endproperty

@@ -548,6 +548,19 @@ module bcy_locate_lane
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   localparam int unsigned PH_NEXT_LAST = 5;
 
   property p_next_in_window;
@@ -566,7 +579,7 @@ module bcy_locate_lane
   assert property (p_next_done_early);
 
   property p_loc_at_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) !i_time.sample |=> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_time.sample |=> $stable(
         o_loc
     );
   endproperty
@@ -600,7 +613,7 @@ module bcy_locate_lane
 
   // Trim rules of the correction play, as the locator relies on them
   property p_trim_held_while_staged;
-    @(posedge i_clk) disable iff (!i_rst_n) (stage_busy_r != '0) |-> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && (stage_busy_r != '0) |-> $stable(
         i_trim
     );
   endproperty

@@ -157,6 +157,19 @@ module bcy_post_mix
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history, one bit for each edge of look-back
+  // Look-back checks are held off while any bit of reset_began_r is set,
+  // because their past values still hold the state from before the reset.
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n.
+  logic             rst_n_q;
+  logic [MIX_LAT:0] reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= {reset_began_r[MIX_LAT-1:0], !i_rst_n && rst_n_q};
+  end
+
   // Inputs of the last MIX_LAT + 2 cycles, newest first, so that the slot
   // leaving now and both neighbor slots are still held
   localparam int unsigned CHECK_DEPTH = MIX_LAT + 2;
@@ -239,7 +252,7 @@ module bcy_post_mix
   assert property (p_valid_delay);
 
   property p_valid_cause;
-    @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n) (reset_began_r == '0) && o_valid |-> $past(
         i_valid, MIX_LAT + 1
     );
   endproperty
@@ -247,7 +260,7 @@ module bcy_post_mix
   assert property (p_valid_cause);
 
   property p_slot_delay;
-    @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_slot == $past(
+    @(posedge i_clk) disable iff (!i_rst_n) (reset_began_r == '0) && o_valid |-> o_slot == $past(
         i_slot, MIX_LAT + 1
     );
   endproperty
@@ -263,7 +276,7 @@ module bcy_post_mix
 
   property p_slot_next;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && (i_slot < SLOT_W'(N_SLOTS - 1)) |=> i_valid && (i_slot == $past(
+      i_rst_n && i_valid && (i_slot < SLOT_W'(N_SLOTS - 1)) |=> i_valid && (i_slot == $past(
         i_slot
     ) + SLOT_W'(1));
   endproperty
@@ -271,7 +284,8 @@ module bcy_post_mix
   assert property (p_slot_next);
 
   property p_slot_first;
-    @(posedge i_clk) disable iff (!i_rst_n) i_valid && (i_slot != '0) |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !reset_began_r[0] && i_valid && (i_slot != '0) |-> $past(
         i_valid
     ) && ($past(
         i_slot

@@ -581,6 +581,19 @@ module bcy_regs
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   property p_quiet_in_reset;
     @(posedge i_clk) !i_rst_n |-> !o_s_awready && !o_s_wready && !o_s_arready && !o_m_rready;
   endproperty
@@ -594,7 +607,7 @@ module bcy_regs
   assert property (p_irq_off_after_reset);
 
   property p_tick_load_halted;
-    @(posedge i_clk) i_rst_n && o_tick_load |-> $past(
+    @(posedge i_clk) i_rst_n && !reset_began_r && o_tick_load |-> $past(
         i_seq_halted
     ) && i_seq_halted;
   endproperty

@@ -213,6 +213,9 @@ module bcy_regs_cam
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
+
   property p_gain_at_most_one;
     @(posedge i_clk) disable iff (!i_rst_n) (gain_sh_r <= CAM_GAIN_ONE) && (gain_r <= CAM_GAIN_ONE);
   endproperty
@@ -233,7 +236,7 @@ module bcy_regs_cam
   assert property (p_trim_step_nonzero);
 
   property p_settings_on_copy;
-    @(posedge i_clk) disable iff (!i_rst_n) !i_commit_copy |=> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_commit_copy |=> $stable(
         {gain_r, err_max_r, trim_max_r, trim_step_r}
     );
   endproperty

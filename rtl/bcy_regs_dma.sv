@@ -418,6 +418,19 @@ module bcy_regs_dma
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   property p_queue_bound;
     @(posedge i_clk) i_rst_n |-> (q_count_r <= Q_COUNT_W'(DEPTH));
   endproperty
@@ -445,7 +458,7 @@ module bcy_regs_dma
   assert property (p_cal_valid_sticks);
 
   property p_bank_on_fanout;
-    @(posedge i_clk) disable iff (!i_rst_n) (bank_nxt != bank_r) |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && (bank_nxt != bank_r) |-> $past(
         i_sample
     );
   endproperty
@@ -455,7 +468,7 @@ module bcy_regs_dma
   // A swap that is ready at a sample point is applied there, unless a lane
   // still references the fill bank after it
   property p_swap_on_time;
-    @(posedge i_clk) disable iff (!i_rst_n) $past(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && $past(
         i_sample && (head_state_r == HEAD_CHECK) && head_valid && head_swap && !discard_r
         && !wr_in_flight
     ) && !i_bank_ref[!bank_r] |-> (bank_nxt != bank_r);
@@ -466,9 +479,9 @@ module bcy_regs_dma
   // Lanes that take a command at the sample point or in the fan-out cycle
   // latch the bank from before the sample point's swap
   property p_stage_bank_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) i_sample || $past(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && (i_sample || $past(
         i_sample
-    ) |-> (o_stage_bank == $past(
+    )) |-> (o_stage_bank == $past(
         o_stage_bank
     ));
   endproperty

@@ -771,6 +771,9 @@ module bcy_seq
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
+
 
   property p_single_retire;
     @(posedge i_clk) i_rst_n |-> $onehot0(
@@ -790,7 +793,7 @@ module bcy_seq
 
   property p_cam_win_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
-      o_cam_win_valid && !i_cam_win_ready && !stop |=> o_cam_win_valid && $stable(
+      i_rst_n && o_cam_win_valid && !i_cam_win_ready && !stop |=> o_cam_win_valid && $stable(
         o_cam_win
     );
   endproperty

@@ -163,6 +163,19 @@ module bcy_seq_cam
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   property p_window_number_step;
     @(posedge i_clk) disable iff (!i_rst_n) i_window_push |->
       (exec_window_r == last_window_r[exec_lane_r] + WIN_NUM_W'(1));
@@ -171,7 +184,7 @@ module bcy_seq_cam
   assert property (p_window_number_step);
 
   property p_window_numbers_kept;
-    @(posedge i_clk) disable iff (!i_rst_n) !i_window_push |=> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_window_push |=> $stable(
         last_window_r
     );
   endproperty
@@ -179,7 +192,7 @@ module bcy_seq_cam
   assert property (p_window_numbers_kept);
 
   property p_issued_restart;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |=> (issued_r == '0);
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_start |=> (issued_r == '0);
   endproperty
   a_issued_restart :
   assert property (p_issued_restart);
@@ -200,7 +213,7 @@ module bcy_seq_cam
 
   property p_wait_kept;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_exec_valid && i_exec_wait && !i_exec_fresh |-> $stable(
+      !reset_began_r && i_exec_valid && i_exec_wait && !i_exec_fresh |-> $stable(
         exec_lost_r
     );
   endproperty

@@ -183,6 +183,19 @@ module bcy_seq_fetch
   // within the stages that the DMA counts
   localparam int unsigned WR_STAGES = 2;
 
+  // Reset history, one bit for each edge of look-back
+  // Look-back checks are held off while any bit of reset_began_r is set,
+  // because their past values still hold the state from before the reset.
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n.
+  logic                 rst_n_q;
+  logic [WR_STAGES-1:0] reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= {reset_began_r[WR_STAGES-2:0], !i_rst_n && rst_n_q};
+  end
+
   if (WR_STAGES + 1 > TBL_WR_STAGES) begin : g_wr_depth_check
     $error(
         "bcy_seq_fetch: %0d write stages exceed the %0d the DMA counts",
@@ -192,7 +205,7 @@ module bcy_seq_fetch
   end
 
   property p_wr_arrives;
-    @(posedge i_clk) disable iff (!i_rst_n) imem_write == $past(
+    @(posedge i_clk) disable iff (!i_rst_n) (reset_began_r == '0) |-> imem_write == $past(
         i_tbl_wr.valid && (i_tbl_wr.table_id == TBL_IMEM), WR_STAGES
     );
   endproperty

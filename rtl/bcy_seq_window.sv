@@ -227,6 +227,19 @@ module bcy_seq_window
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   function automatic logic on_its_way(input win_mark_t named, input win_mark_t head,
                                       input win_mark_t skid, input win_mark_t mark);
     return named.valid && (
@@ -296,7 +309,7 @@ module bcy_seq_window
   // one is not issued before the wait ends
   property p_wait_kept;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_exec_valid && i_exec_wait && !i_exec_fresh |-> $stable(
+      !reset_began_r && i_exec_valid && i_exec_wait && !i_exec_fresh |-> $stable(
         exec_lost_r
     );
   endproperty
@@ -311,7 +324,7 @@ module bcy_seq_window
   assert property (p_window_number_step);
 
   property p_window_numbers_kept;
-    @(posedge i_clk) disable iff (!i_rst_n) !i_window_push |=> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_window_push |=> $stable(
         last_window_r
     );
   endproperty
@@ -319,7 +332,7 @@ module bcy_seq_window
   assert property (p_window_numbers_kept);
 
   property p_issued_restart;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |=> (issued_r == '0);
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_start |=> (issued_r == '0);
   endproperty
   a_issued_restart :
   assert property (p_issued_restart);

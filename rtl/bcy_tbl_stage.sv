@@ -42,8 +42,21 @@ module bcy_tbl_stage
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   property p_valid_forward;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_wr.valid == $past(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r |-> o_tbl_wr.valid == $past(
         take
     );
   endproperty
@@ -51,7 +64,7 @@ module bcy_tbl_stage
   assert property (p_valid_forward);
 
   property p_payload_forward;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_wr.valid |-> (o_tbl_wr == $past(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && o_tbl_wr.valid |-> (o_tbl_wr == $past(
         i_tbl_wr
     ));
   endproperty

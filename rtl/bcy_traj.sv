@@ -250,6 +250,19 @@ module bcy_traj
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   property p_go_at_sample;
     @(posedge i_clk) disable iff (!i_rst_n) i_go != '0 |-> i_time.sample;
   endproperty
@@ -257,7 +270,7 @@ module bcy_traj
   assert property (p_go_at_sample);
 
   property p_abort_at_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) $rose(
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && $rose(
         i_abort
     ) |-> $past(
         i_time.sample

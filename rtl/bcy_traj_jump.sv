@@ -416,6 +416,9 @@ module bcy_traj_jump #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
+
   localparam int unsigned JOB0_LATENCY = N_PRODUCTS + 5;
 
   for (genvar j = 0; j < N_JOBS; j++) begin : g_check
@@ -434,7 +437,7 @@ module bcy_traj_jump #(
 
   // Job 0 never waits for the multiplier
   property p_job0_latency;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start[0] |-> ##JOB0_LATENCY o_done[0];
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_start[0] |-> ##JOB0_LATENCY o_done[0];
   endproperty
   a_job0_latency :
   assert property (p_job0_latency);

@@ -576,10 +576,13 @@ module bcy_traj_lane
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
+
   localparam int unsigned PH_NEXT_LAST = 3;
 
   property p_pos_at_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) !i_time.sample |=> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_time.sample |=> $stable(
         {o_pos, vel_r}
     );
   endproperty

@@ -348,6 +348,9 @@ module bcy_ttl
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
+
   for (genvar c = 0; c < N_TTL; c++) begin : g_channel_checks
     logic [OCCUPANCY_W-1:0] pending;
 
@@ -376,7 +379,7 @@ module bcy_ttl
     assert property (p_write_free_slot);
 
     property p_safe_while_abort;
-      @(posedge i_clk) disable iff (!i_rst_n) i_abort |=> (ttl_r[c] == $past(
+      @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_abort |=> (ttl_r[c] == $past(
           i_ttl_cfg[c].safe_level
       ));
     endproperty

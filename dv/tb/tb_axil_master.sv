@@ -374,16 +374,18 @@ module tb_axil_master
   // Assertions
   // ==========================================================================
 
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
   a_b_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_bvalid && !o_bready |=> i_bvalid && $stable(
+    i_rst_n && i_bvalid && !o_bready |=> i_bvalid && $stable(
       i_bresp
   ))
   else fail("AXI4-Lite bvalid dropped or bresp changed before bready");
 
   a_r_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rvalid && !o_rready |=> i_rvalid && $stable(
+    i_rst_n && i_rvalid && !o_rready |=> i_rvalid && $stable(
       i_rdata
   ) && $stable(
       i_rresp
@@ -392,14 +394,14 @@ module tb_axil_master
 
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_awvalid && !i_awready |=> o_awvalid && $stable(
+    i_rst_n && o_awvalid && !i_awready |=> o_awvalid && $stable(
       o_awaddr
   ))
   else fail("testbench dropped awvalid");
 
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_arvalid && !i_arready |=> o_arvalid && $stable(
+    i_rst_n && o_arvalid && !i_arready |=> o_arvalid && $stable(
       o_araddr
   ))
   else fail("testbench dropped arvalid");

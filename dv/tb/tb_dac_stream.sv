@@ -329,9 +329,11 @@ module tb_dac_stream
   // Assertions
   // ==========================================================================
 
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
   a_beat_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !o_ready |=> i_valid && $stable(
+    i_rst_n && i_valid && !o_ready |=> i_valid && $stable(
       i_data
   ) && $stable(
       i_pair

@@ -320,9 +320,11 @@ module tb_host_mem
   // Assertions
   // ==========================================================================
 
+  // disable iff sees the reset released on its last edge, so checks that
+  // span edges are also gated by the sampled i_rst_n
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_arvalid && !o_arready |=> i_arvalid && $stable(
+    i_rst_n && i_arvalid && !o_arready |=> i_arvalid && $stable(
       i_araddr
   ) && $stable(
       i_arlen
