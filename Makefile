@@ -65,7 +65,8 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   cam_swap_twice.205 cam_no_swap.206 cam_reset_cam.207 \
                   cam_trim_chain.208 cam_no_margin.209 cam_target_transport.210 \
                   cam_merge_donor.211 cam_accuracy.212 cam_throughput.213 \
-                  cam_arm_phases.214
+                  cam_arm_phases.214 \
+                  smoke.220 smoke.221 reset_couple.222 reset_couple.223 lanes8.224
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs
@@ -73,6 +74,12 @@ ARGS.smoke.9   := +test=dma_error
 ARGS.lanes8.10 := +dac_stress=2
 ARGS.smoke.27  := $(call sim_random_init,27)
 ARGS.reset_couple.187 := +reset_mid=1
+
+# One-edge resets at set frame phases, while idle, loading and streaming
+ARGS.smoke.220        := +reset_mid=1 +reset_cycles=1 +reset_idle=1 +reset_phase=0,7,13
+ARGS.smoke.221        := +reset_mid=1 +reset_cycles=1 +reset_idle=1 +reset_phase=3,15,9
+ARGS.reset_couple.222 := +reset_mid=1 +reset_cycles=1 +reset_idle=1 +reset_phase=5,11,2
+ARGS.reset_couple.223 := +reset_mid=1 +reset_cycles=1 +reset_idle=1 +reset_phase=14,1,6
 
 # The formal checkers, bound into their units as concurrent assertions
 FORMAL_CHECKERS := formal/bcy_junction_props.sv formal/bcy_fb_props.sv \
@@ -88,6 +95,7 @@ ARGS.collision.48    := $(FORMAL_CHECKERS)
 ARGS.photon_gate.49  := $(FORMAL_CHECKERS)
 ARGS.rate_change.172 := $(FORMAL_CHECKERS)
 ARGS.rate_refill.174 := $(FORMAL_CHECKERS)
+ARGS.lanes8.224      := $(FORMAL_CHECKERS) +reset_mid=1 +reset_cycles=1 +reset_phase=4,10
 
 # Runs that fail today and are listed in the README's known issues; they
 # run and are reported, but do not fail the suite

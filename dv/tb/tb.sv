@@ -632,7 +632,9 @@ module tb;
 
   // Reset for hold cycles with a write and a read offered throughout, then
   // complete both in the first cycle after reset
-  task automatic apply_reset(input int unsigned hold);
+  // Hold the reset for length edges. With phase set, the first of them
+  // samples that frame phase of tick.
+  task automatic apply_reset(input int unsigned length, input int phase = -1);
     logic [31:0] id;
     logic [ 1:0] rresp;
     logic [ 1:0] wresp;
@@ -641,15 +643,27 @@ module tb;
     logic [31:0] start_value;
 
     @(posedge clk);
+    if (phase >= 0) begin
+      while (tick[3:0] != 4'(phase - 1)) begin
+        @(posedge clk);
+      end
+    end
     rst_n <= 1'b0;
     reset_count++;
     reset_clean = 1'b1;
     u_sb.disarm();
     u_det.stop();
-    repeat (2) @(posedge clk);
-    start_value = 32'(1 + rnd(16383));
-    u_axil.offer(REG_SEQ_START, start_value, REG_ID);
-    repeat (hold) @(posedge clk);
+
+    // A reset of one or two edges is too short to hold a bus request
+    if (length > 2) begin
+      repeat (2) @(posedge clk);
+      start_value = 32'(1 + rnd(16383));
+      u_axil.offer(REG_SEQ_START, start_value, REG_ID);
+      repeat (length - 2) @(posedge clk);
+    end else begin
+      start_value = 32'(1 + rnd(16383));
+      repeat (length) @(posedge clk);
+    end
     rst_n <= 1'b1;
 
     fork
@@ -799,7 +813,6 @@ module tb;
   // make aborts and resets that the model does not know.
   bit          state_check;
   int unsigned done_ticks;
-  int unsigned done_early_max;
   int unsigned eval_flags;
 
 `ifndef TB_PORTS_ONLY
@@ -811,9 +824,7 @@ module tb;
 
   assign probe_abort_done = u_dut.abort_done;
 
-  // STATUS.ABORT_DONE in every tick in which the model knows it. The block
-  // sets it once the last ramp record of frame G has settled, which can be
-  // up to 15 ticks before tick 16G + 39, so only an earlier rise fails.
+  // STATUS.ABORT_DONE in every tick in which the model knows it
   always @(posedge clk) begin
     int known;
     int value;
@@ -829,15 +840,6 @@ module tb;
       if ((32'(known) & status_done_mask) != 0) begin
         done_ticks++;
         ok = probe_abort_done == ((32'(value) & status_done_mask) != 0);
-        for (int early = 1; early < 16 && !ok && probe_abort_done; early++) begin
-          value = bcy_model_reg_read(int'(REG_STATUS), longint'(tick) - 1 + early, known);
-          if ((32'(known) & 32'(value) & status_done_mask) != 0) begin
-            ok = 1'b1;
-            if (early > done_early_max) begin
-              done_early_max = early;
-            end
-          end
-        end
         if (!ok && done_ok_prev) begin
           fail($sformatf("STATUS.ABORT_DONE %0d in tick %0d, model %0d", probe_abort_done, tick,
                          !probe_abort_done));
@@ -882,8 +884,8 @@ module tb;
 
   function automatic void report_state_checks();
     if (state_check) begin
-      $display("state: %0d ticks of ABORT_DONE compared, set up to %0d ticks early, %0d lane evaluate flags compared",
-               done_ticks, done_early_max, eval_flags);
+      $display("state: %0d ticks of ABORT_DONE compared, %0d lane evaluate flags compared",
+               done_ticks, eval_flags);
     end
   endfunction
 
@@ -2006,7 +2008,7 @@ module tb;
     $display("test %s, seed %0d, dac_stress %0d, reset_mid %0d, budget %0d cycles", test_name,
              seed, dac_mode, reset_mid, cycle_budget);
 
-    apply_reset(8 + rnd(8));
+    apply_reset(10 + rnd(8));
 
     case (test_name)
       "regs":      test_regs();

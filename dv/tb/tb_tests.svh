@@ -73,23 +73,94 @@ endtask
 // ============================================================================
 
 // Reset once while the DMA has bursts outstanding and once while frames
-// stream, then run the whole case again and check it
+// stream, then run the whole case again and check it. The length of every
+// reset in edges comes from +reset_cycles, and a comma list of frame phases
+// in +reset_phase is taken in turn by the resets. +reset_idle=1 adds a
+// reset before the first run, with nothing in flight.
+int unsigned mid_reset_cycles;
+int          mid_reset_phases[$];
+int unsigned mid_reset_count;
+
+function automatic void read_reset_phases(input string text);
+  int value;
+  bit digits;
+
+  value  = 0;
+  digits = 1'b0;
+  for (int i = 0; i <= text.len(); i++) begin
+    if (i < text.len() && text[i] >= "0" && text[i] <= "9") begin
+      value  = 10 * value + int'(text[i] - "0");
+      digits = 1'b1;
+    end else if (i == text.len() || text[i] == ",") begin
+      check(digits && value < 16,
+            $sformatf("+reset_phase=%s is not a list of phases 0 to 15", text));
+      mid_reset_phases.push_back(value);
+      value  = 0;
+      digits = 1'b0;
+    end else begin
+      fail($sformatf("+reset_phase=%s is not a list of phases 0 to 15", text));
+      return;
+    end
+  end
+endfunction
+
+function automatic int unsigned mid_reset_length();
+  return (mid_reset_cycles != 0) ? mid_reset_cycles : 4 + rnd(8);
+endfunction
+
+function automatic int mid_reset_phase();
+  int phase;
+  if (mid_reset_phases.size() == 0) begin
+    return -1;
+  end
+  phase = mid_reset_phases[mid_reset_count % mid_reset_phases.size()];
+  mid_reset_count++;
+  return phase;
+endfunction
+
+// True when the next edge but one samples the frame phase of the next reset
+function automatic bit two_before_phase();
+  if (mid_reset_phases.size() == 0) begin
+    return 1'b1;
+  end
+  return tick[3:0] == 4'(mid_reset_phases[mid_reset_count % mid_reset_phases.size()] - 2);
+endfunction
+
 task automatic test_reset_mid();
   bit              completed;
   longint unsigned limit;
   longint          hold_frames;
+  string           text;
+  int unsigned     idle;
+
+  if (!$value$plusargs("reset_cycles=%d", mid_reset_cycles)) begin
+    mid_reset_cycles = 0;
+  end
+  mid_reset_phases.delete();
+  mid_reset_count = 0;
+  if ($value$plusargs("reset_phase=%s", text)) begin
+    read_reset_phases(text);
+  end
+  if (!$value$plusargs("reset_idle=%d", idle)) begin
+    idle = 0;
+  end
+
+  if (idle != 0) begin
+    $display("reset while idle at tick %0d", tick);
+    apply_reset(mid_reset_length(), mid_reset_phase());
+  end
 
   case_running = 1'b1;
   fork
     run_case(completed);
   join_none
   limit = cycles + POLL_LIMIT;
-  while (case_running && u_host.outstanding == 0 && cycles < limit) begin
+  while (case_running && !(u_host.outstanding > 0 && two_before_phase()) && cycles < limit) begin
     @(posedge clk);
   end
   check(u_host.outstanding > 0, "no DMA burst in flight to reset into");
   $display("reset during DMA at tick %0d, %0d bursts outstanding", tick, u_host.outstanding);
-  apply_reset(2 + rnd(8));
+  apply_reset(mid_reset_length(), mid_reset_phase());
   u_cover.hit(u_cover.HIT_RESET_MID_TRAFFIC);
   while (case_running) begin
     @(posedge clk);
@@ -112,7 +183,7 @@ task automatic test_reset_mid();
   end
   check(case_running && u_sb.strobes_started, "no frames streaming to reset into");
   $display("reset while streaming at tick %0d", tick);
-  apply_reset(2 + rnd(8));
+  apply_reset(mid_reset_length(), mid_reset_phase());
   u_cover.hit(u_cover.HIT_RESET_MID_TRAFFIC);
   while (case_running) begin
     @(posedge clk);
