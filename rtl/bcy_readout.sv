@@ -164,9 +164,6 @@ module bcy_readout
     take            = '0;
     fault_valid_nxt = fault_valid_r && !i_fault_ready;
     fault_nxt       = fault_r;
-    for (int ch = 0; ch < N_DET; ch++) begin
-      pending[ch] = (owed_r[ch] != '0) || chan_timeout[ch];
-    end
     if (fault_load) begin
       for (int ch = N_DET - 1; ch >= 0; ch--) begin
         if (pending[ch]) begin
@@ -207,9 +204,11 @@ module bcy_readout
   // Places held by faults, before the acceptance of this cycle
   logic [N_DET-1:0][OWED_W-1:0] held_places;
 
-  always_comb begin
-    for (int ch = 0; ch < N_DET; ch++) begin
-      held_places[ch] = owed_r[ch] + OWED_W'(held_r[ch]);
+  for (genvar ch = 0; ch < N_DET; ch++) begin : g_place
+    assign pending[ch]     = (owed_r[ch] != '0) || chan_timeout[ch];
+    assign held_places[ch] = owed_r[ch] + OWED_W'(held_r[ch]);
+
+    always_comb begin
       unique case (held_places[ch])
         OWED_W'(0): place_free[ch] = chan_free[ch];
         OWED_W'(1): place_free[ch] = chan_idle[ch];
