@@ -71,6 +71,7 @@ module bcy_m32_miter
     logic                     correct_step;
     logic                     correct_done;
     logic                     correct_stranded;
+    logic                     withdraw;
     logic                     fault_valid;
     fault_t                   fault;
   } lane_out_t;
@@ -136,6 +137,7 @@ module bcy_m32_miter
       .o_correct_step    (gold_out.correct_step),
       .o_correct_done    (gold_out.correct_done),
       .o_correct_stranded(gold_out.correct_stranded),
+      .o_withdraw        (gold_out.withdraw),
       .o_fault_valid     (gold_out.fault_valid),
       .o_fault           (gold_out.fault),
       .i_fault_take      (i_fault_take)
@@ -199,6 +201,7 @@ module bcy_m32_miter
       .o_correct_step    (gate_out.correct_step),
       .o_correct_done    (gate_out.correct_done),
       .o_correct_stranded(gate_out.correct_stranded),
+      .o_withdraw        (gate_out.withdraw),
       .o_fault_valid     (gate_out.fault_valid),
       .o_fault           (gate_out.fault),
       .i_fault_take      (i_fault_take)
