@@ -139,7 +139,9 @@ if {[llength $async_inputs] > 0} {
 
 # Every other path between the two clocks is a design fault, so the domains
 # are not declared asynchronous as a whole and only the crossings below are
-# eased.
+# eased. Each crossing gets a maximum delay that leaves out the clock
+# latencies, and no hold check, because the two clocks have no phase
+# relation.
 if {[llength $cam_ports] > 0} {
   # Gray pointers. A pointer may step once per cycle of its own clock, and
   # the synchronizer must never see two steps at once, so each bit is given
@@ -150,8 +152,10 @@ if {[llength $cam_ports] > 0} {
   set rgray [get_cells -quiet -hierarchical *u_cam*u_fifo*rgray_r*]
   set core_ptr_meta [get_cells -quiet -hierarchical *u_cam*u_fifo*u_core_ptr_sync*meta_r*]
   set cam_ptr_meta  [get_cells -quiet -hierarchical *u_cam*u_fifo*u_cam_ptr_sync*meta_r*]
-  set_max_delay -datapath_only $clock_period -from $wgray -to $core_ptr_meta
-  set_max_delay -datapath_only $clock_period -from $rgray -to $cam_ptr_meta
+  set_max_delay -ignore_clock_latency $clock_period -from $wgray -to $core_ptr_meta
+  set_false_path -hold -from $wgray -to $core_ptr_meta
+  set_max_delay -ignore_clock_latency $clock_period -from $rgray -to $cam_ptr_meta
+  set_false_path -hold -from $rgray -to $cam_ptr_meta
 
   # Reset hand-shake flags. Each is one bit and is held until the other
   # side acknowledges it, so only the delay into the synchronizer is bounded,
@@ -160,12 +164,15 @@ if {[llength $cam_ports] > 0} {
   set core_flags [get_cells -quiet -hierarchical {*u_cam*u_fifo*core_req_r* *u_cam*u_fifo*core_down_r* *u_cam*u_fifo*core_seen_r*}]
   set core_flag_meta [get_cells -quiet -hierarchical *u_cam*u_fifo*u_core_flag_sync*meta_r*]
   set cam_flag_meta  [get_cells -quiet -hierarchical *u_cam*u_fifo*u_cam_flag_sync*meta_r*]
-  set_max_delay -datapath_only $clock_period -from $cam_flags -to $core_flag_meta
-  set_max_delay -datapath_only $clock_period -from $core_flags -to $cam_flag_meta
+  set_max_delay -ignore_clock_latency $clock_period -from $cam_flags -to $core_flag_meta
+  set_false_path -hold -from $cam_flags -to $core_flag_meta
+  set_max_delay -ignore_clock_latency $clock_period -from $core_flags -to $cam_flag_meta
+  set_false_path -hold -from $core_flags -to $cam_flag_meta
 
   # Record entries. An entry is written one camera edge before its pointer
   # step, and is read only after that step has passed the two-flop
   # synchronizer, so its read path is bounded by the pointer's own bound.
   set ram_entries [get_cells -quiet -hierarchical *u_cam*u_fifo*u_ram*mem*]
-  set_max_delay -datapath_only $clock_period -from $ram_entries -to [get_clocks core_clock]
+  set_max_delay -ignore_clock_latency $clock_period -from $ram_entries -to [get_clocks core_clock]
+  set_false_path -hold -from $ram_entries -to [get_clocks core_clock]
 }
