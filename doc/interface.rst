@@ -102,7 +102,11 @@ While ``i_rst_n`` is low no port accepts a transfer. ``o_s_awready``,
 ``o_s_wready``, ``o_s_arready``, ``o_s_bvalid``, ``o_s_rvalid``,
 ``o_m_arvalid``, ``o_dac_valid``, ``o_dac_update``, ``o_ttl`` and ``o_irq``
 are low, and ``o_m_rready`` is low. All control state is reset, and the
-block has one reset domain, so a reset always resets the whole block. Table
+block has one reset domain, so a reset always resets the whole block.
+``i_rst_n`` is also the reset of both AXI interfaces. The host memory and its
+interconnect must be reset with the block and must return no read data of a
+burst issued before a reset, because the read master has no burst
+outstanding after a reset and cannot take that data. Table
 memories keep their contents across reset but are treated as unloaded: the
 calibration-valid flag is cleared (section 7.4), and every table must be
 loaded again before it is used. The timebase restarts at tick zero in the
@@ -129,8 +133,10 @@ the cycle that would have shown tick ``X + 7`` shows instead the tick whose
 bits 63:5 are the loaded bits and whose bits 4:0 are those of ``X + 7``, and
 the tick counts on from there. This cycle is the load cycle. Tick bits 4:0
 never slip, so the frame phase and the parity of the frame number run on
-through the load. A write of ``CTRL.TICK_LOAD`` while the sequencer is not
-halted is ignored, and a write that sets both ``TICK_LOAD`` and ``RUN`` loads
+through the load. ``TICK_LOAD`` is judged by ``STATUS.HALTED`` in the tick
+in which the write is performed, and is ignored when the bit is clear then,
+while ``RUN`` is judged by ``STATUS.HALTED`` in the tick in which it acts
+(section 9.1). A write that sets both ``TICK_LOAD`` and ``RUN`` loads
 the tick and ignores ``RUN``.
 
 Every compare with the tick uses the tick shown in one cycle, as listed in
@@ -364,13 +370,20 @@ effect takes no steps, and a short frame computed ahead that never plays (the
 candidate of an arm that is not taken, or a frame at or after an abort)
 posts nothing.
 
-The segments that a frame at ``r > 1`` may use are counted by an allowance.
-The go sets it to the number of segments read while the primitive was
-staged, and each frame's jump lowers it by the segments it leaves and
-raises it by one, up to two. A frame never crosses beyond the allowance, so
-the frames a lane takes do not depend on when its segment reads are
-served. The allowance is safe because each segment it counts is in the
-lane's buffer by the time the frame is planned. The segment port of a bank
+The segments that a jump at ``r > 1`` may enter are counted by an
+allowance ``A``. Staging reads the segments that the first two jumps need,
+at least two, and the first jump may enter any of them. The go then sets
+``A`` to the staged segments beyond the one in use, and every later jump
+that enters ``p`` segments (the load of rule 1 and the crossing together)
+sets it to ``min(2, A - p + 1)``. A jump never enters more than ``A``
+segments, so the frames a lane takes do not depend on when its segment
+reads are served. For example, segments of 11, 23, 2, 1, 2, 3 and 28 steps
+played at ``r = 33`` give frames that reach steps 33, 36, 37, 39, 42 and 70.
+Staging reads the first three segments, ``A`` is 1 at every later plan, and
+each short segment after the third takes a frame of its own.
+
+The allowance is safe because each segment it counts is in the lane's
+buffer by the time the frame is planned. The segment port of a bank
 serves the lanes' reads in round-robin order ahead of every staging read,
 and no table write goes to a bank that a lane reads (section 7.4). A lane's
 read is therefore granted at most 7 cycles after it is requested, whatever
@@ -389,7 +402,7 @@ place at the ticks given in the table below.
        in the buffer
    * - ``16F + 2``
      - The jump starts and takes ``p`` segments from the buffer. The
-       allowance becomes at most ``A - p + 1``. A lane that has room in its
+       allowance becomes ``min(2, A - p + 1)``. A lane that has room in its
        buffer, has a segment left to read and no read granted since tick
        ``16F`` requests one
    * - ``16F + 3``
@@ -403,18 +416,18 @@ place at the ticks given in the table below.
 
 At every plan, ``C`` is at least ``A``, unless every segment still to be
 played is already in the buffer. This holds at the first plan, because the
-go sets the buffer and the allowance together, and it carries over from
-each plan to the next. After the jump the buffer keeps ``C - p`` segments
-and those read at ticks ``16F + 1`` and ``16F + 2``. Since ``C`` is at least
-``A``, one more segment is needed only when ``C`` equals ``A``, no segment
-was read at those two ticks and a segment is left to read. The buffer then
-keeps at most one segment, so it has room. No read was granted at tick
-``16F`` or ``16F + 1``, because it would have been read at one of those two
-ticks. A lane holds back a second read in a frame only after such a grant,
-so either a read is pending or the lane requests one at tick ``16F + 2``.
-Either request reaches the port by tick ``16F + 3`` and is read into the
-buffer by tick ``16F + 11``, six ticks before the plan of frame ``F + 1``. A
-wait of up to 12 cycles would still be in time.
+go sets the buffer and the allowance together, and it carries over from each
+plan to the next. After the jump the buffer keeps ``C - p`` segments and
+those read at ticks ``16F + 1`` and ``16F + 2``. Since ``C`` is at least
+``A``, one more segment is needed only when ``C`` equals ``A``, ``A - p`` is
+at most one, no segment was read at those two ticks and a segment is left to
+read. The buffer then keeps at most one segment, so it has room. No read was
+granted at tick ``16F`` or ``16F + 1``, because it would have been read at
+one of those two ticks. A lane holds back a second read in a frame only
+after such a grant, so either a read is pending or the lane requests one at
+tick ``16F + 2``. Either request reaches the port by tick ``16F + 3`` and is
+read into the buffer by tick ``16F + 11``, six ticks before the plan of
+frame ``F + 1``. A wait of up to 12 cycles would still be in time.
 
 When the last step of the last segment has been taken, the position must
 equal the endpoint bit for bit. A mismatch raises ``ENDPOINT`` (section 10).
@@ -915,12 +928,13 @@ each instruction's use of them.
 Writing ``CTRL.RUN`` while the sequencer is halted starts the program at
 ``SEQ_START``, clears the four loop counters and the per-channel counts of
 windows issued (section 6.2), and sets the cursor to the current tick plus
-the issue latency of 12 ticks. Straight-line code executes one instruction
-per cycle. A taken ``JUMP``, ``LOOP`` or ``BRANCH`` costs exactly three
-cycles, because its target executes in the third cycle after the one in
-which it executes or resolves. A ``LOOP`` or ``BRANCH`` that is not taken
-costs one cycle. Lane commands, readout windows and TTL events carry the
-cursor as their timestamp.
+the issue latency of 12 ticks. The instruction at ``SEQ_START`` executes in
+the fourth tick after the tick in which ``RUN`` acts (section 9.1).
+Straight-line code executes one instruction per cycle. A taken ``JUMP``,
+``LOOP`` or ``BRANCH`` costs exactly three cycles, because its target
+executes in the third cycle after the one in which it executes or resolves.
+A ``LOOP`` or ``BRANCH`` that is not taken costs one cycle. Lane commands,
+readout windows and TTL events carry the cursor as their timestamp.
 
 Each of the three kinds of command has its own command buffer in the
 sequencer. The buffer is one FIFO of two entries, shared by every lane,
@@ -946,7 +960,8 @@ commands of one kind to one idle target and nothing else.
      - 2
      - The 6th
    * - Readout windows
-     - 2 per channel, each until its result is posted (section 8.4)
+     - 2 per channel, each until its result is posted, or after TIMEOUT
+       until its ``READOUT_TIMEOUT`` is accepted (section 8.4)
      - 2
      - The 5th
    * - TTL events
@@ -955,18 +970,23 @@ commands of one kind to one idle target and nothing else.
      - The 7th
 
 The stalled instruction issues in the cycle after the head of its buffer
-leaves. A command is late when it leaves its buffer in a tick later than
-its timestamp. It is still delivered, ``LATE_CMD`` is posted with the
-unit's index and the late count is incremented. A unit whose late faults
-have not yet been accepted by the fault arbiter holds at most 248 of them,
-and the sequencer also stalls on a command of that unit while 248 are
-owed. A command is checked when it
-leaves the buffer, not when it is issued, so a command issued on time turns
-late when its target stays full past its timestamp. The sequencer offers its
-faults to the fault arbiter one at a time. A fault that halts it
-(``ILLEGAL_INSTR`` or ``RESULT_LOST``) goes first, and owed ``LATE_CMD``
-faults follow, lowest unit index first (lane 0, window 1, TTL 2), so the
-faults of a higher unit wait while a lower unit owes any.
+leaves. A command is late when it leaves its buffer in a tick later than its
+timestamp. It is still delivered, ``LATE_CMD`` is posted with the unit's
+index and the late count is incremented. The count of a command that leaves
+in tick ``L`` is included in every read of ``LATE_COUNT`` whose address is
+accepted in tick ``L + 1`` or later. A unit whose late faults have not yet
+been accepted by the fault arbiter holds at most 248 of them, and the
+sequencer also stalls on a command of that unit while 248 are owed. A
+readout channel owes at most two ``READOUT_TIMEOUT`` faults, because a
+window that ends TIMEOUT holds its place until its fault is accepted, and
+the windows for that channel wait in the buffer meanwhile (section 8.4). A
+command is checked when it leaves the buffer, not when it is issued, so a
+command issued on time turns late when its target stays full past its
+timestamp. The sequencer offers its faults to the fault arbiter one at a
+time. A fault that halts it (``ILLEGAL_INSTR`` or ``RESULT_LOST``) goes
+first, and owed ``LATE_CMD`` faults follow, lowest unit index first (lane 0,
+window 1, TTL 2), so the faults of a higher unit wait while a lower unit
+owes any.
 
 A wait resolves in the cycle that the sequencer sees its condition, and sets
 the cursor to that tick plus the issue latency. A wait until time
@@ -1188,12 +1208,13 @@ field plays at one fine step per frame. ``LANE_ARM`` plays either candidate at
 that rate. The other bits of ``imm`` are ignored by these instructions.
 
 The result codes used by BRANCH masks and in result records are 2 BRIGHT,
-3 DARK, 4 UNDECIDED, 5 TIMEOUT and 6 ABORTED. An undefined opcode posts
-``ILLEGAL_INSTR`` with the low 8 bits of its index and halts. A wait or branch
-that names a lost window (section 6.2) posts ``RESULT_LOST`` with the channel
-and halts the sequencer. An arm that names a lost window is issued as usual,
-and its lane posts ``RESULT_LOST`` with the channel and drops the arm
-(section 8.3).
+3 DARK, 4 UNDECIDED, 5 TIMEOUT and 6 ABORTED. The opcodes 0x09, 0x0A and 0x1C
+execute as the correction instructions of section 14.5. Every other opcode
+not listed above posts ``ILLEGAL_INSTR`` with the low 8 bits of its index
+and halts. A wait or branch that names a lost window (section 6.2) posts
+``RESULT_LOST`` with the channel and halts the sequencer. An arm that names
+a lost window is issued as usual, and its lane posts ``RESULT_LOST`` with
+the channel and drops the arm (section 8.3).
 
 7 Host memory and DMA
 =====================
@@ -1223,8 +1244,11 @@ The read master issues INCR bursts of 32-byte beats (``arsize`` 5) of at most
 16 beats that never cross a 4 KB boundary, keeps up to four bursts
 outstanding, and uses ID 0, ``arcache`` 0 and ``arprot`` 0. It accepts
 ``rvalid`` in any cycle outside reset and writes each beat's word into its
-table as it arrives. An error response (SLVERR or DECERR) ends the descriptor
-with ``DMA_ERROR``. The data of bursts still outstanding is taken and dropped.
+table as it arrives. Read data is accepted only for bursts issued since the
+last reset (section 2.2). An error response (SLVERR or DECERR) fails the
+load, and no word after it is written. The data of bursts still outstanding
+is taken and dropped, and ``DMA_ERROR`` is raised when the load ends after
+that data (section 7.4), not at the error beat.
 
 7.3 Checks at the head of the queue
 -----------------------------------
@@ -1260,7 +1284,10 @@ A swap at the head of the queue is applied at the first sample point at
 which no lane references the fill bank and no table write is in flight,
 after every earlier descriptor has completed. A swap that directly follows a
 load is therefore applied at the earliest at a sample point 6 cycles after
-the load's last read beat is accepted. ``P`` then toggles, ``IRQ_STATUS.SWAP``
+the load's last read beat is accepted. A swap applied at sample point ``S``
+leaves the queue in tick ``S + 1``, so tick ``S + 2`` is the first in which
+``DMA_STATUS`` no longer counts it and in which ``STATUS.DMA_BUSY`` is clear
+when it was the last descriptor. ``P`` then toggles, ``IRQ_STATUS.SWAP``
 is set, and lanes that take a command afterwards use the new bank, while
 lanes already playing finish on the old one.
 
@@ -1604,14 +1631,15 @@ when a split's partner or a merge's donor is not free (section 8.3). A
 refused command is dropped and the lane stays as it was.
 
 Requests are granted only as a whole, at frame boundaries. The junctions of
-an exit and a split's part can be granted at the boundary where they are
-released. Electrodes and junctions released by a start (including those of
-an arm's candidate not taken) or by ``LANE_RELEASE`` can be granted from the
-next boundary. Electrodes granted for a staged command are not evaluated
-until that command starts. The age order
-puts a request that started waiting in an earlier frame ahead of a younger
-one, and requests that started in the same frame in lane order, lowest
-first. Lane ``i`` waits for lane ``j`` when
+an exit can be granted at the boundary where they are released. A split's
+part passes to the partner at its boundary (section 8.3) and is granted to
+no other lane there. Electrodes and junctions released by a start (including
+those of an arm's candidate not taken) or by ``LANE_RELEASE`` can be granted
+from the next boundary. Electrodes granted for a staged command are not
+evaluated until that command starts. The age order puts a request that
+started waiting in an earlier frame ahead of a younger one, and requests
+that started in the same frame in lane order, lowest first. Lane ``i`` waits
+for lane ``j`` when
 
 * ``i`` requests a resource that ``j`` holds (a hold edge), or
 * ``j``'s request is older and both name a free resource, unless ``j`` reaches
@@ -1626,11 +1654,23 @@ frame in which the cycle is first found. When the previous ``DEADLOCK`` of
 the arbiter has not yet been posted, it is raised instead in the first later
 frame in which the cycle still stands. A cycle whose lanes were all on a
 cycle in the previous frame is not raised again. Each waiting request also
-counts frames, and in the frame in which its count reaches
-``ACQUIRE_TIMEOUT`` (section 9.2) it is dropped with ``ACQUIRE_TIMEOUT``
-instead of being granted. Only frames in which the request is eligible and
-has a wait edge are counted. The owner map stores one lane per electrode and
-junction, so each has at most one owner in every frame.
+counts the frames in which it is eligible and has a wait edge. In such a
+frame the count, including that frame, is compared with the value of
+``ACQUIRE_TIMEOUT`` (section 9.2) left by the writes performed up to phase 9
+of the frame. A request whose count is at or above that value is dropped
+with ``ACQUIRE_TIMEOUT`` in phase 11 instead of being granted, so a limit
+written below the count drops the request in its next counted frame. The
+owner map stores one lane per electrode and junction, so each has at most
+one owner in every frame.
+
+A grant, a drop and its ``ACQUIRE_TIMEOUT`` apply only to a request that the
+lane still stages when they land. A request that leaves its lane before
+then (a disarm on a result other than BRIGHT or DARK, an abort or a release,
+in any phase) is granted nothing and dropped by nothing, and posts no
+``ACQUIRE_TIMEOUT``. The resources it asked for stay with their owners or
+free, and can be granted from the next boundary. When a disarm and a drop
+fall in the same tick, the disarm wins and the lane posts
+``ARM_NO_DECISION`` only.
 
 8.3 Arm, split and merge
 ------------------------
@@ -1702,26 +1742,32 @@ A channel holds two windows. A window takes a place in its channel when it
 leaves the sequencer, the first of the two places when that place is free
 and the second otherwise. It gives the place up in the cycle in which the
 channel posts its result (section 8.5), so a window waiting at the head of
-the sequencer's window buffer can leave in that cycle. A window opens in the
+the sequencer's window buffer can leave in that cycle. A window whose result
+is TIMEOUT keeps its place until the fault arbiter has accepted its
+``READOUT_TIMEOUT``, and gives it up in the cycle of that acceptance when
+that is later than the post. A channel therefore owes at most two
+``READOUT_TIMEOUT`` faults, and while both of its places are held the
+windows for it wait in the window buffer (section 6.1). A window opens in the
 first frame ``F`` whose sample point ``16F`` is at or after its timestamp
 and comes after the cycle in which it left the sequencer, and in which the
 channel's other window is not open. It then lasts its length in frames.
 Windows of one channel open in issue order.
 
-A window is open from its first frame through its last frame ``L``. When
-its result is posted before the end of frame ``L``, it is open only until
-the post, and a result posted by tick ``16F + 3`` lets the other window
-open in frame ``F``. A window is never open after frame ``L``, even when
-it decides in one of its last three frames and its result is posted after
-``L``. It keeps its place after frame ``L`` until its last interval has
-been counted and decided, which is by tick ``16L + 61 + g`` on a channel
-with gate delay ``g`` (section 8.5). Windows shorter than that can hold both
-places after they have ended, and a third window then leaves the buffer
-only when the first is decided.
-For example, with ``g = 0``, one-frame windows issued early and stamped for
-frames ``F``, ``F + 1`` and ``F + 2`` open in frames ``F``, ``F + 1`` and
-``F + 4``. The third leaves the window buffer only when the first posts its
-result, after its timestamp, so it also posts ``LATE_CMD`` (section 6.1).
+A window is open from its first frame through its last frame ``L``. When its
+result is posted before the end of frame ``L``, it is open only until the
+post, and a result posted by tick ``16F + 3`` lets the other window open in
+frame ``F``. A window is never open after frame ``L``, even when its result
+is posted after ``L``. It keeps its place after frame ``L`` until the result
+of its last interval is posted, in tick ``16L + 65 + g`` on a channel with
+gate delay ``g`` (section 8.5), and after a TIMEOUT result until its fault
+is accepted. Windows shorter than that can hold both places after they have
+ended, and a third window then leaves the buffer only when the first gives
+up its place. For example, with ``g = 0``, one-frame windows issued early
+and stamped for frames ``F``, ``F + 1`` and ``F + 2`` open in frames ``F``,
+``F + 1`` and ``F + 5``. The third leaves the window buffer only when the
+first posts its result in tick ``16(F + 4) + 1``, after the sample point of
+``F + 4`` and after its timestamp, so it also posts ``LATE_CMD`` (section
+6.1).
 
 The gate of frame ``f`` on channel ``ch`` is open while the window is open,
 the zone's lane has its frame-``f`` position inside ``[x_lo, x_hi]`` (both
@@ -1822,11 +1868,12 @@ starting from zero at window open. The window decides BRIGHT when
 ``LLR >= A`` and DARK when ``LLR <= B``, checked in that order. A frame whose
 interval is a counting interval with its gate open is an open frame. A window
 that reaches its last frame undecided ends UNDECIDED when it had an open
-frame, and TIMEOUT otherwise, which also posts ``READOUT_TIMEOUT``. A
-result is posted 3 ticks after the end of the interval it follows. When both
-windows of a channel end an interval in the same tick, which needs a gate
-delay lowered by a multiple of 16 between them (section 8.4), the window in
-the second place posts 4 ticks after instead. The last interval of a window
+frame, and TIMEOUT otherwise, which also posts ``READOUT_TIMEOUT``. The
+result that follows the interval of frame ``f`` is posted in tick
+``16f + 65 + g``, 3 ticks after the interval ends. When both windows of a
+channel end an interval in the same tick, which needs a gate delay lowered
+by a multiple of 16 between them (section 8.4), the window in the second
+place posts in tick ``16f + 66 + g`` instead. The last interval of a window
 is decided on that schedule whether it is blind or not.
 The thresholds are checked only after counting intervals whose gate was open.
 A window ends at its decision, so its later frames are not counted and the
@@ -1839,12 +1886,13 @@ sequencer's window buffer, and shows it from the next cycle, which can be
 frames before the window opens (section 8.4).
 
 A result is posted in the tick in which its channel hands it to the result
-file, and the window gives up its place in that tick (section 8.4). The
-result is written into its entry at the end of that tick, so the entry shows
-it from the next tick, in which the result is also broadcast to the
-sequencer and the lanes. It is appended to the result queue, lowest channel
-first when several channels post in one tick. A full result queue drops the
-record and counts it. The result queue holds 32 records.
+file, and the window gives up its place in that tick, unless it waits for
+its ``READOUT_TIMEOUT`` to be accepted (section 8.4). The result is written
+into its entry at the end of that tick, so the entry shows it from the next
+tick, in which the result is also broadcast to the sequencer and the lanes.
+It is appended to the result queue, lowest channel first when several
+channels post in one tick. A full result queue drops the record and counts
+it. The result queue holds 32 records.
 
 A result is written only into an entry that still holds its window. While
 the results of a channel are posted in issue order, the window issued four
@@ -1872,10 +1920,13 @@ not, therefore waits and is applied with that event.
 
 The TTL unit takes the event offered for channel ``c`` unless ``c`` holds
 four events, or its late faults not yet accepted by the fault arbiter and
-the events it took in the previous four cycles number eight or more. An
-event is held by its channel from the cycle after it is taken to the cycle
-before its level first shows on the pin. Events offered during an abort are
-taken and discarded.
+the events it took in the previous four cycles number eight or more. The
+fault of a late event taken in cycle ``A`` counts among these from cycle ``A
++ 5`` up to and including the cycle in which the arbiter accepts it, and the
+late event is included in every read of ``LATE_COUNT`` whose address is
+accepted in tick ``A + 4`` or later. An event is held by its channel from
+the cycle after it is taken to the cycle before its level first shows on the
+pin. Events offered during an abort are taken and discarded.
 
 9 Registers
 ===========
@@ -1883,13 +1934,16 @@ taken and discarded.
 9.1 Access
 ----------
 
-The AXI4-Lite slave has one outstanding transaction per channel. The write
-address and write data channels may arrive in either order. Byte strobes are
-ignored: every write writes the whole register. A read of an unmapped
-address returns zero with SLVERR, and a write to one is answered with SLVERR
-and has no effect. A write to a read-only register is answered OKAY and has
-no effect. A read and a write in the same cycle are independent, and
-a read of an address being written in that cycle returns the old value.
+The AXI4-Lite slave performs one write and one read at a time, each in the
+order of its addresses. It accepts the next write address and write data
+while a write response waits, and performs that write in the tick after the
+response is accepted at the earliest. The write address and write data
+channels may arrive in either order. Byte strobes are ignored: every write
+writes the whole register. A read of an unmapped address returns zero with
+SLVERR, and a write to one is answered with SLVERR and has no effect. A
+write to a read-only register is answered OKAY and has no effect. A read and
+a write in the same cycle are independent, and a read of an address being
+written in that cycle returns the old value.
 
 A read of ``FAULT_POP`` or ``RESULT_POP`` returns the head of its queue as it
 is in the tick after the read address is accepted, and removes that record
@@ -1924,7 +1978,8 @@ next sample point.
 
 The registers are listed below. Access is RW (read and write), RO (read
 only), WO (write only, reads zero) or W1C (write one to clear). "Sh" marks a
-shadowed register.
+shadowed register. The camera registers from 0x0100 to 0x01DC are listed in
+section 14.9.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1937,7 +1992,7 @@ shadowed register.
    * - 0x0000
      - ID
      - RO
-     - 31:16 BLOCK (0x4243), 15:8 MAJOR (1), 7:0 MINOR (2), so the register reads 0x4243_0102
+     - 31:16 BLOCK (0x4243), 15:8 MAJOR (1), 7:0 MINOR (3), so the register reads 0x4243_0103
    * - 0x0004
      - CTRL
      - WO
@@ -2305,6 +2360,49 @@ the faults that the lanes hold themselves (``RESULT_LOST`` of an arm,
 ``ILLEGAL_LANE`` and ``ARM_NO_DECISION``) lowest lane first, and then
 ``LATE_START`` faults in the order of section 8.1.
 
+The earliest tick in which the other sources offer a fault is listed in the
+table below. A source offers one fault at a time, so a fault that finds its
+source offering an earlier one is offered from the tick after that one is
+accepted.
+
+.. list-table:: Offer ticks
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Source
+     - Faults
+     - Offered from
+   * - DMA
+     - ``DMA_REFUSED``, ``DMA_ERROR``, ``SWAP_CANCELLED``
+     - The tick after the refused or failed load, or the cancelled swap,
+       leaves the queue. It leaves the queue only in a tick in which no
+       earlier DMA fault is offered or that fault is accepted
+   * - Sequencer
+     - ``ILLEGAL_INSTR``, ``RESULT_LOST``
+     - Tick ``E + 2`` for a fault that halts the sequencer in tick ``E``
+   * - Sequencer
+     - ``LATE_CMD``
+     - Tick ``L + 3`` for a command that leaves its buffer in tick ``L``
+   * - Lane control
+     - ``ACQUIRE_TIMEOUT``
+     - Tick ``16F + 13`` for a drop in frame ``F`` (section 8.2)
+   * - Lane control
+     - ``DEADLOCK``
+     - Tick ``16F + 14`` for a cycle found in frame ``F``
+   * - Locators
+     - ``OUTSIDE_GRID``
+     - Tick ``S + 3`` for a start position located outside at sample point
+       ``S``, and tick ``16F`` for the position of a later frame ``F``
+   * - Post-processing
+     - ``WINDOW_CLAMP``, ``STEP_CLAMP``
+     - Two ticks after the clamp is recorded (section 10.1)
+   * - Readout
+     - ``READOUT_TIMEOUT``
+     - The tick in which the TIMEOUT result is posted (section 8.5)
+   * - TTL
+     - ``LATE_TTL``
+     - Cycle ``A + 5`` for a late event taken in cycle ``A`` (section 8.6)
+
 10.1 Clamp records
 ------------------
 
@@ -2330,6 +2428,14 @@ places listed below.
        ``WINDOW_CLAMP`` when the window clamp changed the code, and
        ``STEP_CLAMP`` otherwise. No fault when the bit was set.
 
+A clamp of electrode ``e`` in frame ``f`` is recorded in tick
+``16f + 27 + s``, where ``s`` is the slot of ``e`` (section 3.2). Bit ``e`` of
+``CLAMP_STICKY`` shows it in every read whose address is accepted in that
+tick or later, and ``CLAMP_COUNT`` in every read accepted in the next tick
+or later. A ``CTRL.CLAMP_CLEAR`` acts in the tick after the write is
+performed (section 9.1), and it meets a clamp in the same cycle when that
+tick is the clamp's record tick.
+
 A clamp fault waits inside the block until the fault arbiter accepts it,
 which takes several cycles when many electrodes clamp at once, and enters
 the fault queue in the next cycle. A ``CTRL.CLAMP_CLEAR`` written during
@@ -2351,18 +2457,31 @@ different electrodes are posted in no specified order.
 =====================
 
 An abort is started by ``CTRL.ABORT``, by an ABORT instruction, by an underrun,
-or by a fault enabled in ``ABORT_ENABLE``. A request made while an abort is
-pending or active, up to and including the tick in which a clear is
-accepted, joins that abort and starts no other. At the next sample point
-every lane freezes its trajectory at the position of that frame and enters
-ABORT, the sequencer halts and its queued commands are dropped, every window
-that holds a place in its channel ends ABORTED (a channel with two such
-windows posts the two results in consecutive cycles, the earlier-issued
-window first), the TTL queues are flushed and every TTL output goes to its
-safe level.
-``STATUS.ABORT`` is set. The abort takes effect at that sample point, which
-also ends the bank reference of every lane, so a swap that waits for a lane
-is applied there at the latest (section 7.4).
+or by a fault enabled in ``ABORT_ENABLE``. A ``CTRL.ABORT`` makes its request
+in the tick in which the write acts (section 9.1), an ABORT instruction in
+the tick after it executes, and a fault in the tick in which the fault
+arbiter accepts it. The abort takes effect at the first sample point after
+the tick in which the request is made, so a request made in the tick of a
+sample point takes the next one. A request made while an abort is pending
+or active, up to and including the tick in which a clear is accepted, joins
+that abort and starts no other.
+
+At the sample point ``16F`` at which the abort takes effect, every lane
+freezes its trajectory at the position of that frame and enters ABORT, the
+sequencer halts and its queued commands are dropped, every window that
+holds a place in its channel ends ABORTED (a channel with two such windows
+posts the two results in consecutive cycles, the earlier-issued window
+first), the TTL queues are flushed and every TTL output goes to its safe
+level. The units act on the abort from tick ``16F + 1``, in which
+``STATUS.ABORT`` is set. The TTL outputs show their safe levels, and
+``STATUS.HALTED`` is set, from tick ``16F + 2``. The sample point also ends
+the bank reference of every lane, so a swap that waits for a lane is
+applied there at the latest (section 7.4).
+
+A staged and granted command that starts at the sample point at which the
+abort takes effect is carried out. The start is counted, and a late start
+posts ``LATE_START`` as in section 8.1. The lane is then frozen at its
+start position.
 
 From the first frame whose fan-out cycle follows the abort, every electrode
 moves toward its safe code by at most its step limit per frame, with safe
@@ -2385,9 +2504,8 @@ is performed in tick ``16F + 38``. A clear performed earlier is ignored and
 is not kept. An accepted clear ends the abort in tick ``C + 2``, from which
 ``STATUS.ABORT`` and ``STATUS.ABORT_DONE`` are clear. From tick ``C + 3``
 every junction and electrode is released, every lane queue is empty and
-every lane is IDLE. Electrodes then hold their safe codes. The actions of
-the abort listed above take effect from tick ``16F + 1``, so every unit has
-finished them before a clear can be accepted.
+every lane is IDLE. Electrodes then hold their safe codes. Every unit has
+carried out the actions of the abort before a clear can be accepted.
 
 When a stream has not delivered all 8 beats of a frame by the last cycle
 before its strobe, the strobe is withheld, the remaining beats of that frame
@@ -2456,6 +2574,13 @@ the table below.
      - The older request is granted, the other when the holder releases
    * - A younger request for a free resource that an older waiting request names
      - Waits, unless the older request waits over hold edges for the younger lane
+   * - A grant or an ``ACQUIRE_TIMEOUT`` drop and a request that has left its
+       lane before it lands
+     - Nothing is granted or dropped and no fault is posted. The resources
+       stay with their owners or free (section 8.2)
+   * - An ``ACQUIRE_TIMEOUT`` drop and a disarm of the same lane in one tick
+     - The disarm wins, and the lane posts ``ARM_NO_DECISION`` only
+       (section 8.2)
    * - AXI4-Lite read and write of one register in one cycle
      - The read returns the old value
    * - A shadow write in the cycle of a commit copy
@@ -2501,7 +2626,8 @@ the table below.
    * - A result posted by tick ``16F + 3`` and the other window of its channel due in frame ``F``
      - The other window opens in frame ``F`` (section 8.4)
    * - A window past its last frame, not yet decided, and the other window of its channel due
-     - The other window opens, and the first keeps its place until its result is posted
+     - The other window opens, and the first keeps its place until its result is posted,
+       or after TIMEOUT until its fault is accepted (section 8.4)
    * - An interval that begins before the end of the channel's previous interval, as after a lowered gate delay
      - The interval is blind and counts nothing (section 8.4)
    * - An early decision and the interval of its window that has begun
@@ -2633,9 +2759,13 @@ the table below.
 14 Camera correction
 ====================
 
-The RTL of release 1.3 does not contain camera correction yet, and the
-block's ports, register map and fault codes are those of the sections
-before this one until it is added.
+The RTL in the tree carries the camera correction of this section, which is
+not finished. The camera port of section 14.2 is present on ``bcy_top``, the
+opcodes of section 14.5 execute as correction instructions instead of
+posting ``ILLEGAL_INSTR``, the registers from 0x0100 to 0x01DC answer as
+section 14.9 gives instead of with SLVERR, and the faults of section 14.10
+are posted. With no camera traffic, programs, tables and registers of
+release 1.3 behave as the earlier sections give.
 
 14.1 Loop
 ---------
