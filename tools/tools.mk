@@ -85,3 +85,17 @@ sim_random_init = --two-state=random:$(1) --two-state-module bcy_top
 # Prove the reference in synthesis folder $(2) of module $(1) against the
 # netlist of an earlier RTL in synthesis folder $(3), working in folder $(4)
 equiv_base_cmd = $(call equiv_env,$(1)) tools/eqcheck.sh base $(1) $(2) $(3) $(4)
+
+# ----------------------------------------------------------------------------
+# Timing between units
+# ----------------------------------------------------------------------------
+
+# Top level alone from list $(1), every module of $(2) left as a black box,
+# into netlist $(3)
+between_top_cmd = mkdir -p $(dir $(3)) && \
+                  $(SYNTH) --top bcy_top $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
+                  $(foreach module,$(2),--blackbox $(module)) -o $(3) -f $(1) \
+                  > $(basename $(3)).log 2>&1
+
+# Run timing script $(1) on the assembled top, log to $(2)
+between_cmd = $(ROUTER) -exit $(1) > $(2) 2>&1
