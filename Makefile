@@ -66,7 +66,11 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   cam_trim_chain.208 cam_no_margin.209 cam_target_transport.210 \
                   cam_merge_donor.211 cam_accuracy.212 cam_throughput.213 \
                   cam_arm_phases.214 \
-                  smoke.220 smoke.221 reset_couple.222 reset_couple.223 lanes8.224
+                  smoke.220 smoke.221 reset_couple.222 reset_couple.223 lanes8.224 \
+                  disarm_timeout_10.230 disarm_timeout_13.231 disarm_timeout_16.232 \
+                  disarm_grant.233 abort_done_ramp.234 \
+                  readout_flood.225 readout_flood_late.226 readout_flood_abort.227 \
+                  clamp_clear_p2.228 clamp_clear_p8.229 clamp_clear_p14.250
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs
@@ -122,7 +126,7 @@ test_target     = $(if $(filter verilate,$(1)),$(BUILD)/verilator/vtb,$(BUILD)/t
 all: lint elab test
 
 help:
-	@echo "make setup | lint | elab | test | unit | top | coverage | formal | mutants | synth | pnr | equiv | gl | clean"
+	@echo "make setup | lint | elab | test | unit | top | coverage | formal | mutants | synth | pnr | between | equiv | gl | clean"
 
 # ============================================================================
 # Set-up
@@ -166,7 +170,8 @@ cases: $(CASE_FILES)
 
 $(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py \
                            dv/gen/bcy_cases_rate.py dv/gen/bcy_cases_couple.py \
-                           dv/gen/bcy_cases_cam.py
+                           dv/gen/bcy_cases_cam.py dv/gen/bcy_cases_arbiter.py \
+                           dv/gen/bcy_cases_faults.py
 	$(PYTHON) dv/gen/bcy_gen.py --case $* --out $(BUILD)/cases/$* --seed $(SEED) > /dev/null
 
 unit: $(UNIT_RCS)
@@ -317,7 +322,7 @@ IMPL           := $(BUILD)/impl
 
 # The implementation targets take the ASAP7 platform from the OpenROAD flow
 # scripts, so they stop at once when FLOW_HOME is not set
-ifneq ($(filter synth pnr equiv gl $(IMPL)/%,$(MAKECMDGOALS)),)
+ifneq ($(filter synth pnr equiv gl between $(IMPL)/%,$(MAKECMDGOALS)),)
 ifeq ($(FLOW_HOME),)
 $(error FLOW_HOME must name the flow folder of OpenROAD-flow-scripts, which holds platforms/asap7)
 endif
@@ -326,7 +331,7 @@ endif
 RTL_FILES      := $(shell cat $(RTL_LIST))
 PNR_UNITS      ?= fb dacout seq traj regs ttl horner locate junction readout post
 
-.PHONY: synth pnr equiv gl
+.PHONY: synth pnr equiv gl between
 .PRECIOUS: $(IMPL)/synth/%/done $(IMPL)/pnr/%/done $(IMPL)/equiv/%/status
 .SECONDEXPANSION:
 
@@ -371,6 +376,23 @@ pnr: $(foreach u,$(PNR_UNITS),$(IMPL)/pnr/$(u)/done)
 equiv: $(foreach u,$(PNR_UNITS),$(IMPL)/equiv/$(u)/status)
 	$(PYTHON) syn/pnr_summary.py --pnr $(IMPL)/pnr --equiv $(IMPL)/equiv \
 	  --require-equiv --out $(IMPL)/equiv/summary.txt $(PNR_UNITS)
+
+# Paths between the routed units, on the top synthesized with every unit as
+# a black box. Run after pnr; a unit without a finished layout fails it.
+BETWEEN_DIR    := $(IMPL)/between
+BETWEEN_PNR    ?= $(IMPL)/pnr
+TOP_MODULES    := $(foreach unit,fb dacout seq traj regs ttl horner locate junction readout post cam,bcy_$(unit))
+
+$(BETWEEN_DIR)/bcy_top.v: $(RTL_FILES)
+	$(call between_top_cmd,$(RTL_LIST),$(TOP_MODULES),$@)
+
+between: $(BETWEEN_DIR)/bcy_top.v
+	BETWEEN_TOP=$< BETWEEN_PNR=$(BETWEEN_PNR) BETWEEN_OUT=$(BETWEEN_DIR) \
+	  BETWEEN_SDC=syn/constraints.sdc BETWEEN_LIBS_WC='$(SYNTH_LIBS)' \
+	  BETWEEN_LIBS_BC='$(subst _SS_,_FF_,$(SYNTH_LIBS))' \
+	  $(call between_cmd,syn/between_units.tcl,$(BETWEEN_DIR)/between.log)
+	@grep -q '^PASS' $(BETWEEN_DIR)/summary.txt || \
+	  { echo "FAIL between: see $(BETWEEN_DIR)/summary.txt"; exit 1; }
 
 # A change meant to keep behavior is proved by the reference of the current
 # RTL of one module against the netlist of the same module synthesized from

@@ -1168,6 +1168,76 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - Decision to armed strobe at most 64 cycles in every phase
      - 12, 14.3
      - Passes, armed latency 48 to 63 cycles
+   * - ``disarm_timeout_10``, ``disarm_timeout_13``, ``disarm_timeout_16``
+     - An arm that needs electrodes under a resting lane, whose window
+       ends UNDECIDED in the frame in which the request's count reaches
+       ``ACQUIRE_TIMEOUT``. Limits of 10 to 12, 13 to 15 and 16 to 17
+       frames, each with gate delays 0 to 9, so that the result is
+       broadcast in phases 2 to 11 of that frame
+     - ``ARM_NO_DECISION`` alone for every arm, with no
+       ``ACQUIRE_TIMEOUT``
+     - 8.2, 8.3, 10
+     - Passes
+   * - ``disarm_grant``
+     - A waiting arm that becomes grantable when the holder releases
+       electrodes 0 to 23, while its window's UNDECIDED result is broadcast
+       in phases 2 to 15 of the frame after the release. Another lane then
+       asks for electrodes 0 to 23, and the disarmed lane releases later
+     - ``ARM_NO_DECISION``, nothing granted to the disarmed lane, and the
+       other lane started on its stamp
+     - 8.1, 8.2, 8.3
+     - Passes
+   * - ``abort_done_ramp``
+     - ``CTRL.ABORT`` after two lanes have moved and come to rest. Ramps of
+       6, 4, 12, 1 and 4 frames, set by the safe codes and step limits of
+       the electrodes that no lane owns and by a swap between aborts.
+       ``STATUS`` is read every four ticks, and ``CTRL.ABORT_CLEAR`` is
+       performed before and after tick ``16G + 38`` of the last ramp frame
+       ``G``
+     - ``ABORT_DONE`` first read set by a read accepted in tick
+       ``16G + 38``, clears before that tick ignored and the first one
+       from it accepted
+     - 11
+     - Passes
+   * - ``readout_flood``
+     - 32 lone one-frame windows fill the fault queue, then 20 rounds of
+       windows that no gate opens on 28 channels, with 4 of them again two
+       frames later on a gate delay lowered from 30 to 0. The 32 faults of
+       a round are posted within three ticks, so at least two channels owe
+       two ``READOUT_TIMEOUT`` faults, and a third window on each of the 4
+       waits in the window buffer for a place
+     - Every TIMEOUT result on the model's tick, and every
+       ``READOUT_TIMEOUT`` queued or counted as dropped in ``FAULT_INFO``
+     - 6.1, 8.4, 8.5, 10
+     - Passes
+   * - ``readout_flood_late``
+     - As ``readout_flood`` on 16 channels in consecutive frames, beside 80
+       TTL commands a round stamped 64 ticks behind the cursor, which keep
+       the sequencer offering ``LATE_CMD`` while the readout faults wait
+     - As ``readout_flood``, with every ``LATE_CMD`` counted
+     - 6.1, 8.4, 10
+     - Passes
+   * - ``readout_flood_abort``
+     - Two rounds of ``readout_flood``, then ``READOUT_TIMEOUT`` enabled in
+       ``ABORT_ENABLE``. The first fault of the third round starts the
+       abort while 27 still wait, and a 40-frame window on an idle channel
+       is open
+     - Abort at the sample point after the first fault is accepted,
+       ABORTED for the open window only, the waiting faults still counted,
+       and the clear
+     - 8.4, 10, 11
+     - Passes
+   * - ``clamp_clear_p2``, ``clamp_clear_p8``, ``clamp_clear_p14``
+     - All 192 electrodes window-clamped in every frame of two plays on
+       eight lanes, with 192 late TTL commands that keep the sequencer
+       offering ``LATE_CMD`` from before the first clamps. ``CTRL.CLAMP_CLEAR``
+       is performed in phase 2, 8 or 14 of the third frame after the first
+       play, while most of its faults still wait
+     - Bits read back clear after the clear at most one for every second
+       tick since the first clamps (``clamp_left_max``), one more fault for
+       each, ``CLAMP_COUNT`` and ``CLAMP_STICKY`` at the end
+     - 10, 10.1
+     - Passes
    * - Formal checkers in simulation
      - ``lanes8``, ``junction_tie``, ``split_merge``, ``abort_pass``,
        ``acquire_timeout``, ``collision``, ``photon_gate`` and

@@ -66,6 +66,7 @@
 #define FAULT_TICKS    4    /* lane fault raised to queued               */
 #define BRANCH_TICKS   3    /* taken branch or jump                      */
 #define WAIT_SLACK     2    /* frames around a request's first wait      */
+#define DROP_PHASE     11   /* tick of its frame in which a drop lands   */
 #define DMA_TICKS      3    /* DMA word, bound for fault windows         */
 #define DMA_ADDR_TICKS 2    /* load start to its first address offered   */
 #define DMA_DONE_TICKS 5    /* last beat accepted to the load complete   */
@@ -621,12 +622,26 @@ typedef struct {
   int64_t post_hi;
   int64_t end_tick;        /* end of the interval it decided on */
   int     post_moved;
+  int     timed_out;       /* holds its place until READOUT_TIMEOUT leaves */
 } win_t;
+
+/* READOUT_TIMEOUT of one window, from its post to its acceptance */
+typedef struct {
+  int     channel;
+  int64_t number;
+  int64_t post;
+  int64_t accept;          /* latest acceptance in post order */
+  int64_t end;             /* latest acceptance, the end of its busy stretch */
+  int64_t used;            /* end that a waiting window was given, or -1 */
+  int     fault;           /* index of its fault record */
+} ro_fault_t;
 
 typedef struct {
   win_t   win[CHAN_SLOTS];  /* issue order */
   int     n;
   int64_t prev_end;         /* end tick of the channel's last interval */
+  int     deferred;         /* room waited for a READOUT_TIMEOUT's end */
+  int64_t release_lo;       /* earliest tick of the place that room found */
 } chan_t;
 
 /* A pulse that ZONE_COUNT counts. A pulse of the interval in progress at an
@@ -854,6 +869,12 @@ typedef struct {
   int       start_ranges;    /* starts whose frame is known only as a range */
   int       warnings;
   int64_t   cur_frame;
+
+  /* readout fault source */
+  ro_fault_t *ro_faults;     /* by post tick */
+  int       n_ro_faults;
+  int       cap_ro_faults;
+  int64_t   readout_done;    /* last frame that readout_frame has run */
 } model_t;
 
 static model_t *M;
@@ -2516,6 +2537,191 @@ static void ttl_advance(int64_t limit)
  * ============================================================================
  */
 
+/* ----------------------------------------------------------------------------
+ * Readout fault source
+ * ----------------------------------------------------------------------------
+ */
+
+/* Arbiter order of the source that offers a fault code */
+static int fault_source(int code)
+{
+  switch (code) {
+    case FLT_DMA_ERROR:
+    case FLT_DMA_REFUSED:
+    case FLT_SWAP_CANCELLED:
+      return 0;
+    case FLT_ILLEGAL_INSTR:
+    case FLT_LATE_CMD:
+      return 1;
+    case FLT_RESULT_LOST:
+    case FLT_ILLEGAL_LANE:
+    case FLT_ARM_NO_DECISION:
+    case FLT_ACQUIRE_TIMEOUT:
+    case FLT_DEADLOCK:
+    case FLT_LATE_START:
+      return 2;
+    case FLT_ENDPOINT:
+    case FLT_SHORT_SEGMENT:
+      return 3;
+    case FLT_OUTSIDE_GRID:
+      return 4;
+    case FLT_WINDOW_CLAMP:
+    case FLT_STEP_CLAMP:
+      return 5;
+    case FLT_UNDERRUN:
+      return 6;
+    case FLT_READOUT_TIMEOUT:
+      return 7;
+    case FLT_LATE_TTL:
+      return 8;
+    default:
+      return 9;
+  }
+}
+
+/* Other sources that may offer a fault in each of span ticks from tick
+ * from, taken from the frame windows of their fault records */
+static void fault_contention(int64_t from, int64_t span, uint8_t *others)
+{
+  uint16_t *mask = (uint16_t *)calloc((size_t)span, sizeof *mask);
+  int64_t t;
+  int i;
+  for (i = 0; i < M->n_faults; i++) {
+    const fault_rec_t *f = &M->faults[i];
+    int src = fault_source(f->code);
+    int64_t lo = imax64(16 * f->frame_lo, from);
+    int64_t hi = imin64(16 * f->frame_hi + 15, from + span - 1);
+    if (src == 7) {
+      continue;
+    }
+    for (t = lo; t <= hi; t++) {
+      mask[t - from] |= (uint16_t)(1u << src);
+    }
+  }
+  for (t = 0; t < span; t++) {
+    others[t] = (uint8_t)__builtin_popcount(mask[t]);
+  }
+  free(mask);
+}
+
+/* Works out the latest acceptance of the READOUT_TIMEOUT faults from index
+ * first on. The readout source offers the faults of its channels in an
+ * order that the specification leaves open, so any of them can be the
+ * last of a busy stretch. Each is given the end of its stretch, worked out
+ * as if every other source that may offer went first in every tick. */
+static void ro_schedule(int first)
+{
+  ro_fault_t *r = M->ro_faults;
+  int n = M->n_ro_faults;
+  int64_t from;
+  int64_t span;
+  uint8_t *others;
+  int stretch;
+  int k;
+
+  while (first > 0 && r[first].post <= r[first - 1].accept) {
+    first--;
+  }
+  from = r[first].post;
+  span = r[n - 1].post - from + 10 * (int64_t)(n - first) + 16;
+  others = (uint8_t *)calloc((size_t)span, 1);
+  fault_contention(from, span, others);
+
+  stretch = first;
+  for (k = first; k < n; k++) {
+    int64_t t = r[k].post;
+    int j;
+    if (k > first) {
+      if (t > r[k - 1].accept) {
+        for (j = stretch; j < k; j++) {
+          r[j].end = r[k - 1].accept;
+        }
+        stretch = k;
+      }
+      t = imax64(t, r[k - 1].accept + 1);
+    }
+    r[k].accept = t + others[imin64(t - from, span - 1)];
+  }
+  for (k = stretch; k < n; k++) {
+    r[k].end = r[n - 1].accept;
+  }
+  free(others);
+
+  /* A window that waited for its channel's place was given an end that a
+     later fault now moves, so its leave tick may have been later */
+  for (k = first; k < n; k++) {
+    fault_rec_t *f = &M->faults[r[k].fault];
+    f->frame_hi = imax64(f->frame_hi, (r[k].end + 2) / 16);
+    if (r[k].used >= 0 && r[k].end > r[k].used) {
+      M->ambiguous++;
+      warn("READOUT_TIMEOUT of channel %d window %lld accepted by tick %lld, "
+           "after its place was given up at %lld", r[k].channel,
+           (long long)r[k].number, (long long)r[k].end, (long long)r[k].used);
+      r[k].used = r[k].end;
+    }
+  }
+}
+
+/* Posts READOUT_TIMEOUT for a window whose TIMEOUT is posted in tick post */
+static void ro_post(int ch, int64_t number, int64_t post)
+{
+  ro_fault_t *r;
+  int i;
+  M->ro_faults = (ro_fault_t *)grow(M->ro_faults, &M->cap_ro_faults,
+                                    M->n_ro_faults, sizeof *r);
+  i = M->n_ro_faults++;
+  while (i > 0 && M->ro_faults[i - 1].post > post) {
+    M->ro_faults[i] = M->ro_faults[i - 1];
+    i--;
+  }
+  r = &M->ro_faults[i];
+  r->channel = ch;
+  r->number = number;
+  r->post = post;
+  r->accept = post;
+  r->end = post;
+  r->used = -1;
+  r->fault = M->n_faults;
+  post_fault(FLT_READOUT_TIMEOUT, ch, post / 16, (post + 2) / 16);
+  ro_schedule(i);
+}
+
+static ro_fault_t *ro_find(int ch, int64_t number)
+{
+  int i;
+  for (i = M->n_ro_faults - 1; i >= 0; i--) {
+    if (M->ro_faults[i].channel == ch && M->ro_faults[i].number == number) {
+      return &M->ro_faults[i];
+    }
+  }
+  return NULL;
+}
+
+/* Ticks in which a decided window gives up its place. Returns 0 while a
+ * READOUT_TIMEOUT that the model does not know yet can still move the
+ * latest of them. */
+static int win_release(int ch, const win_t *w, int64_t *lo, int64_t *hi)
+{
+  ro_fault_t *r;
+  int64_t unknown = 16 * (M->readout_done + 1) + END_AHEAD + POST_TICKS;
+  *lo = w->post_lo;
+  *hi = w->post_hi;
+  if (!w->timed_out || !(r = ro_find(ch, w->number))) {
+    return 1;
+  }
+  *hi = imax64(*hi, r->end);
+  return r->end < unknown;
+}
+
+/* The release ticks as a waiting window uses them */
+static void win_release_use(int ch, const win_t *w)
+{
+  ro_fault_t *r;
+  if (w->timed_out && (r = ro_find(ch, w->number)) != NULL) {
+    r->used = imax64(r->used, r->end);
+  }
+}
+
 /* Places held by undecided windows, and the held decided window whose
  * result is posted first */
 static int chan_held(chan_t *c, win_t **first)
@@ -2545,6 +2751,8 @@ static int chan_room(int ch, int64_t now, int64_t *lo, int64_t *hi)
 {
   chan_t *c = &M->chan[ch];
   win_t *first;
+  int64_t release_lo;
+  int64_t release_hi;
   int i;
   *lo = now;
   *hi = now;
@@ -2560,8 +2768,14 @@ static int chan_room(int ch, int64_t now, int64_t *lo, int64_t *hi)
       return 0;
     }
   }
-  *lo = imax64(now, first->post_lo);
-  *hi = imax64(now, first->post_hi);
+  if (!win_release(ch, first, &release_lo, &release_hi)) {
+    c->deferred = 1;
+    return 0;
+  }
+  win_release_use(ch, first);
+  c->release_lo = release_lo;
+  *lo = imax64(now, release_lo);
+  *hi = imax64(now, release_hi);
   return 1;
 }
 
@@ -2574,7 +2788,15 @@ static void chan_push(int ch, const cmd_buf_t *b)
   int i;
   if (chan_held(c, &first) >= CHAN_PLACES && first) {
     first->held = 0;
+
+    /* A place found only once its READOUT_TIMEOUT's end was known can
+       have been free before a frame that the model has already run */
+    if (c->deferred && c->release_lo < 16 * M->readout_done &&
+        b->ts_lo <= 16 * M->readout_done) {
+      M->ambiguous++;
+    }
   }
+  c->deferred = 0;
   if (c->n >= CHAN_SLOTS) {
     warn("channel %d has no slot for window %lld", ch, (long long)b->number);
     return;
@@ -2620,7 +2842,10 @@ static void chan_retire(int ch, int64_t f)
   int i = 0;
   while (i < c->n) {
     win_t *w = &c->win[i];
-    if (w->decided && w->f_last < f && (!w->held || w->post_hi < 16 * f)) {
+    int64_t release_lo;
+    int64_t release_hi;
+    int known = w->decided && win_release(ch, w, &release_lo, &release_hi);
+    if (known && w->f_last < f && (!w->held || release_hi < 16 * f)) {
       memmove(&c->win[i], &c->win[i + 1],
               (size_t)(c->n - i - 1) * sizeof(win_t));
       c->n--;
@@ -2653,6 +2878,14 @@ static void post_later(int ch, win_t *x)
   x->post_lo++;
   x->post_hi++;
   x->post_moved = 1;
+  if (x->timed_out) {
+    ro_fault_t *r = ro_find(ch, x->number);
+    if (r) {
+      r->post++;
+      M->faults[r->fault].frame_lo = r->post / 16;
+      ro_schedule((int)(r - M->ro_faults));
+    }
+  }
   if (e->window == x->number) {
     e->tick_lo++;
     e->tick_hi++;
@@ -2715,7 +2948,8 @@ static void decide(int ch, win_t *w, int result, int64_t f, int64_t end_tick)
   }
   post_result(ch, w->number, result, lo, hi);
   if (result == RES_TIMEOUT) {
-    post_fault(FLT_READOUT_TIMEOUT, ch, lo / 16, (hi + 2) / 16);
+    w->timed_out = 1;
+    ro_post(ch, w->number, lo);
   }
 }
 
@@ -2980,6 +3214,22 @@ static int arm_decision(const lane_cmd_t *c, int64_t tick, int *result,
     }
   }
   return 0;
+}
+
+/* An arm still waiting whose named window ends neither BRIGHT nor DARK,
+ * with the result broadcast by tick. The broadcast ticks are returned. */
+static int arm_disarmed(const staged_t *s, int64_t tick, int64_t *lo,
+                        int64_t *hi)
+{
+  int result = RES_NONE;
+  if (s->cmd.op != LCMD_ARM || s->arm_choice >= 0 ||
+      !arm_decision(&s->cmd, tick + 1, &result, lo, hi) ||
+      result == RES_BRIGHT || result == RES_DARK) {
+    return 0;
+  }
+  (*lo)++;
+  (*hi)++;
+  return 1;
 }
 
 /* Descriptor words that a lane command reads */
@@ -3401,11 +3651,30 @@ static void arbitrate(int64_t frame)
   for (i = 0; i < N_LANES; i++) {
     int blocked = 0;
     staged_t *s = &M->lane[i].staged;
+    int64_t drop = 16 * (frame - 1) + DROP_PHASE;
+    int64_t gone_lo = NEVER;
+    int64_t gone_hi = NEVER;
     if (!req[i] || M->lane[i].playing) {
       continue;
     }
     for (j = 0; j < N_LANES; j++) {
       blocked |= wait[i][j];
+    }
+
+    /* A grant or drop lands only on a request that is still staged. An
+       arm disarmed before the sample point is granted nothing, and one
+       disarmed by the drop's tick is not dropped, so it posts
+       ARM_NO_DECISION alone (lanes_sample). */
+    if (arm_disarmed(s, 16 * frame, &gone_lo, &gone_hi)) {
+      if (!blocked) {
+        continue;
+      }
+      if (gone_lo <= drop && gone_hi > drop) {
+        M->ambiguous++;
+      }
+      if (gone_hi <= drop) {
+        continue;
+      }
     }
     if (blocked) {
       s->wait_frames++;
@@ -4327,6 +4596,7 @@ static void abort_start(int64_t frame)
     }
     c->n = 0;
     c->prev_end = 0;
+    c->deferred = 0;
   }
   for (ch = 0; ch < N_TTL; ch++) {
     M->ttl_qn[ch] = 0;
@@ -4470,6 +4740,9 @@ static void run_model(void)
     frame_datapath(f);
     if (!M->aborted) {
       readout_frame(f);
+    }
+    M->readout_done = f;
+    if (!M->aborted) {
       cmd_buf_send(UNIT_WINDOW, tick);
     }
   }
@@ -4537,6 +4810,7 @@ void bcy_model_close(void)
   free(M->results);
   free(M->edges);
   free(M->faults);
+  free(M->ro_faults);
   free(M->aborts);
   free(M);
   M = NULL;
@@ -4591,6 +4865,7 @@ int bcy_model_open(const char *case_dir)
     M->lane[l].reserved_by = -1;
     M->lane[l].split_partner = -1;
   }
+  M->readout_done = -1;
   for (e = 0; e < N_ELEC; e++) {
     M->elec_owner[e] = -1;
     M->rec_bank[e] = -1;

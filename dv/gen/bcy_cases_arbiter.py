@@ -1,0 +1,292 @@
+# ============================================================================
+# bcy_cases_arbiter.py : grants and drops meeting disarms, ramp ends
+# ============================================================================
+
+import bcy_cases_more as more
+
+# The generator module, set by bcy_gen.py when it loads the cases
+G = None
+
+ARM_WINDOW = 10
+GRANT_WINDOW = 6
+STATUS_MASK = 0x0C
+
+
+# ============================================================================
+# Shared lanes
+# ============================================================================
+
+def holder_and_arm(case):
+    """Lane 0 rests on 0-23 and lane 1 on 24-40, and lane 1's two arm
+    candidates together need 10-40."""
+    x = G.elec_x
+    span = G.span_shape
+    _, hold = more.rest_lane(case, 0, 0, 23, 12)
+    _, rest = more.rest_lane(case, 1, 24, 40, 32)
+    reach = G.prim(case, span(case, "reach1", 10, 40, 10, 40), "linear",
+                   G.glide(x(32), x(20), 40))
+    back = G.prim(case, span(case, "back1", 24, 40, 24, 40), "linear",
+                  G.glide(x(32), x(36), 40))
+    return hold, rest, (reach, back)
+
+
+def undecided_zone(case, channel, gate_delay):
+    """Zone of lane 1 that sees no photon and never reaches a threshold,
+    so every window on it ends UNDECIDED."""
+    case.zones[channel] = G.parked_zone(case, 1, 32, w0=0, bright=1000,
+                                        dark=-1000, gate_delay=gate_delay)
+
+
+def expect_no_decision(case, end):
+    case.expect_fault(more.FLT_ARM_NO_DECISION, 1, end // 16,
+                      (end + 17) // 16 + 2)
+
+
+# ============================================================================
+# Timeout drop in the frame of the disarm
+# ============================================================================
+
+def disarm_timeout(case, limits):
+    """Lane 1's arm waits on lane 0, and its count reaches ACQUIRE_TIMEOUT
+    in the frame in which its window's UNDECIDED result is broadcast, in
+    phase 2 + g for gate delay g. Each pair of limit and gate delay posts
+    ARM_NO_DECISION alone."""
+    first = case.f0 + 10
+    hold, rest, candidates = holder_and_arm(case)
+    case.lane_cmd(0, "LANE_START", 16 * first, desc=hold, start=first)
+    case.lane_cmd(1, "LANE_START", 16 * first, desc=rest, start=first)
+    delays = range(10)
+    for g in delays:
+        undecided_zone(case, g, g)
+
+    # The request is counted first in the frame before sample point asked,
+    # so its count reaches the limit in frame asked + limit - 2, which is
+    # the broadcast frame last + 4. The arm follows a WAIT_TIME directly
+    # and is ready six ticks before sample point asked.
+    opened = first + 20
+    for number, limit in enumerate(limits, 1):
+        for g in delays:
+            last = opened + ARM_WINDOW - 1
+            asked = last + 6 - limit
+            case.at_tick(16 * (opened - 8) + 2,
+                         more.write(more.REG_ACQUIRE_TIMEOUT, limit))
+            case.action(16 * opened, 16 * opened - 100, "WINDOW", a=g,
+                        imm=ARM_WINDOW)
+            result, end = case.window(g, number, opened, ARM_WINDOW)
+            assert result == G.RES_UNDECIDED
+            assert end + 4 == 16 * (last + 4) + 2 + g
+            issue = 16 * asked - 33
+            case.lane_cmd(1, "LANE_ARM", issue + G.ISSUE_LATENCY,
+                          issue=issue, desc=candidates,
+                          arm=(g, 0, G.RES_BRIGHT))
+            expect_no_decision(case, end)
+            opened += 24
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.notes.append("limits %s, gate delays 0 to 9 in turn" %
+                      list(limits))
+    case.end_state.update({0: G.LANE_HOLD, 1: G.LANE_HOLD})
+    return opened + 10
+
+
+def build_disarm_timeout_10(case):
+    return disarm_timeout(case, (10, 11, 12))
+
+
+def build_disarm_timeout_13(case):
+    return disarm_timeout(case, (13, 14, 15))
+
+
+def build_disarm_timeout_16(case):
+    return disarm_timeout(case, (16, 17))
+
+
+# ============================================================================
+# Grant to a lane disarmed before the boundary
+# ============================================================================
+
+def build_disarm_grant(case):
+    """Lane 0 releases 0-23 at sample point R, and lane 1's waiting arm is
+    grantable in the snapshot after it. Its window's UNDECIDED result is
+    broadcast in phase 2 + g of that frame, so lane 1 is disarmed before
+    the boundary R + 16 and must be granted nothing. Lane 2 then asks for
+    0-23 and starts on its stamp. Lane 1 releases later, so a grant that
+    lane 1 kept shows as a late start of lane 2."""
+    first = case.f0 + 10
+    hold, rest, candidates = holder_and_arm(case)
+    case.lane_cmd(0, "LANE_START", 16 * first, desc=hold, start=first)
+    case.lane_cmd(1, "LANE_START", 16 * first, desc=rest, start=first)
+    delays = range(14)
+    for g in delays:
+        undecided_zone(case, g, g)
+
+    release = first + 20
+    for g in delays:
+        opened = release - GRANT_WINDOW - 3
+        last = opened + GRANT_WINDOW - 1
+        case.action(16 * opened, 16 * opened - 100, "WINDOW", a=g,
+                    imm=GRANT_WINDOW)
+        result, end = case.window(g, 1, opened, GRANT_WINDOW)
+        assert result == G.RES_UNDECIDED
+        assert end + 4 == 16 * release + 2 + g and last + 4 == release
+        issue = 16 * opened - 60
+        case.lane_cmd(1, "LANE_ARM", issue + G.ISSUE_LATENCY, issue=issue,
+                      desc=candidates, arm=(g, 0, G.RES_BRIGHT))
+        expect_no_decision(case, end)
+        case.lane_cmd(0, "LANE_RELEASE", 16 * release,
+                      issue=16 * release - 100)
+
+        # lane 2 asks two frames after the boundary
+        done = case.lane_cmd(2, "LANE_START", 16 * (release + 4),
+                             issue=16 * (release + 1) + 2, desc=hold,
+                             start=release + 4)
+        case.lane_cmd(1, "LANE_RELEASE", 16 * (release + 8),
+                      issue=16 * (release + 2))
+        case.lane_cmd(2, "LANE_RELEASE", 16 * (done + 4),
+                      issue=16 * (done + 1))
+
+        # both lanes take their rest again for the next step
+        again = done + 10
+        case.lane_cmd(0, "LANE_START", 16 * again, issue=16 * (again - 4),
+                      desc=hold, start=again)
+        case.lane_cmd(1, "LANE_START", 16 * again, issue=16 * (again - 4),
+                      desc=rest, start=again)
+        release = again + 14
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.end_state.update({0: G.LANE_HOLD, 1: G.LANE_HOLD, 2: G.LANE_IDLE})
+    return release
+
+
+# ============================================================================
+# ABORT_DONE after ramps of several frames
+# ============================================================================
+
+def ramp_frames(codes, cal, electrodes):
+    """Frames that electrodes need from codes to their safe codes under
+    their step limits. codes is moved to the safe codes."""
+    frames = 1
+    for e in electrodes:
+        c = cal[e]
+        distance = abs(c["safe"] - codes[e])
+        frames = max(frames, -(-distance // c["step"]))
+        codes[e] = c["safe"]
+    return frames
+
+
+def ramp_ops(first, done, pattern):
+    """STATUS reads every four ticks from the first ramp frame, then the
+    pattern's reads and clears in ticks after 16G of the last ramp frame."""
+    status = (G.REG_STATUS, STATUS_MASK)
+    clear = (G.REG_CTRL, G.CTRL_ABORT_CLEAR)
+    base = 16 * done
+    ops = []
+    tick = 16 * first + 8
+    while tick + 5 <= base + pattern[0][0]:
+        ops.append(more.read_at(tick, *status))
+        tick += 4
+    for offset, kind in pattern:
+        if kind == "Y":
+            ops.append(more.read_at(base + offset, *status))
+        else:
+            ops.append(more.write_at(base + offset, *clear))
+    return ops
+
+
+def build_abort_done_ramp(case):
+    """Two lanes move and come to rest, so their electrodes hold codes away
+    from their safe codes, then CTRL.ABORT. The electrodes that no lane
+    owns ramp from their last codes under step limits of 100 and 300, so
+    the ramps take 6, 4, 12, 1 and 4 frames. STATUS is read every four
+    ticks through each ramp, and ABORT_CLEAR is performed before and after
+    tick 16G + 38 of its last frame G."""
+    x = G.elec_x
+    span = G.span_shape
+    rng = case.rng
+    fast = set(range(24, 72))
+    slow = [e for e in range(G.N_ELEC) if e not in fast]
+
+    # Unowned electrodes start at code 0, and two of them set bank A's
+    # six-frame ramp, one exactly on a step and one just past it
+    cal_a = case.cal
+    for e in slow:
+        cal_a[e]["step"] = 100
+        cal_a[e]["safe"] = int(rng.integers(-500, 501))
+    cal_a[slow[0]]["safe"] = 600
+    cal_a[slow[-1]]["safe"] = -501
+    cal_b = G.shifted_cal(cal_a, 40)
+    for e in slow:
+        cal_b[e]["step"] = 300
+        cal_b[e]["safe"] = -cal_a[e]["safe"]
+    cals = [cal_a, cal_b]
+    case.bank_sets = [dict(bank=1, cal=cal_b, descs=None),
+                      dict(bank=0, cal=cal_a, descs=None)]
+
+    lane0 = span(case, "lane0", 24, 47, 24, 47)
+    lane1 = span(case, "lane1", 48, 71, 48, 71)
+    moves = [(G.prim(case, lane0, "linear", G.glide(x(28), x(44), 30)),
+              G.prim(case, lane1, "linear", G.glide(x(52), x(66), 30))),
+             (G.prim(case, lane0, "linear", G.glide(x(44), x(28), 30)),
+              G.prim(case, lane1, "linear", G.glide(x(66), x(52), 30)))]
+
+    # Reads and clears around tick 16G + 38 of each ramp. A read accepted
+    # in tick 37 shows the flag clear and one in tick 38 shows it set, a
+    # clear performed in tick 37 is ignored and one in tick 38 is accepted.
+    patterns = [
+        [(22, "Y"), (26, "Y"), (31, "X"), (33, "Y"), (37, "Y"), (42, "X"),
+         (44, "Y"), (48, "Y")],
+        [(23, "Y"), (28, "X"), (30, "Y"), (34, "Y"), (38, "Y"), (43, "X"),
+         (45, "Y")],
+        [(25, "Y"), (29, "Y"), (34, "X"), (37, "X"), (40, "X"), (42, "Y")],
+        [(22, "Y"), (26, "Y"), (31, "X"), (33, "Y"), (38, "X"), (40, "Y"),
+         (44, "Y")],
+        [(20, "Y"), (25, "X"), (27, "Y"), (31, "Y"), (35, "Y"), (39, "Y"),
+         (44, "X"), (46, "Y")]]
+    banks = [0, 1, 0, 0, 1]
+    codes = [0] * G.N_ELEC
+    prog = case.prog
+    start = case.f0 + 10
+    lengths = []
+    for k, (bank, pattern) in enumerate(zip(banks, patterns)):
+        part = len(prog.code)
+        prog.wait_time(16 * start)
+        prog.emit("DELAY", imm=16 * (start + 10) - prog.cursor)
+        for lane in range(2):
+            desc = moves[k % 2][lane]
+            prog.emit("LANE_START", a=lane, b=desc)
+            case.lane_cmd(lane, "LANE_START", 16 * (start + 10),
+                          issue=16 * start, desc=desc, start=start + 10,
+                          cal=cals[bank])
+            case.actions.pop()
+        prog.emit("HALT")
+        if k > 0:
+            restart = [more.write(G.REG_SEQ_START, part),
+                       more.write(G.REG_CTRL, G.CTRL_RUN)]
+            if bank != banks[k - 1]:
+                restart.insert(0, more.push_swap())
+            case.at_tick(16 * (start - 6) + 2, *restart)
+
+        steps = G.steps_of(case, moves[k % 2][0])
+        abort = start + 10 + steps + 8
+        frames = ramp_frames(codes, cals[bank], slow)
+        done = abort + frames - 1
+        lengths.append(frames)
+        case.at_tick(16 * abort - 12, more.write(G.REG_CTRL, G.CTRL_ABORT))
+        case.at_tick(16 * abort + 4, *ramp_ops(abort, done, pattern))
+        start = done + 10
+    assert lengths == [6, 4, 12, 1, 4]
+    case.notes.append("ramps of %s frames" % lengths)
+    case.aborted = 0
+    case.end_state.update({lane: G.LANE_IDLE for lane in range(G.N_LANES)})
+    return start
+
+
+CASES = {
+    "disarm_timeout_10": build_disarm_timeout_10,
+    "disarm_timeout_13": build_disarm_timeout_13,
+    "disarm_timeout_16": build_disarm_timeout_16,
+    "disarm_grant": build_disarm_grant,
+    "abort_done_ramp": build_abort_done_ramp,
+}
+
+RANDOM_CASES = {}
