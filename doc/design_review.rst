@@ -429,3 +429,53 @@ findings that needed a fix or a new check are listed below.
      - medium
      - No RTL change. The wait of a refill at the segment port is proved to be at most 7 cycles with free lanes and staging reads, and the interface specification (section 4.2) derives from it that the refill requested at tick ``16F + 2`` is read by tick ``16F + 11``, six ticks before the next plan at ``16F + 17``.
      - ``a_refill_wait`` proved by ``bcy_traj:refill`` (k-induction, depth 2, 8 lanes); ``bcy_traj:cover`` reaches the 7-cycle wait on every lane; the checker is bound in the ``traj`` unit test and in ``rate_refill``
+
+8 Second review of release 1.3
+==============================
+
+Release 1.3 was read again against the interface specification with legal
+input that meets on shared state: timeouts of many channels against one
+fault arbiter, decisions against grants and drops, clears against waiting
+faults, long abort ramps, resets of one cycle and hold between the layouts
+of different units. The findings are listed below.
+
+.. list-table:: Second findings on release 1.3
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 56
+     - One-frame windows on all 32 channels that never open a gate end TIMEOUT faster than the fault arbiter takes them. The 2-bit owed count of a channel wraps, and its faults are neither queued nor counted as dropped.
+     - high
+     - A window that ends TIMEOUT keeps its place until its ``READOUT_TIMEOUT`` is accepted, so a channel owes at most two, and the fault is offered from the tick of the post (interface specification, sections 6.1 and 8.4).
+     - ``a_owed_no_wrap`` and ``a_places_bound`` in every run, ``bcy_readout:prove``, top-level ``readout_flood``, ``readout_flood_late`` and ``readout_flood_abort`` (the last fails on the earlier RTL)
+   * - 57
+     - An arm whose waiting request is dropped with ``ACQUIRE_TIMEOUT`` in the frame of its UNDECIDED result posts both faults, and an arm disarmed in phases 10 to 15 is still granted at the boundary and keeps electrodes it no longer needs.
+     - high
+     - A grant, a drop and its fault land only on a request that its lane still stages, and a disarm in the tick of a drop wins (sections 8.2 and 13).
+     - ``a_grant_standing`` and the drop check proved by ``bcy_junction:prove``, top-level ``disarm_timeout_10``, ``disarm_timeout_13``, ``disarm_timeout_16`` and ``disarm_grant`` (all fail on the earlier RTL)
+   * - 58
+     - A ``CTRL.CLAMP_CLEAR`` acting in the cycle in which a pending clamp fault moves into bcy_post's output register clears its sticky bit, and a second fault of the electrode can then be raised while the first waits.
+     - medium
+     - The clear keeps every pending bit whole in that cycle.
+     - ``a_out_sticky`` and ``a_raise_unmerged`` in every run, top-level ``clamp_clear_p2``, ``clamp_clear_p8`` and ``clamp_clear_p14`` (all fail on the earlier RTL)
+   * - 59
+     - After a ramp of more than one frame ``STATUS.ABORT_DONE`` rose up to 10 ticks before ``16G + 39``, and the testbench accepted a flag up to 15 ticks early.
+     - medium
+     - The flag rises only in the fan-out tick of a ramp frame, and the testbench checks it at the exact tick.
+     - top-level ``abort_done_ramp``, and ``abort_pass`` and ``abort_load`` with the exact check (all fail on the earlier RTL)
+   * - 60
+     - After a reset of one cycle, assertions that compare values sampled before the reset edge, or that run forward from it, fire although every output is correct.
+     - medium
+     - Such assertions are held off for the cycles after a reset begins, or take the sampled reset in their antecedent.
+     - top-level ``smoke`` (seeds 220 and 221), ``reset_couple`` (seeds 222 and 223) and ``lanes8`` (seed 224) with one-cycle resets at set frame phases (all fail on the earlier RTL)
+   * - 61
+     - Every unit assumes its inputs change at least 50 ps after its own reference register's clock, and no driving unit's layout guarantees it, so hold between units is checked by no run.
+     - high
+     - Not fixed. The timing of the assembled routed units (``make between``) is written but has not completed a run (README, known issues).
+     - none yet
+

@@ -132,6 +132,7 @@ runs, beside other jobs.
 | `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 30 min |
 | `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 58 min a unit |
 | `make equiv` | Each routed unit netlist proved equal to its RTL | under 9 min a unit |
+| `make between` | Hold and setup of the paths between the routed units, on the top with every unit as a black box (has not completed a run) | not measured |
 | `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | 3 min after `make synth` |
 
 ## Features
@@ -252,10 +253,10 @@ cycles later.
 | Mutants killed or proved equivalent | every one, at most two waived | 43 of 52 killed (M48 to M59 drawn from the lines changed by release 1.3; M55 and M56 by the cases `split_refuse_hold` and `abort_load_coef`; M33 and M56 by checks of the testbench with the assertions of their units compiled out), 9 proved equivalent (M15, M16, M32, M34, M42, M54, M57, M58, M59), none waived. M12 and M21 follow their lines as changed by the camera correction, and M32's proof was run again on it. M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
 | Formal proofs | every job | 19 of 19 jobs pass: the refill wait at the segment port of bcy_traj (at most 7 cycles with free lanes and staging reads, k-induction at depth 2, and its cover), the camera FIFO on two free clocks losing, repeating and reordering no record with a reset of either side (bounded at 66 and 19 steps, section 4.9 of formal/README.rst), ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), and the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits) | yes | `make formal` |
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
-| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +39.1 ps in the timing report (a reciprocal product of bcy_locate), 0 failing endpoints, 1,829,500 cells; bcy_post +49.0 ps (gain product), its mixing stage +54.9 ps; worst path between units +274.4 ps, and all 28 unit outputs driven through logic timed, worst +313.5 ps | yes | `make synth` |
-| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all eleven from the release 1.3 RTL, with the port clock at the tree's arrival at each corner. Worst WC setup +136.0 ps in bcy_post (894,418 cells placed), worst BC hold +5.3 ps in bcy_readout, no router violation. bcy_regs meets BC hold by +18.1 ps with 95,409 cells, where its layouts with the port clock fixed at the slow corner's latency failed by 44.4 ps with 136,725 cells | yes | `make pnr` |
-| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout), each with the x of the RTL free; 13 s to 520 s a unit | yes | `make equiv` |
-| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,670 checks passed, 0 failed, in 156 s | yes | `make gl` |
+| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | -178.6 ps, missed (known issues): 1,898,722 cells, failing endpoints in the multiplier stages of bcy_horner (-178.6 ps), bcy_traj (-163.0 ps), bcy_post (-157.6 ps) and bcy_locate (-139.2 ps), each unit meeting setup in its own layout. Worst path between units +95.3 ps, all 45 unit outputs driven through logic timed, worst +190.9 ps. The first run of this RTL gave -252.7 ps on the camera FIFO's read crossing, whose constraint synthesis had not read | no | `make synth` |
+| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all eleven from the current RTL (the camera correction's changes to bcy_regs, bcy_seq, bcy_fb, bcy_junction and bcy_locate included; bcy_cam itself is not a layout unit). Worst WC setup +155.4 ps in bcy_post (894,833 cells), worst BC hold +3.7 ps in bcy_readout, worst WC hold +5.7 ps in bcy_readout, no router violation. bcy_post missed WC hold by 0.7 ps with the default hold margin and meets it with a margin of 15 ps | yes | `make pnr` |
+| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 9 s to 292 s a unit, bcy_post's proof still running when this was written (known issues) | no | `make equiv` |
+| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 159 s | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
 
@@ -313,9 +314,47 @@ with its reason.
   section 2). The layout of a unit cannot see a register beyond its ports
   that the clock reaches earlier or later than that.
 - The full top is synthesized and timed as one netlist but laid out unit by
-  unit, because it has over a million cells. The paths between units are
-  therefore timed only by the synthesis of the top (`make synth`, worst
-  +274.4 ps).
+  unit, because it has over a million cells. Setup of the paths between
+  units is timed by the synthesis of the top (`make synth`, worst +95.3 ps).
+  Hold between units is not shown to be met: the unit budgets give every
+  input and output a minimum delay of 50 ps against the unit's own
+  reference register, which no driving unit's layout guarantees, and the
+  timing of the assembled routed units (`make between`, syn/between_units.tcl)
+  has not completed a run. A register-driven output of one unit into a
+  register of another (for example the shadowed zone and TTL configuration
+  of bcy_regs) can therefore miss hold by up to the clock spread between
+  the units' reference registers.
+- The synthesis of the full top misses the clock by 178.6 ps in the
+  multiplier stages of bcy_horner, bcy_traj, bcy_post and bcy_locate
+  (`make synth`), where release 1.3 met it by 39.1 ps. Each of these units
+  meets setup in its own synthesis and layout by 155 ps or more. The
+  first run of the current RTL failed first on the camera FIFO's read
+  crossing by 252.7 ps, because synthesis did not read the crossing's
+  maximum delay, and that constraint was mended. The cause of the
+  arithmetic paths' loss in the top alone was not found.
+- `make equiv` of the second layout of bcy_post had not finished when
+  these results were written; every other routed unit is proved equal.
+- `readout_flood` and `readout_flood_late` do not reproduce the lost
+  `READOUT_TIMEOUT` faults on the earlier RTL, because the order in which
+  the readout offers the faults of several channels is not specified and
+  the cases stamp their third windows after the backlog is accepted.
+  `readout_flood_abort` fails on the earlier RTL (the abort came a frame
+  late) and passes now.
+- A `READOUT_TIMEOUT` is offered in the tick of its post, two ticks earlier
+  than in release 1.3, so its frame field, the abort it starts and its
+  `FAULT_POP` read can come two ticks earlier.
+- bcy_lane_fault, shared by the trajectory and locator faults, keeps a
+  2-bit owed count per lane and kind on a rate argument. By reasoning
+  alone, eight lanes posting two kinds each against a saturated round robin
+  could wrap it, as the readout count did. No case drives it there.
+- A `DEADLOCK` found at a frame's snapshot is raised even when one of its
+  lanes withdrew its request later in that frame. No grant reaches the
+  withdrawn lane.
+- In the model, a drop that landed in phase 11 before an abort requested in
+  phases 12 to 15 is never posted, and an arm found lost at a sample point
+  can still be granted there. Neither is exercised by a case.
+- The cover points of `dv/tb/tb_cover.sv` that use `$changed` or `$rose`
+  can score a false hit across a reset of one or two cycles.
 - The netlist run of `make gl` checks at the ports only. It cannot see
   decision ticks, lane starts, positions or latencies, has no line-filter
   check (the pole is read from a table write probe) and runs without
@@ -409,13 +448,6 @@ with its reason.
   54 bits. Those two are checked in simulation (`unit:post` and the
   coupled runs). Its two mutant rows, M58 and M59, are loop-bound faults
   proved equivalent, so no killed row lies in the tree's logic.
-- The block sets `STATUS.ABORT_DONE` once the last ramp record of frame
-  `G` has settled. With a ramp of more than one frame that is up to 10
-  ticks before the tick `16G + 39` of the specification (9 in
-  `abort_pass`, 10 in `clamp_two_pole`), so a clear can be accepted early.
-  The testbench's tick check of the flag passes a flag set up to 15 ticks
-  early, and the discrepancy between the RTL and the specification is
-  open.
 - M56 changes no output of the block. It is killed in `abort_load_coef` by
   the testbench's check of the lane evaluate flags, and M33 in `abort_pass`
   by the tick check of `ABORT_DONE`. Both checks read nets inside the top,
