@@ -7,6 +7,7 @@ set pnr_dir      $::env(BETWEEN_PNR)
 set out_dir      $::env(BETWEEN_OUT)
 set sdc_file     $::env(BETWEEN_SDC)
 set align_limit  0.05
+set start_time   [clock seconds]
 
 file mkdir $out_dir
 set summary [open $out_dir/summary.txt w]
@@ -47,7 +48,7 @@ foreach entry $instances {
   if {[llength $absent] == 0} {
     dict set placed $instance $results
   } else {
-    dict set missing $instance "$module, no [join $absent {, }]"
+    dict set missing $instance "$module, [join $absent {, }] missing"
   }
 }
 
@@ -118,11 +119,9 @@ foreach net [get_nets *] {
   foreach pin [get_pins -quiet -of_objects $net] {
     set name [get_full_name $pin]
     set instance [lindex [split $name /] 0]
-    if {[get_property $pin is_hierarchical]} {
-      lappend units $instance
-      if {![dict exists $placed $instance]} {
-        continue
-      }
+    lappend units $instance
+    if {[get_property $pin is_hierarchical] && ![dict exists $placed $instance]} {
+      continue
     }
     set node [string replace $name [string length $instance] [string length $instance] :]
     if {[get_property $pin direction] eq "output"} {
@@ -272,15 +271,24 @@ note ""
 note "Worst path per pair of units (ps): BC hold, WC setup"
 note [format "%-12s %-12s %10s %10s  %s" from to bc_hold wc_setup "worst hold path"]
 set timed 0
-dict for {source_unit source_pins} $starts {
-  dict for {sink_unit sink_pins} $ends {
+# A path that leaves a unit and comes back to it through others is listed
+# under that unit twice.
+foreach source_unit [lsort [dict keys $starts]] {
+  set source_pins [dict get $starts $source_unit]
+  foreach sink_unit [lsort [dict keys $ends]] {
+    set sink_pins [dict get $ends $sink_unit]
+    set filter [list -from $source_pins -to $sink_pins]
     if {$source_unit eq $sink_unit} {
-      continue
+      set exits [get_pins -quiet $source_unit/* -filter "direction == output"]
+      if {[llength $exits] == 0} {
+        continue
+      }
+      lappend filter -through $exits
     }
     set slacks [list]
     set hold_path ""
     foreach {side corner} {min BC max WC} {
-      set found [find_timing_paths -from $source_pins -to $sink_pins -path_delay $side \
+      set found [find_timing_paths {*}$filter -path_delay $side \
                    -corner $corner -group_path_count 1 -endpoint_path_count 1]
       if {[llength $found] == 0} {
         lappend slacks ""
@@ -295,7 +303,7 @@ dict for {source_unit source_pins} $starts {
       if {$side eq "min"} {
         set hold_path "[get_full_name [get_property $worst startpoint]] -> [get_full_name [get_property $worst endpoint]]"
       }
-      report_checks -from $source_pins -to $sink_pins -path_delay $side -corner $corner \
+      report_checks {*}$filter -path_delay $side -corner $corner \
         -format full_clock_expanded -fields {slew capacitance} -digits 2 >> $path_file
     }
     if {[lindex $slacks 0] eq "" && [lindex $slacks 1] eq ""} {
@@ -324,6 +332,7 @@ dict for {instance reason} $missing {
 }
 
 note ""
+note "Run time [expr {[clock seconds] - $start_time}] s"
 if {[llength $failures] == 0} {
   note "PASS"
 } else {
