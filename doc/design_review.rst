@@ -476,6 +476,6 @@ of different units. The findings are listed below.
    * - 61
      - Every unit assumes its inputs change at least 50 ps after its own reference register's clock, and no driving unit's layout guarantees it, so hold between units is checked by no run.
      - high
-     - Not fixed. The timing of the assembled routed units (``make between``) is written but has not completed a run (README, known issues).
-     - none yet
+     - The paths between the routed units are timed on the assembled design with the top clock aligning the units' reference registers. Hold has no negative slack at BC over ten units (worst +19.1 ps), and setup fails at WC on a path through three units (README, known issues).
+     - ``make between`` (fails on setup, bcy_post and bcy_cam not included)
 

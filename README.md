@@ -132,7 +132,7 @@ runs, beside other jobs.
 | `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 30 min |
 | `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 58 min a unit |
 | `make equiv` | Each routed unit netlist proved equal to its RTL | under 9 min a unit |
-| `make between` | Hold and setup of the paths between the routed units, on the top with every unit as a black box (has not completed a run) | not measured |
+| `make between` | Hold and setup of the paths between the routed units, on the top with every unit as a black box | 15 min with ten units |
 | `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | 3 min after `make synth` |
 
 ## Features
@@ -255,7 +255,7 @@ cycles later.
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | -178.6 ps, missed (known issues): 1,898,722 cells, failing endpoints in the multiplier stages of bcy_horner (-178.6 ps), bcy_traj (-163.0 ps), bcy_post (-157.6 ps) and bcy_locate (-139.2 ps), each unit meeting setup in its own layout. Worst path between units +95.3 ps, all 45 unit outputs driven through logic timed, worst +190.9 ps. The first run of this RTL gave -252.7 ps on the camera FIFO's read crossing, whose constraint synthesis had not read | no | `make synth` |
 | Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all eleven from the current RTL (the camera correction's changes to bcy_regs, bcy_seq, bcy_fb, bcy_junction and bcy_locate included; bcy_cam itself is not a layout unit). Worst WC setup +155.4 ps in bcy_post (894,833 cells), worst BC hold +3.7 ps in bcy_readout, worst WC hold +5.7 ps in bcy_readout, no router violation. bcy_post missed WC hold by 0.7 ps with the default hold margin and meets it with a margin of 15 ps | yes | `make pnr` |
-| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 9 s to 292 s a unit, bcy_post's proof still running when this was written (known issues) | no | `make equiv` |
+| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 9 s to 404 s a unit | yes | `make equiv` |
 | Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 159 s | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
@@ -316,14 +316,17 @@ with its reason.
 - The full top is synthesized and timed as one netlist but laid out unit by
   unit, because it has over a million cells. Setup of the paths between
   units is timed by the synthesis of the top (`make synth`, worst +95.3 ps).
-  Hold between units is not shown to be met: the unit budgets give every
-  input and output a minimum delay of 50 ps against the unit's own
-  reference register, which no driving unit's layout guarantees, and the
-  timing of the assembled routed units (`make between`, syn/between_units.tcl)
-  has not completed a run. A register-driven output of one unit into a
-  register of another (for example the shadowed zone and TTL configuration
-  of bcy_regs) can therefore miss hold by up to the clock spread between
-  the units' reference registers.
+  The assembled routed units were timed by `make between`
+  (syn/README.rst section 7) with ten of the eleven layouts, because
+  bcy_post's second layout was not finished then, and bcy_cam has no
+  layout. With the top clock aligning the units' reference registers, hold
+  at BC has no negative slack (worst +19.1 ps, bcy_regs to bcy_readout),
+  but setup at WC fails by 41.5 ps from bcy_traj to bcy_fb (and by 6.1 and
+  1.6 ps from bcy_junction and bcy_locate). Each failing path runs through
+  three units with no register: a fault valid into bcy_fb, its fault ready
+  into bcy_readout, whose window ready now follows that ready in the same
+  cycle, into bcy_seq, and its pending window back into bcy_fb. One link of
+  that chain needs a register. `make between` therefore fails.
 - The synthesis of the full top misses the clock by 178.6 ps in the
   multiplier stages of bcy_horner, bcy_traj, bcy_post and bcy_locate
   (`make synth`), where release 1.3 met it by 39.1 ps. Each of these units
@@ -332,8 +335,6 @@ with its reason.
   crossing by 252.7 ps, because synthesis did not read the crossing's
   maximum delay, and that constraint was mended. The cause of the
   arithmetic paths' loss in the top alone was not found.
-- `make equiv` of the second layout of bcy_post had not finished when
-  these results were written; every other routed unit is proved equal.
 - `readout_flood` and `readout_flood_late` do not reproduce the lost
   `READOUT_TIMEOUT` faults on the earlier RTL, because the order in which
   the readout offers the faults of several channels is not specified and
