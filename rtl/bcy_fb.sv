@@ -70,11 +70,35 @@ module bcy_fb
   // Result register file and broadcast
   // ==========================================================================
 
-  result_t [N_DET-1:0][N_RESULT_SLOTS-1:0] results_r;
-  logic    [N_DET-1:0]                     bcast_valid_r;
-  result_t [N_DET-1:0]                     bcast_r;
+  result_t  [N_DET-1:0][N_RESULT_SLOTS-1:0] results_r;
+  result_t  [N_DET-1:0][N_RESULT_SLOTS-1:0] results_shown;
+  logic     [N_DET-1:0]                     bcast_valid_r;
+  result_t  [N_DET-1:0]                     bcast_r;
 
-  // A pending write wins over a decision on the same entry
+  // Pending mark register
+  // The mark arrives late in the cycle, behind the fault arbiter's ready, the
+  // readout's window ready and the sequencer's accept, so it is registered
+  // here and laid over its entry for the one cycle before the entry takes it.
+  logic                                     pend_valid_r;
+  logic     [DET_W-1:0]                     pend_channel_r;
+  win_num_t                                 pend_window_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+    end else begin
+      pend_valid_r <= i_pend_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_pend_valid) begin
+      pend_channel_r <= i_pend_channel;
+      pend_window_r  <= i_pend_window;
+    end
+  end
+
+  // A pending mark wins over a decision on the same entry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < N_DET; c++) begin
@@ -85,16 +109,26 @@ module bcy_fb
     end else begin
       for (int c = 0; c < N_DET; c++) begin
         for (int s = 0; s < N_RESULT_SLOTS; s++) begin
-          if (i_pend_valid && (i_pend_channel == DET_W'(c)) &&
-              (i_pend_window[SLOT_SEL_W-1:0] == SLOT_SEL_W'(s))) begin
-            results_r[c][s] <= '{window: i_pend_window, result: RES_PENDING};
+          if (pend_valid_r && (pend_channel_r == DET_W'(c)) &&
+              (pend_window_r[SLOT_SEL_W-1:0] == SLOT_SEL_W'(s))) begin
+            results_r[c][s] <= '{window: pend_window_r, result: RES_PENDING};
           end else if (i_dec_valid[c] &&
                        (i_dec[c].window[SLOT_SEL_W-1:0] == SLOT_SEL_W'(s)) &&
-                       (results_r[c][s].window == i_dec[c].window)) begin
+                       (results_shown[c][s].window == i_dec[c].window)) begin
             results_r[c][s] <= i_dec[c];
           end
         end
       end
+    end
+  end
+
+  always_comb begin
+    results_shown = results_r;
+    if (pend_valid_r) begin
+      results_shown[pend_channel_r][pend_window_r[SLOT_SEL_W-1:0]] = '{
+          window: pend_window_r,
+          result: RES_PENDING
+      };
     end
   end
 
@@ -114,7 +148,7 @@ module bcy_fb
     end
   end
 
-  assign o_results     = results_r;
+  assign o_results     = results_shown;
   assign o_bcast_valid = bcast_valid_r;
   assign o_bcast       = bcast_r;
 
