@@ -143,15 +143,25 @@ if {[llength $async_inputs] > 0} {
 # latencies, and no hold check, because the two clocks have no phase
 # relation.
 if {[llength $cam_ports] > 0} {
+  # The FIFO lies under u_cam in the top and at the top level of bcy_cam
+  # laid out alone, so its cells are looked for in both places.
+  proc cam_fifo_cells {names} {
+    set patterns [list]
+    foreach name $names {
+      lappend patterns *u_cam*u_fifo*$name u_fifo*$name
+    }
+    return [get_cells -quiet -hierarchical $patterns]
+  }
+
   # Gray pointers. A pointer may step once per cycle of its own clock, and
   # the synchronizer must never see two steps at once, so each bit is given
   # at most one core period from its register to the first synchronizer
   # flop. That bounds the skew between the bits to less than one period
   # of either clock, which a false path would leave open.
-  set wgray [get_cells -quiet -hierarchical *u_cam*u_fifo*wgray_r*]
-  set rgray [get_cells -quiet -hierarchical *u_cam*u_fifo*rgray_r*]
-  set core_ptr_meta [get_cells -quiet -hierarchical *u_cam*u_fifo*u_core_ptr_sync*meta_r*]
-  set cam_ptr_meta  [get_cells -quiet -hierarchical *u_cam*u_fifo*u_cam_ptr_sync*meta_r*]
+  set wgray [cam_fifo_cells {wgray_r*}]
+  set rgray [cam_fifo_cells {rgray_r*}]
+  set core_ptr_meta [cam_fifo_cells {u_core_ptr_sync*meta_r*}]
+  set cam_ptr_meta  [cam_fifo_cells {u_cam_ptr_sync*meta_r*}]
   set_max_delay -ignore_clock_latency $clock_period -from $wgray -to $core_ptr_meta
   set_false_path -hold -from $wgray -to $core_ptr_meta
   set_max_delay -ignore_clock_latency $clock_period -from $rgray -to $cam_ptr_meta
@@ -160,10 +170,10 @@ if {[llength $cam_ports] > 0} {
   # Reset hand-shake flags. Each is one bit and is held until the other
   # side acknowledges it, so only the delay into the synchronizer is bounded,
   # to keep the hand-shake within its stated latency.
-  set cam_flags  [get_cells -quiet -hierarchical {*u_cam*u_fifo*cam_ack_r* *u_cam*u_fifo*cam_down_r* *u_cam*u_fifo*cam_seen_r*}]
-  set core_flags [get_cells -quiet -hierarchical {*u_cam*u_fifo*core_req_r* *u_cam*u_fifo*core_down_r* *u_cam*u_fifo*core_seen_r*}]
-  set core_flag_meta [get_cells -quiet -hierarchical *u_cam*u_fifo*u_core_flag_sync*meta_r*]
-  set cam_flag_meta  [get_cells -quiet -hierarchical *u_cam*u_fifo*u_cam_flag_sync*meta_r*]
+  set cam_flags  [cam_fifo_cells {cam_ack_r* cam_down_r* cam_seen_r*}]
+  set core_flags [cam_fifo_cells {core_req_r* core_down_r* core_seen_r*}]
+  set core_flag_meta [cam_fifo_cells {u_core_flag_sync*meta_r*}]
+  set cam_flag_meta  [cam_fifo_cells {u_cam_flag_sync*meta_r*}]
   set_max_delay -ignore_clock_latency $clock_period -from $cam_flags -to $core_flag_meta
   set_false_path -hold -from $cam_flags -to $core_flag_meta
   set_max_delay -ignore_clock_latency $clock_period -from $core_flags -to $cam_flag_meta
@@ -172,7 +182,7 @@ if {[llength $cam_ports] > 0} {
   # Record entries. An entry is written one camera edge before its pointer
   # step, and is read only after that step has passed the two-flop
   # synchronizer, so its read path is bounded by the pointer's own bound.
-  set ram_entries [get_cells -quiet -hierarchical *u_cam*u_fifo*u_ram*mem*]
+  set ram_entries [cam_fifo_cells {u_ram*mem*}]
   set_max_delay -ignore_clock_latency $clock_period -from $ram_entries -to [get_clocks core_clock]
   set_false_path -hold -from $ram_entries -to [get_clocks core_clock]
 }
