@@ -69,6 +69,16 @@ if [ "${EQCHECK_GOLDEN_X:-}" != free ] &&
   golden_x=dont_care
 fi
 
+# The camera unit has a second clock. eqcheck takes several clocks only
+# with its control rule off, which leaves glitches and crossings unchecked,
+# so the FIFO crossing rests on its formal job and the constraints.
+clocks="'i_clk'"
+two_clocks=false
+if grep -Eq '^\s*input\s+i_cam_clk\s*;' "$ref_dir/ref/$top.ref.v"; then
+  clocks="'i_clk', 'i_cam_clk'"
+  two_clocks=true
+fi
+
 # ----------------------------------------------------------------------------
 # Reference against the synthesized netlist
 # ----------------------------------------------------------------------------
@@ -83,7 +93,7 @@ liberty_files: [$libs]
 mode: replace
 golden_x: $golden_x
 coarse_cells: true
-clock: ['i_clk']
+clock: [$clocks]
 hints: ['in/stages']
 threads: $threads
 budget_wall_s: $budget
@@ -106,13 +116,19 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
 registers: paired
-clock: ['i_clk']
+clock: [$clocks]
 threads: $threads
 budget_wall_s: $budget
 report_json: report_layout.json
 log_file: eqcheck_layout.log
 EOF
   jobs+=(layout)
+fi
+
+if [ "$two_clocks" = true ]; then
+  for job in "${jobs[@]}"; do
+    echo "control_rule: off" >> "$work_dir/job_$job.yaml"
+  done
 fi
 
 # ----------------------------------------------------------------------------
