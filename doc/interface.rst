@@ -1670,7 +1670,13 @@ in any phase) is granted nothing and dropped by nothing, and posts no
 ``ACQUIRE_TIMEOUT``. The resources it asked for stay with their owners or
 free, and can be granted from the next boundary. When a disarm and a drop
 fall in the same tick, the disarm wins and the lane posts
-``ARM_NO_DECISION`` only.
+``ARM_NO_DECISION`` only. A ``DEADLOCK`` is raised in phase 12, and only
+when every lane of its cycle still stages its request in that tick. A
+request dropped in phase 11 still counts, and one disarmed in phase 12 does
+not. When a lane has left, neither its cycle nor any cycle joined to it
+through shared lanes is raised, and their lanes are evaluated again at the
+next snapshot. They count as on a cycle in that frame only where they did
+in the frame before.
 
 8.3 Arm, split and merge
 ------------------------
@@ -2581,6 +2587,10 @@ the table below.
    * - An ``ACQUIRE_TIMEOUT`` drop and a disarm of the same lane in one tick
      - The disarm wins, and the lane posts ``ARM_NO_DECISION`` only
        (section 8.2)
+   * - A disarm of a lane on a cycle in phase 12, the tick in which its
+       ``DEADLOCK`` would be raised
+     - The disarm wins. No ``DEADLOCK`` is raised for the cycle, and the
+       other lanes are evaluated again at the next snapshot (section 8.2)
    * - AXI4-Lite read and write of one register in one cycle
      - The read returns the old value
    * - A shadow write in the cycle of a commit copy

@@ -145,6 +145,7 @@ module bcy_junction_env
       .i_jowner         (jowner),
       .i_drop           (drop),
       .i_timeout_pend   (timeout_pend),
+      .i_withdraw       (i_withdraw),
       .i_acquire_timeout(i_acquire_timeout),
       .i_deadlock_pend  (deadlock_pend),
       .i_deadlock_mask  (deadlock_mask),

@@ -25,6 +25,7 @@ module bcy_junction_props
     input owner_t    [     NUM_JUNC-1:0] i_jowner,
     input logic      [    NUM_LANES-1:0] i_drop,
     input logic      [    NUM_LANES-1:0] i_timeout_pend,
+    input logic      [    NUM_LANES-1:0] i_withdraw,
     input logic      [ACQ_TIMEOUT_W-1:0] i_acquire_timeout,
     input logic                          i_deadlock_pend,
     input logic      [    NUM_LANES-1:0] i_deadlock_mask,
@@ -527,6 +528,9 @@ module bcy_junction_props
   rel_t                        waitfor;
   rel_t                        wait_close;
   logic        [NUM_LANES-1:0] on_cycle;
+  logic        [NUM_LANES-1:0] dropped_r;
+  logic        [NUM_LANES-1:0] standing;
+  logic        [NUM_LANES-1:0] cycle_kept;
   logic        [NUM_LANES-1:0] cycle_seen_r;
   logic                        cycle_new;
   logic                        deadlock_due_r;
@@ -550,12 +554,29 @@ module bcy_junction_props
     end
     for (int unsigned a = 0; a < NUM_LANES; a++) begin
       on_cycle[a] = wait_close[a][a];
+      standing[a] = ((i_req[a].valid && (i_req[a].tag == snap_r[a].tag)) || dropped_r[a])
+                 && !i_withdraw[a];
     end
-    cycle_new = (on_cycle & ~cycle_seen_r) != '0;
+    // Lanes that wait for each other fall together when one of them leaves
+    for (int unsigned a = 0; a < NUM_LANES; a++) begin
+      cycle_kept[a] = on_cycle[a];
+      for (int unsigned b = 0; b < NUM_LANES; b++) begin
+        if (wait_close[a][b] && wait_close[b][a] && !standing[b]) begin
+          cycle_kept[a] = 1'b0;
+        end
+      end
+    end
+    cycle_new = (cycle_kept & ~cycle_seen_r) != '0;
+  end
+
+  // A drop that lands counts as standing in the tick after it
+  always_ff @(posedge i_clk) begin
+    dropped_r <= i_drop & ~i_withdraw;
   end
 
   // A cycle with a lane not in the last reported set is raised in its own
-  // frame, unless the previous deadlock has not left yet
+  // frame, unless the previous deadlock has not left yet or one of its lanes
+  // has withdrawn. Lanes of a fallen cycle stay seen only if they were.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort_clear) begin
       cycle_seen_r   <= '0;
@@ -564,7 +585,7 @@ module bcy_junction_props
       deadlock_due_r <= 1'b0;
       if (frame_r && (i_phase == PHASE_W'(PH_CYCLES))) begin
         if (!cycle_new || !i_deadlock_pend) begin
-          cycle_seen_r <= on_cycle;
+          cycle_seen_r <= cycle_kept | (on_cycle & standing & cycle_seen_r);
         end
         deadlock_due_r <= cycle_new && !i_deadlock_pend;
       end
@@ -573,7 +594,7 @@ module bcy_junction_props
 
   always_ff @(posedge i_clk) begin
     deadlock_prev_r  <= i_deadlock_pend;
-    deadlock_lanes_r <= on_cycle;
+    deadlock_lanes_r <= cycle_kept;
   end
 
   assign deadlock_wrong = deadlock_due_r ? !(i_deadlock_pend && (i_deadlock_mask == deadlock_lanes_r))
@@ -753,6 +774,7 @@ bind bcy_junction bcy_junction_props u_junction_props (
     .i_jowner         (jowner),
     .i_drop           (drop),
     .i_timeout_pend   (timeout_pend),
+    .i_withdraw       (withdraw),
     .i_acquire_timeout(i_acquire_timeout),
     .i_deadlock_pend  (deadlock_pend),
     .i_deadlock_mask  (deadlock_mask),

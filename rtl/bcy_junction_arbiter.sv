@@ -354,6 +354,7 @@ module bcy_junction_arbiter
       end
     end else if (stage_r[ST_GRANT]) begin
       grant_r <= grant_live;
+      drop_r  <= drop_r & same_req & ~i_withdraw;
     end
   end
 
@@ -428,6 +429,9 @@ module bcy_junction_arbiter
   rel_t                 wait4_r;
   rel_t                 wait8_r;
   logic [NUM_LANES-1:0] on_cycle;
+  logic [NUM_LANES-1:0] stand;
+  logic [NUM_LANES-1:0] cycle_live;
+  logic [NUM_LANES-1:0] seen_nxt;
   logic [NUM_LANES-1:0] cycle_seen_r;
   logic                 deadlock_pend_r;
   logic [NUM_LANES-1:0] deadlock_mask_r;
@@ -444,11 +448,28 @@ module bcy_junction_arbiter
     end
   end
 
+  // A request dropped in the grant stage still stands here, but one that its
+  // lane withdraws in this tick does not
+  assign stand = (same_req | drop_r) & ~i_withdraw;
+
+  // A lane that has withdrawn takes down every lane that waits for it and
+  // that it waits for. Finding the cycles left among them would take the
+  // closure again in this stage, so they are judged at the next snapshot.
   always_comb begin
     for (int unsigned i = 0; i < NUM_LANES; i++) begin
-      on_cycle[i] = wait8_r[i][i];
+      on_cycle[i]   = wait8_r[i][i];
+      cycle_live[i] = on_cycle[i];
+      for (int unsigned j = 0; j < NUM_LANES; j++) begin
+        if (wait8_r[i][j] && wait8_r[j][i] && !stand[j]) begin
+          cycle_live[i] = 1'b0;
+        end
+      end
     end
   end
+
+  // Lanes of a cycle taken down stay seen only if they were seen before, so
+  // a reported cycle is not raised again through them
+  assign seen_nxt = cycle_live | (on_cycle & stand & cycle_seen_r);
 
   // One fault per new set of lanes on a cycle. A set found while the last
   // fault is still waiting to leave is reported in a later frame.
@@ -462,12 +483,12 @@ module bcy_junction_arbiter
         deadlock_pend_r <= 1'b0;
       end
       if (stage_r[ST_MAP]) begin
-        if ((on_cycle & ~cycle_seen_r) == '0) begin
-          cycle_seen_r <= on_cycle;
+        if ((cycle_live & ~cycle_seen_r) == '0) begin
+          cycle_seen_r <= seen_nxt;
         end else if (!deadlock_pend_r) begin
-          cycle_seen_r    <= on_cycle;
+          cycle_seen_r    <= seen_nxt;
           deadlock_pend_r <= 1'b1;
-          deadlock_mask_r <= on_cycle;
+          deadlock_mask_r <= cycle_live;
         end
       end
     end
@@ -481,6 +502,19 @@ module bcy_junction_arbiter
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Reset history
+  // Look-back checks are held off while reset_began_r is set, because their
+  // past values still hold the state from before the reset. disable iff sees
+  // the reset released on its last edge, so checks that span edges are also
+  // gated by the sampled i_rst_n.
+  logic rst_n_q;
+  logic reset_began_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q       <= i_rst_n;
+    reset_began_r <= !i_rst_n && rst_n_q;
+  end
+
   logic grant_share;
 
   always_comb begin
@@ -529,6 +563,14 @@ module bcy_junction_arbiter
   endproperty
   a_grant_before_prep :
   assert property (p_grant_before_prep);
+
+  // A raised deadlock names only requests that stood in the tick it was raised
+  property p_deadlock_standing;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !reset_began_r && $rose(deadlock_pend_r) |-> ((deadlock_mask_r & ~$past(stand)) == '0);
+  endproperty
+  a_deadlock_standing :
+  assert property (p_deadlock_standing);
 `endif
 
 endmodule
