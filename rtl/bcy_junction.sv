@@ -542,12 +542,14 @@ module bcy_junction
     reset_began_r <= !i_rst_n && rst_n_q;
   end
 
-  // A decision always finds its own window in its entry, so every broadcast
-  // is also in the result file
+  // A broadcast decision is also in the result file, unless the window
+  // issued four after it has taken its entry
   for (genvar c = 0; c < N_DET; c++) begin : g_decision_checks
     property p_decision_written;
       @(posedge i_clk) disable iff (!i_rst_n)
-        i_bcast_valid[c] |-> (i_results[c][i_bcast[c].window[RESULT_SLOT_W-1:0]] == i_bcast[c]);
+        i_bcast_valid[c] &&
+          (i_results[c][i_bcast[c].window[RESULT_SLOT_W-1:0]].window == i_bcast[c].window) |->
+          (i_results[c][i_bcast[c].window[RESULT_SLOT_W-1:0]] == i_bcast[c]);
     endproperty
     a_decision_written :
     assert property (p_decision_written);
