@@ -69,6 +69,9 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   smoke.220 smoke.221 reset_couple.222 reset_couple.223 lanes8.224 \
                   disarm_timeout_10.230 disarm_timeout_13.231 disarm_timeout_16.232 \
                   disarm_grant.233 abort_done_ramp.234 \
+                  drop_abort_p12.236 drop_abort_p15.237 drop_abort_fault.238 \
+                  arm_lost_grant.239 arm_lost_grant_odd.240 deadlock_withdraw.241 \
+                  deadlock_withdraw_three.242 \
                   readout_flood.225 readout_flood_late.226 readout_flood_abort.227 \
                   clamp_clear_p2.228 clamp_clear_p8.229 clamp_clear_p14.250
 ARGS.smoke.6   := +reset_mid=1

@@ -1,5 +1,5 @@
 # ============================================================================
-# bcy_cases_arbiter.py : grants and drops meeting disarms, ramp ends
+# bcy_cases_arbiter.py : arbiter outcomes against withdrawn requests, ramp ends
 # ============================================================================
 
 import bcy_cases_more as more
@@ -281,12 +281,333 @@ def build_abort_done_ramp(case):
     return start
 
 
+# ============================================================================
+# Timeout drop in the frame of an abort request
+# ============================================================================
+
+FAULT_INFO_COUNT = 0x00FF0000
+
+
+def fault_count(count):
+    return more.read(G.H["REG_FAULT_INFO"], FAULT_INFO_COUNT, count << 16)
+
+
+def abort_and_clear(case, abort, lanes):
+    """Waits for ABORT_DONE of an abort that takes effect at sample point
+    abort, clears it and reads the lanes IDLE."""
+    case.at_tick(16 * (abort + 10) + 2,
+                 "P %04x 00000008 00000008" % G.REG_STATUS,
+                 more.write(G.REG_CTRL, G.CTRL_ABORT_CLEAR))
+    case.at_tick(16 * (abort + 20) + 2,
+                 more.read(G.REG_STATUS, STATUS_MASK, 0),
+                 *[more.read(more.lane_state(lane), 0xF, G.LANE_IDLE)
+                   for lane in lanes])
+    case.abort_frame = abort
+    case.aborted = 0
+    case.end_state.update({lane: G.LANE_IDLE for lane in lanes})
+    return abort + 30
+
+
+def drop_abort(case, request):
+    """Lane 1 asks for 10-40 and waits on lane 0 with the timeout off.
+    ACQUIRE_TIMEOUT is set to 1 in phase 4 of frame F, so the request is
+    dropped in phase 11 of F, and the abort is requested in phase request
+    of F and takes effect at 16(F + 1). The drop lands first, so the lane
+    posts ACQUIRE_TIMEOUT before the abort freezes both lanes. Without a
+    phase the fault itself is enabled to abort, and requests the abort
+    when the fault arbiter accepts it in phase 13."""
+    first = case.f0 + 10
+    hold, rest, (reach, _) = holder_and_arm(case)
+    case.lane_cmd(0, "LANE_START", 16 * first, desc=hold, start=first)
+    case.lane_cmd(1, "LANE_START", 16 * first, desc=rest, start=first)
+    ask = 16 * (first + 20) + 2
+    case.lane_cmd(1, "LANE_START", ask + 160, issue=ask, desc=reach)
+    case.emit_issued()
+    case.prog.emit("HALT")
+
+    # A CTRL write acts in the tick after it is performed
+    drop = first + 40
+    case.at_tick(16 * (drop - 2) + 2, fault_count(0))
+    timeout = more.write_at(16 * drop + 4, more.REG_ACQUIRE_TIMEOUT, 1)
+    if request is None:
+        request = 13
+        case.at_tick(16 * (drop - 6) + 2,
+                     more.write(G.REG_ABORT_ENABLE,
+                                1 << more.FLT_ACQUIRE_TIMEOUT),
+                     more.write(G.REG_CTRL, G.CTRL_COMMIT))
+        case.at_tick(16 * drop - 12, timeout)
+    else:
+        case.at_tick(16 * drop - 12, timeout,
+                     more.write_at(16 * drop + request - 1, G.REG_CTRL,
+                                   G.CTRL_ABORT))
+    case.expect_fault(more.FLT_ACQUIRE_TIMEOUT, 1, drop - 1, drop + 4)
+
+    # the fault is queued and both lanes are frozen in ABORT early in the
+    # abort's first ramp frame
+    abort = drop + 1
+    case.at_tick(16 * abort + 8, fault_count(1),
+                 more.read(more.lane_state(0), 0xF, more.LANE_ABORT),
+                 more.read(more.lane_state(1), 0xF, more.LANE_ABORT))
+    case.notes.append("drop in tick %d, abort requested in tick %d" %
+                      (16 * drop + 11, 16 * drop + request))
+    return abort_and_clear(case, abort, (0, 1))
+
+
+def build_drop_abort_p12(case):
+    return drop_abort(case, 12)
+
+
+def build_drop_abort_p15(case):
+    return drop_abort(case, 15)
+
+
+def build_drop_abort_fault(case):
+    return drop_abort(case, None)
+
+
+# ============================================================================
+# Arm lost in the frame of its grant
+# ============================================================================
+
+LOST_GATE_DELAY = 255
+ZONE_GATE_DELAY = 0x2C
+
+
+def lose_arm(case, ch, delay, first):
+    """Window 1 of channel ch opens in frame first with the gate delay at
+    255, and the delay is lowered to delay before window 2 opens. Windows
+    2 to 4 are then blind, end TIMEOUT one after the other, and window 5
+    leaves the window buffer in phase 1 + delay of frame R = first + 16,
+    while window 1 is still undecided. Returns R and the ticks of the
+    planned READOUT_TIMEOUT faults."""
+    last = first + 1
+    zone = G.REG_ZONE_BASE + 64 * ch + ZONE_GATE_DELAY
+    case.at_tick(16 * (first - 4) + 2, more.write(zone, delay))
+    case.at_tick(16 * first - 8,
+                 more.write_at(16 * first + 5, G.REG_CTRL, G.CTRL_COMMIT))
+
+    # Windows 3 and 4 wait in the window buffer, which holds two, and
+    # window 5 is issued once window 3 has left
+    opens = [first, last + 1, last + 6, last + 11, last + 17]
+    issues = [16 * first - 100, 16 * first - 50, 16 * first - 40,
+              16 * first - 30, 16 * (last + 6) + 2]
+    for frame, issue in zip(opens, issues):
+        case.action(16 * frame, issue, "WINDOW", a=ch,
+                    imm=2 if frame == first else 1)
+    result, undecided = case.window(ch, 1, first, 2,
+                                    gate_delay=LOST_GATE_DELAY)
+    assert result == G.RES_UNDECIDED
+    timeouts = []
+    for number, frame in enumerate(opens[1:4], 2):
+        result, end = case.window(ch, number, frame, 1, gate_delay=delay)
+        assert result == G.RES_TIMEOUT
+        assert end + 3 < 16 * (frame + 5)
+        timeouts.append(end)
+    leave = timeouts[-1] + 3
+    lost = last + 15
+    assert leave == 16 * lost + 1 + delay
+    result, end = case.window(ch, 5, opens[4], 1, gate_delay=delay)
+    assert result == G.RES_UNDECIDED
+    assert leave + 2 < undecided + 3 and leave < 16 * opens[4]
+    return lost, timeouts
+
+
+def arm_lost_grant(case, delays):
+    """Lane 0 releases 0-23 at sample point R, and lane 1's arm, which has
+    waited for it, is grantable in the snapshot after it. In phase 3 + g of
+    that frame the lane sees window 5 of its channel leave the window
+    buffer before window 1, which the arm names, has decided. The arm is
+    lost, raises RESULT_LOST and must be granted nothing at R + 16. Lane 2
+    then asks for 0-23 and starts on its stamp, while lane 1 releases only
+    later, so a grant that lane 1 kept shows as a late start of lane 2."""
+    first = case.f0 + 10
+    hold, rest, candidates = holder_and_arm(case)
+    case.lane_cmd(0, "LANE_START", 16 * first, desc=hold, start=first)
+    case.lane_cmd(1, "LANE_START", 16 * first, desc=rest, start=first)
+    channels = range(len(delays))
+    for ch in channels:
+        undecided_zone(case, ch, LOST_GATE_DELAY)
+
+    opened = first + 10
+    for ch, delay in zip(channels, delays):
+        case.lane_cmd(1, "LANE_ARM", 16 * opened, issue=16 * opened - 60,
+                      desc=candidates, arm=(ch, 0, G.RES_BRIGHT))
+        release, timeouts = lose_arm(case, ch, delay, opened)
+        for end in timeouts:
+            case.expect_fault(G.FLT_READOUT_TIMEOUT, ch, end // 16,
+                              (end + 6) // 16)
+        case.expect_fault(G.FLT_RESULT_LOST, ch, release, release + 2)
+        case.lane_cmd(0, "LANE_RELEASE", 16 * release,
+                      issue=16 * release - 100)
+
+        # lane 2 asks two frames after the boundary
+        done = case.lane_cmd(2, "LANE_START", 16 * (release + 4),
+                             issue=16 * (release + 1) + 2, desc=hold,
+                             start=release + 4)
+        case.lane_cmd(1, "LANE_RELEASE", 16 * (release + 8),
+                      issue=16 * (release + 2))
+        case.lane_cmd(2, "LANE_RELEASE", 16 * (done + 4),
+                      issue=16 * (done + 1))
+
+        # both lanes take their rest again for the next step
+        again = done + 10
+        case.lane_cmd(0, "LANE_START", 16 * again, issue=16 * (again - 4),
+                      desc=hold, start=again)
+        case.lane_cmd(1, "LANE_START", 16 * again, issue=16 * (again - 4),
+                      desc=rest, start=again)
+        case.at_tick(16 * (again + 1) + 8, "Q")
+        opened = again + 10
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.notes.append("window 5 leaves in phase 1 + g for g in %s" %
+                      list(delays))
+    case.end_state.update({0: G.LANE_HOLD, 1: G.LANE_HOLD, 2: G.LANE_IDLE})
+    return opened + 30
+
+
+def build_arm_lost_grant(case):
+    return arm_lost_grant(case, range(0, 13, 2))
+
+
+def build_arm_lost_grant_odd(case):
+    return arm_lost_grant(case, range(1, 13, 2))
+
+
+# ============================================================================
+# Deadlock cycle that loses a lane before it is raised
+# ============================================================================
+
+# A DEADLOCK is raised in phase 12 of the frame in which its cycle is found
+RAISE_PHASE = 12
+
+
+def deadlock_grow(case):
+    """Lane 0's window grown over 24-30 of lane 1, holding its position."""
+    shp = G.span_shape(case, "grow0", 0, 30, 0, 30)
+    return G.prim(case, shp, "linear", G.hold(G.elec_x(12)))
+
+
+def build_deadlock_withdraw(case):
+    """Lane 1's arm waits on lane 0 for 10-23. Lane 0 then asks for 24-30
+    under lane 1, so the two lanes form a cycle first found in the snapshot
+    of frame F. The arm's window ends UNDECIDED and disarms lane 1 in phase
+    2 + g of F. Up to phase 12 the cycle has lost a lane when it would be
+    raised, so no DEADLOCK is posted, and lane 0 alone is no cycle at the
+    next snapshot. From phase 13 on DEADLOCK is posted with mask 0x03.
+    Lane 1 then releases, lane 0 takes 24-30 and both go back to rest."""
+    first = case.f0 + 10
+    hold, rest, candidates = holder_and_arm(case)
+    grow = deadlock_grow(case)
+    case.lane_cmd(0, "LANE_START", 16 * first, desc=hold, start=first)
+    case.lane_cmd(1, "LANE_START", 16 * first, desc=rest, start=first)
+    delays = range(1, 14)
+    for g in delays:
+        undecided_zone(case, g, g)
+
+    opened = first + 10
+    for g in delays:
+        last = opened + ARM_WINDOW - 1
+        found = last + 4
+        case.action(16 * opened, 16 * opened - 100, "WINDOW", a=g,
+                    imm=ARM_WINDOW)
+        result, end = case.window(g, 1, opened, ARM_WINDOW)
+        assert result == G.RES_UNDECIDED
+        assert end + 4 == 16 * found + 2 + g
+        case.lane_cmd(1, "LANE_ARM", 16 * opened, issue=16 * opened - 60,
+                      desc=candidates, arm=(g, 0, G.RES_BRIGHT))
+
+        # Lane 0's start follows a WAIT_TIME directly, so it leaves the
+        # sequencer two ticks after it and is ready 22 ticks later, for the
+        # sample point that ends F. Its request then enters the snapshot
+        # of F and misses that of F - 1.
+        issue = 16 * found - 14
+        assert 16 * found < issue + 2 + 22 <= 16 * (found + 1)
+        if end + 4 > 16 * found + RAISE_PHASE:
+            case.expect_fault(G.FLT_DEADLOCK, 0x03, found - 1, found + 4)
+        expect_no_decision(case, end)
+
+        # lane 1 releases, and lane 0 is granted at the next boundary
+        freed = found + 4
+        case.lane_cmd(1, "LANE_RELEASE", 16 * freed, issue=16 * found + 18)
+        done = case.lane_cmd(0, "LANE_START", issue + G.ISSUE_LATENCY,
+                             issue=issue, desc=grow, start=freed + 1)
+        again = done + 2
+        case.lane_cmd(0, "LANE_START", 16 * again, issue=16 * (again - 4),
+                      desc=hold, start=again)
+        case.lane_cmd(1, "LANE_START", 16 * (again + 2),
+                      issue=16 * (again - 4) + 8, desc=rest,
+                      start=again + 2)
+        opened = again + 12
+    case.emit_issued()
+    case.prog.emit("HALT")
+    case.notes.append("disarms in phases %s of the frame of the cycle" %
+                      [2 + g for g in delays])
+    case.end_state.update({0: G.LANE_HOLD, 1: G.LANE_HOLD})
+    return opened + 10
+
+
+def build_deadlock_withdraw_three(case):
+    """Lane 1's arm waits on lane 0 for 10-23 and lane 2's start waits on
+    lanes 0 and 1 for 20-40. Lane 0 then asks for 24-45 under lanes 1 and
+    2, so the three lanes form one cycle first found in the snapshot of
+    frame F. Lane 1 is disarmed in phase 7 of F and keeps 24-40. Nothing
+    is raised in F, and the snapshot of F + 1 finds lanes 0 and 2 on a
+    cycle of their own, which raises DEADLOCK with mask 0x05. Software
+    then aborts and clears."""
+    first = case.f0 + 10
+    x = G.elec_x
+    hold, rest, candidates = holder_and_arm(case)
+    grow = G.prim(case, G.span_shape(case, "grow0", 0, 45, 0, 45),
+                  "linear", G.hold(x(12)))
+    _, rest2 = more.rest_lane(case, 2, 41, 60, 50)
+    wide2 = G.prim(case, G.span_shape(case, "wide2", 20, 60, 20, 60),
+                   "linear", G.hold(x(50)))
+    for lane, desc in ((0, hold), (1, rest), (2, rest2)):
+        case.lane_cmd(lane, "LANE_START", 16 * first, desc=desc, start=first)
+    g = 5
+    undecided_zone(case, g, g)
+
+    opened = first + 10
+    last = opened + ARM_WINDOW - 1
+    found = last + 4
+    case.action(16 * opened, 16 * opened - 100, "WINDOW", a=g,
+                imm=ARM_WINDOW)
+    result, end = case.window(g, 1, opened, ARM_WINDOW)
+    assert result == G.RES_UNDECIDED
+    assert end + 4 == 16 * found + 2 + g
+    case.lane_cmd(1, "LANE_ARM", 16 * opened, issue=16 * opened - 60,
+                  desc=candidates, arm=(g, 0, G.RES_BRIGHT))
+    case.lane_cmd(2, "LANE_START", 16 * opened, issue=16 * opened - 40,
+                  desc=wide2)
+    issue = 16 * found - 14
+    assert 16 * found < issue + 2 + 22 <= 16 * (found + 1)
+    case.lane_cmd(0, "LANE_START", issue + G.ISSUE_LATENCY, issue=issue,
+                  desc=grow)
+    case.emit_issued()
+    case.prog.emit("HALT")
+    expect_no_decision(case, end)
+    case.expect_fault(G.FLT_DEADLOCK, 0x05, found, found + 5)
+
+    abort = found + 12
+    case.at_tick(16 * abort - 12, more.write(G.REG_CTRL, G.CTRL_ABORT))
+    case.notes.append("cycle found in frame %d, lane 1 disarmed in tick %d"
+                      % (found, end + 4))
+    return abort_and_clear(case, abort, (0, 1, 2))
+
+
 CASES = {
     "disarm_timeout_10": build_disarm_timeout_10,
     "disarm_timeout_13": build_disarm_timeout_13,
     "disarm_timeout_16": build_disarm_timeout_16,
     "disarm_grant": build_disarm_grant,
     "abort_done_ramp": build_abort_done_ramp,
+    "drop_abort_p12": build_drop_abort_p12,
+    "drop_abort_p15": build_drop_abort_p15,
+    "drop_abort_fault": build_drop_abort_fault,
+    "arm_lost_grant": build_arm_lost_grant,
+    "arm_lost_grant_odd": build_arm_lost_grant_odd,
+    "deadlock_withdraw": build_deadlock_withdraw,
+    "deadlock_withdraw_three": build_deadlock_withdraw_three,
 }
 
 RANDOM_CASES = {}

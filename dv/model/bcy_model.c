@@ -3625,8 +3625,33 @@ static void arbitrate(int64_t frame)
   {
     int mask = 0;
     int report = 0;
+    int gone = 0;
+    int64_t raise_tick = 16 * (frame - 1) + DROP_PHASE + 1;
+
+    /* A lane disarmed by the raise tick takes down every lane that waits
+       for it and that it waits for. A lane dropped in the tick before
+       still counts. */
     for (i = 0; i < N_LANES; i++) {
-      if (req[i] && reach[i][i]) {
+      int64_t lo;
+      int64_t hi;
+      if (req[i] && reach[i][i] &&
+          arm_disarmed(&M->lane[i].staged, 16 * frame, &lo, &hi)) {
+        if (lo <= raise_tick && hi > raise_tick) {
+          M->ambiguous++;
+        }
+        if (hi <= raise_tick) {
+          gone |= 1 << i;
+        }
+      }
+    }
+    for (i = 0; i < N_LANES; i++) {
+      int fallen = 0;
+      for (j = 0; j < N_LANES; j++) {
+        if (((gone >> j) & 1) && reach[i][j] && reach[j][i]) {
+          fallen = 1;
+        }
+      }
+      if (req[i] && reach[i][i] && !fallen) {
         mask |= 1 << i;
         if (!M->lane[i].staged.deadlock_reported) {
           report = 1;
@@ -3676,6 +3701,20 @@ static void arbitrate(int64_t frame)
         continue;
       }
     }
+
+    /* An arm found lost has left its lane too. The lane sees a window
+       leave the buffer two ticks after it leaves, so it sees the loss
+       before the sample point when the window left by tick 16 * frame - 3,
+       and by the drop's tick when it left by drop - 2. A decision taken
+       first keeps the arm (lanes_sample). */
+    if (s->cmd.op == LCMD_ARM && s->arm_choice < 0) {
+      int result = RES_NONE;
+      if (!arm_decision(&s->cmd, 16 * frame + 1, &result, &gone_lo,
+                        &gone_hi) &&
+          arm_lost(&s->cmd, blocked ? drop - 2 : 16 * frame - 3)) {
+        continue;
+      }
+    }
     if (blocked) {
       s->wait_frames++;
       if (M->acq_timeout && s->wait_frames >= M->acq_timeout) {
@@ -3687,6 +3726,11 @@ static void arbitrate(int64_t frame)
         }
         stage_drop(&M->lane[i]);
       }
+      continue;
+    }
+
+    /* nothing is granted at the sample point at which an abort acts */
+    if (M->abort_req && M->abort_req_tick < 16 * frame) {
       continue;
     }
     s->granted = 1;
@@ -4053,13 +4097,12 @@ static void lanes_drain(int64_t tick)
   } while (cmd_buf_send(UNIT_LANE, tick));
 }
 
-/* Grants and starts at the sample point of a frame */
+/* Decisions, releases and starts at the sample point of a frame, after
+ * the grants of arbitrate */
 static void lanes_sample(int64_t frame)
 {
   int l;
   int64_t tick = 16 * frame;
-
-  arbitrate(frame);
 
   for (l = 0; l < N_LANES; l++) {
     lane_t *ln = &M->lane[l];
@@ -4709,6 +4752,11 @@ static void run_model(void)
     }
     if (M->commit_pending) {
       commit_copy();
+    }
+    /* Drops and DEADLOCK of the frame before land ahead of an abort at
+       this sample point, and their faults can request it themselves */
+    if (!M->aborted) {
+      arbitrate(f);
     }
     if (M->abort_req && M->abort_req_tick < tick) {
       abort_start(f);
