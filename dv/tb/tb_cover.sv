@@ -771,14 +771,29 @@ module tb_cover
   // Cover properties
   // ==========================================================================
 
+  // Reset history
+  // Look-back points are held off until the reset has been sampled high on
+  // two edges in a row, because their past values otherwise come from before
+  // or inside the reset. disable iff sees the reset released on its last
+  // edge, so the sampled i_rst_n is checked as well.
+  logic rst_n_q;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_q <= i_rst_n;
+  end
+
   c_swap_mid_transport :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) $changed(i_bank) && any_moving);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && rst_n_q && $changed(
+      i_bank
+  ) && any_moving);
 
   c_swap_in_abort :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) $changed(i_bank) && i_abort);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && rst_n_q && $changed(
+      i_bank
+  ) && i_abort);
 
   c_abort_in_pass :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && rst_n_q && $rose(
       i_abort
   ) && (any_pass || $past(
       any_pass
