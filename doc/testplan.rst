@@ -1469,9 +1469,7 @@ The checks of a case run are listed below.
        window, an event of the block falls
      - 7.4, 8.1
    * - ``STATUS.ABORT_DONE`` equals the model's in every tick in which the
-       model knows it. A flag set up to 15 ticks before tick ``16G + 39``
-       passes, because the block sets it once the last ramp record of frame
-       ``G`` has settled
+       model knows it, and is set in tick ``16G + 39`` exactly
      - 11
    * - A lane whose evaluate flag is set in frame ``F``, other than the first
        ramp frame of an abort, has the first electrode of its window
