@@ -61,7 +61,11 @@ if {$proof eq "proof"} {
   synthesize -stages $out_dir/stages
   write_reference -findings $out_dir/ref/$top.findings $out_dir/ref/$top.ref.v
 } else {
-  synthesize
+  # A path that misses the aim makes the medium build relax every path of
+  # its clock by as much, which in the top slows the multiplier stages past
+  # the clock. The high effort build also makes the medium one and keeps the
+  # better of the two.
+  synthesize -effort high
 }
 write_netlist $out_dir/$top.v
 
