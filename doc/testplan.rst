@@ -1238,6 +1238,35 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        each, ``CLAMP_COUNT`` and ``CLAMP_STICKY`` at the end
      - 10, 10.1
      - Passes
+   * - ``lane_fault_flood``
+     - 32 lone windows fill the fault queue. Then eight lanes start a
+       one-step primitive every fourth frame for 48 starts, each outside
+       its grid, one ulp off its stored endpoint and, from the second on,
+       late. Late windows on all 32 channels every 15 frames, a late TTL
+       event every 7 ticks, 200 late TTL commands and a clamp of every
+       electrode, cleared every six rounds, keep the arbiter busy
+     - Every start on its planned frame, and every ``OUTSIDE_GRID``,
+       ``ENDPOINT``, ``LATE_START`` and other fault counted as dropped in
+       ``FAULT_INFO``, with ``LATE_COUNT`` and ``LATE_START`` read at the
+       end
+     - 4.2, 4.3, 8.1, 10
+     - Passes
+   * - ``lane_fault_short``
+     - As ``lane_fault_flood`` with 28 four-frame primitives at rate 2
+       every seventh frame, whose one-step third segment makes a short
+       frame
+     - As ``lane_fault_flood``, with every ``SHORT_SEGMENT`` counted
+     - 4.2, 8.1, 10
+     - Passes
+   * - ``late_start_flood``
+     - As ``lane_fault_flood`` on lanes 0 to 5, while lane 7 plays one
+       long split with lane 6 as its partner and lane 6 refuses a command
+       every 8 ticks, so lane control offers ``ILLEGAL_LANE`` ahead of the
+       waiting ``LATE_START`` faults
+     - As ``lane_fault_flood``, with every ``ILLEGAL_LANE`` and
+       ``LATE_START`` counted
+     - 8.1, 8.3, 10
+     - Fails, 28 ``LATE_START`` faults lost (known issues)
    * - Formal checkers in simulation
      - ``lanes8``, ``junction_tie``, ``split_merge``, ``abort_pass``,
        ``acquire_timeout``, ``collision``, ``photon_gate`` and
