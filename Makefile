@@ -333,7 +333,7 @@ endif
 endif
 
 RTL_FILES      := $(shell cat $(RTL_LIST))
-PNR_UNITS      ?= fb dacout seq traj regs ttl horner locate junction readout post
+PNR_UNITS      ?= fb dacout seq traj regs ttl horner locate junction readout post cam
 
 .PHONY: synth pnr equiv gl between
 .PRECIOUS: $(IMPL)/synth/%/done $(IMPL)/pnr/%/done $(IMPL)/equiv/%/status
