@@ -324,6 +324,7 @@ reviewed in the same way before design work. The findings are listed below.
      - low
      - The two-pole runs showed about 0.03% of codes off round-to-nearest, so a factor of 1.2 fits. The coupled accuracy run is built first at the two-pole swings, and a shortfall is fixed with a finer ``u``, never with a smaller swing or weaker coupling.
      - top-level ``accuracy_couple`` run (share of codes equal to round-to-nearest printed, at least 99.5% required) and ``throughput_couple`` run
+
 The review found no fault in the worst decision-to-strobe path of an armed
 start (63 cycles with five cycles of mixing, so the mixing may not take
 longer), the TTL path, a uniform shift of beats and strobe that keeps five
@@ -476,6 +477,45 @@ of different units. The findings are listed below.
    * - 61
      - Every unit assumes its inputs change at least 50 ps after its own reference register's clock, and no driving unit's layout guarantees it, so hold between units is checked by no run.
      - high
-     - The paths between the routed units are timed on the assembled design with the top clock aligning the units' reference registers. Hold has no negative slack at BC over ten units (worst +19.1 ps), and setup fails at WC on a path through three units (README, known issues).
-     - ``make between`` (fails on setup, bcy_post and bcy_cam not included)
-
+     - The paths between the routed units are timed on the assembled design with the top clock aligning the units' reference registers. Hold has no negative slack at BC over all twelve units (worst +19.1 ps).
+     - ``make between`` (hold met; its setup check fails, finding 69)
+   * - 62
+     - A ``DEADLOCK`` found at a frame's snapshot was raised even when one of its lanes had withdrawn its request by the raise tick, so the fault named a cycle that no longer stood.
+     - medium
+     - A ``DEADLOCK`` is raised in phase 12 only when every lane of its cycle still stages its request in that tick. A cycle that loses a lane, and every cycle joined to it through shared lanes, is evaluated again at the next snapshot (interface specification, sections 8.2 and 13).
+     - ``a_deadlock_standing`` in every run, ``a_deadlock`` proved by ``bcy_junction:prove``, top-level ``deadlock_withdraw`` (fails on the earlier RTL) and ``deadlock_withdraw_three``
+   * - 63
+     - When the window issued four after another takes their shared result entry before the earlier window's UNDECIDED result is posted, as a gate delay lowered between them allows, the assertion ``a_decision_written`` of bcy_junction fires although the entry correctly keeps the later window.
+     - low
+     - The assertion compares a broadcast decision with the result file only while its window still holds its entry.
+     - top-level ``arm_lost_grant`` and ``arm_lost_grant_odd`` (both fail on the earlier assertion)
+   * - 64
+     - The model never posted an ``ACQUIRE_TIMEOUT`` that landed in phase 11 before an abort requested in phases 12 to 15, and granted an arm at the sample point at which it was found lost.
+     - medium
+     - The model arbitrates a frame before the abort of its sample point starts, grants nothing at that sample point, and neither grants nor drops an arm found lost.
+     - top-level ``drop_abort_p12``, ``drop_abort_p15``, ``drop_abort_fault``, ``arm_lost_grant`` and ``arm_lost_grant_odd``
+   * - 65
+     - Cover points that use ``$changed`` or ``$rose`` could score a hit across a reset of one or two cycles.
+     - low
+     - They count only after the reset has been sampled high on two edges in a row.
+     - ``make coverage`` (every cover point still hit, with unchanged counts)
+   * - 66
+     - A path from a fault valid into bcy_fb ran through its fault ready, bcy_readout's window ready and bcy_seq's window accept back into bcy_fb's result file in one cycle, and missed setup between the routed units by 41.5 ps.
+     - high
+     - bcy_fb registers the pending mark of a window and lays it over its entry for the one cycle before the entry takes it, so every output of bcy_fb is as before.
+     - ``make between``, and every top-level run
+   * - 67
+     - The synthesis of the full top missed the clock by 178.6 ps in multiplier stages that meet it in every unit alone. One control path of bcy_cam missed the synthesis aim of 85% of the period, and the default build then relaxed every path of the core clock by as much.
+     - medium
+     - The top is built at high effort, which also makes the default build and keeps the better of the two.
+     - ``make synth``
+   * - 68
+     - The owed count of ``LATE_START`` faults of a lane wraps when lane control's share of a busy fault arbiter goes to the faults that lanes hold, and the lost faults are neither queued nor counted as dropped. The trajectory and locator counts of the same kind have no case that wraps them.
+     - high
+     - Open (README, known issues). A lane start cannot wait for its fault, so a fault that finds its count full has to be dropped at its source and counted in ``FAULT_INFO``.
+     - top-level ``late_start_flood`` (fails, ``a_no_fault_lost``), ``lane_fault_flood`` and ``lane_fault_short``
+   * - 69
+     - With every unit laid out, setup between units fails at WC by 62.6 ps from bcy_junction to bcy_cam, 25.9 ps from bcy_junction to bcy_traj and 6.5 ps from bcy_seq through bcy_junction to bcy_cam. Each unit budgets 400 ps of external delay at every port and may use up to 1,339 ps on its own side.
+     - high
+     - Open (README, known issues). Setup budgets that add up to the period at every port, or registers at the failing outputs, with every unit laid out again.
+     - ``make between`` (fails)
