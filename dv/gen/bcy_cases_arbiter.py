@@ -105,6 +105,30 @@ def build_disarm_timeout_16(case):
 # Grant to a lane disarmed before the boundary
 # ============================================================================
 
+def hand_over(case, release, hold, rest):
+    """Lane 0 releases 0-23 at sample point R, lane 2 asks for them two
+    frames later and must start on its stamp, lane 1 releases after that,
+    and lanes 0 and 1 then take their rest again. Returns the frame of
+    that restart."""
+    case.lane_cmd(0, "LANE_RELEASE", 16 * release, issue=16 * release - 100)
+
+    # lane 2 asks two frames after the boundary
+    done = case.lane_cmd(2, "LANE_START", 16 * (release + 4),
+                         issue=16 * (release + 1) + 2, desc=hold,
+                         start=release + 4)
+    case.lane_cmd(1, "LANE_RELEASE", 16 * (release + 8),
+                  issue=16 * (release + 2))
+    case.lane_cmd(2, "LANE_RELEASE", 16 * (done + 4), issue=16 * (done + 1))
+
+    # both lanes take their rest again for the next step
+    again = done + 10
+    case.lane_cmd(0, "LANE_START", 16 * again, issue=16 * (again - 4),
+                  desc=hold, start=again)
+    case.lane_cmd(1, "LANE_START", 16 * again, issue=16 * (again - 4),
+                  desc=rest, start=again)
+    return again
+
+
 def build_disarm_grant(case):
     """Lane 0 releases 0-23 at sample point R, and lane 1's waiting arm is
     grantable in the snapshot after it. Its window's UNDECIDED result is
@@ -133,24 +157,7 @@ def build_disarm_grant(case):
         case.lane_cmd(1, "LANE_ARM", issue + G.ISSUE_LATENCY, issue=issue,
                       desc=candidates, arm=(g, 0, G.RES_BRIGHT))
         expect_no_decision(case, end)
-        case.lane_cmd(0, "LANE_RELEASE", 16 * release,
-                      issue=16 * release - 100)
-
-        # lane 2 asks two frames after the boundary
-        done = case.lane_cmd(2, "LANE_START", 16 * (release + 4),
-                             issue=16 * (release + 1) + 2, desc=hold,
-                             start=release + 4)
-        case.lane_cmd(1, "LANE_RELEASE", 16 * (release + 8),
-                      issue=16 * (release + 2))
-        case.lane_cmd(2, "LANE_RELEASE", 16 * (done + 4),
-                      issue=16 * (done + 1))
-
-        # both lanes take their rest again for the next step
-        again = done + 10
-        case.lane_cmd(0, "LANE_START", 16 * again, issue=16 * (again - 4),
-                      desc=hold, start=again)
-        case.lane_cmd(1, "LANE_START", 16 * again, issue=16 * (again - 4),
-                      desc=rest, start=again)
+        again = hand_over(case, release, hold, rest)
         release = again + 14
     case.emit_issued()
     case.prog.emit("HALT")
@@ -437,24 +444,7 @@ def arm_lost_grant(case, delays):
             case.expect_fault(G.FLT_READOUT_TIMEOUT, ch, end // 16,
                               (end + 6) // 16)
         case.expect_fault(G.FLT_RESULT_LOST, ch, release, release + 2)
-        case.lane_cmd(0, "LANE_RELEASE", 16 * release,
-                      issue=16 * release - 100)
-
-        # lane 2 asks two frames after the boundary
-        done = case.lane_cmd(2, "LANE_START", 16 * (release + 4),
-                             issue=16 * (release + 1) + 2, desc=hold,
-                             start=release + 4)
-        case.lane_cmd(1, "LANE_RELEASE", 16 * (release + 8),
-                      issue=16 * (release + 2))
-        case.lane_cmd(2, "LANE_RELEASE", 16 * (done + 4),
-                      issue=16 * (done + 1))
-
-        # both lanes take their rest again for the next step
-        again = done + 10
-        case.lane_cmd(0, "LANE_START", 16 * again, issue=16 * (again - 4),
-                      desc=hold, start=again)
-        case.lane_cmd(1, "LANE_START", 16 * again, issue=16 * (again - 4),
-                      desc=rest, start=again)
+        again = hand_over(case, release, hold, rest)
         case.at_tick(16 * (again + 1) + 8, "Q")
         opened = again + 10
     case.emit_issued()
