@@ -114,11 +114,10 @@ The targets are listed below. The run times of the CI targets in the table
 are those of the release 1.3 `.ci/run` from a fresh clone, with `JOBS` at
 its default of one per core, on an 8-core machine with no other jobs, which
 took 37 minutes (2,201 s). The whole `.ci/run` of the current tree, with the
-runs started longest first, 18 more top-level runs, two more unit tests and
-4 more formal jobs, took 22.5 minutes (about 1,350 s) from a fresh clone on
-the same machine, with `make test` giving 143 passed, 0 failed and one known
-failure. The run times of the implementation targets come from the release
-runs, beside other jobs.
+runs started longest first, took 25 minutes (1,492 s) from a fresh clone on
+the same machine beside a synthesis run, with `make test` giving 168 passed,
+0 failed and two known failures. The run times of the implementation targets
+come from the release runs, beside other jobs.
 
 | Target | Runs | Run time |
 |---|---|---|
@@ -129,10 +128,10 @@ runs, beside other jobs.
 | `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) | 8 min |
 | `make formal` | SymbiYosys proofs of ownership, ordering, single counting, progress, exact jumps and the carry-save sums (formal/README.rst) | 4 min |
 | `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test | 9 min |
-| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 30 min |
-| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 58 min a unit |
+| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 20 min, 9.4 GB |
+| `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 20 min a unit beside other jobs, bcy_post about an hour |
 | `make equiv` | Each routed unit netlist proved equal to its RTL | under 9 min a unit |
-| `make between` | Hold and setup of the paths between the routed units, on the top with every unit as a black box | 15 min with ten units |
+| `make between` | Hold and setup of the paths between the routed units, on the top with every unit as a black box | 45 min with twelve units, 13 GB |
 | `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | 3 min after `make synth` |
 
 ## Features
@@ -213,16 +212,17 @@ contained in release 1.3:
   instructions of bcy_seq, the lane result sources of bcy_fb and the camera
   registers. The camera port is present on bcy_top. bcy_cam and its FIFO
   pass their own unit tests, and the FIFO is proved on two clocks (formal
-  README, section 4.9). Release 1.3 programs, tables and registers behave
-  as before with no camera traffic. The feature is not finished: most of its
-  top-level cases still fail (known issues), and its coverage points,
-  mutant rows, synthesis, layout and netlist runs are still to come, so the
-  `ID` register still reads release 1.3,
+  README, section 4.9). Release 1.3 programs, tables and registers behave as
+  before with no camera traffic. bcy_cam is laid out and proved as a unit,
+  and the top is synthesized and timed with it. The feature is not finished:
+  most of its top-level cases still fail (known issues), and its coverage
+  points and mutant rows are still to come, so the `ID` register still reads
+  release 1.3,
 - multi-chip timestamp synchronization.
 
 ## Measured results
 
-The figures below were measured on the release 1.3 RTL by the make target
+The figures below were measured on the current RTL by the make target
 named in each row. Targets are the customer's figures. Runs named
 `*_couple` load four coupling terms per electrode (every `|c|` up to 0.05,
 row sums up to 0.2) with two poles per electrode, runs named `*_two_pole`
@@ -247,16 +247,17 @@ cycles later.
 | Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
 | Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run | yes | `make test` |
-| RTL line coverage (after exclusions) | at least 90% | 98.8% over the current tree, camera correction included (the release 1.3 RTL alone had 99.3%, 3,910 of 3,936 lines) | yes | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | 97.3% over the current tree, camera correction included (the release 1.3 RTL alone had 98.0%, 1,401 of 1,429 branches) | yes | `make coverage` |
+| RTL line coverage (after exclusions) | at least 90% | 98.8% over the current tree (4,506 of 4,559 lines), camera correction included (the release 1.3 RTL alone had 99.3%, 3,910 of 3,936 lines) | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 97.5% over the current tree (1,670 of 1,713 branches), camera correction included (the release 1.3 RTL alone had 98.0%, 1,401 of 1,429 branches) | yes | `make coverage` |
 | Test plan cover points hit | every one | every one of the 40 of release 1.3, with the crosstalk points (neighbor kinds, offset classes, slot crossings, resting electrodes, rest values beside a restarted lane, a swap while resting). The camera correction has no cover points yet (known issues) | yes | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 43 of 52 killed (M48 to M59 drawn from the lines changed by release 1.3; M55 and M56 by the cases `split_refuse_hold` and `abort_load_coef`; M33 and M56 by checks of the testbench with the assertions of their units compiled out), 9 proved equivalent (M15, M16, M32, M34, M42, M54, M57, M58, M59), none waived. M12 and M21 follow their lines as changed by the camera correction, and M32's proof was run again on it. M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
 | Formal proofs | every job | 19 of 19 jobs pass: the refill wait at the segment port of bcy_traj (at most 7 cycles with free lanes and staging reads, k-induction at depth 2, and its cover), the camera FIFO on two free clocks losing, repeating and reordering no record with a reset of either side (bounded at 66 and 19 steps, section 4.9 of formal/README.rst), ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), and the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits) | yes | `make formal` |
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
-| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | -178.6 ps, missed (known issues): 1,898,722 cells, failing endpoints in the multiplier stages of bcy_horner (-178.6 ps), bcy_traj (-163.0 ps), bcy_post (-157.6 ps) and bcy_locate (-139.2 ps), each unit meeting setup in its own layout. Worst path between units +95.3 ps, all 45 unit outputs driven through logic timed, worst +190.9 ps. The first run of this RTL gave -252.7 ps on the camera FIFO's read crossing, whose constraint synthesis had not read | no | `make synth` |
-| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all eleven from the current RTL (the camera correction's changes to bcy_regs, bcy_seq, bcy_fb, bcy_junction and bcy_locate included; bcy_cam itself is not a layout unit). Worst WC setup +155.4 ps in bcy_post (894,833 cells), worst BC hold +3.7 ps in bcy_readout, worst WC hold +5.7 ps in bcy_readout, no router violation. bcy_post missed WC hold by 0.7 ps with the default hold margin and meets it with a margin of 15 ps | yes | `make pnr` |
-| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 9 s to 404 s a unit | yes | `make equiv` |
-| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 159 s | yes | `make gl` |
+| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +6.7 ps, 0 failing endpoints, 1,848,687 cells, built at high effort (worst endpoint in the mixing stage of bcy_post). Worst path between units +218.3 ps, all 46 unit outputs driven through logic timed, worst +218.3 ps. The two earlier runs of this RTL missed by 252.7 ps (a camera crossing constraint that synthesis did not read) and by 178.6 ps (one bcy_cam control path past the synthesis aim, which relaxed every path of the default build) | yes | `make synth` |
+| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all twelve from the current RTL, bcy_cam included. Worst WC setup +155.4 ps in bcy_post (894,833 cells), worst BC hold +3.7 ps and worst WC hold +5.7 ps in bcy_readout, no router violation. bcy_post keeps a hold margin of 15 ps and bcy_horner one of 30 ps | yes | `make pnr` |
+| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 9 s to 350 s a unit. bcy_cam is proved with both clocks and the checker's control rule off, so its clock crossings rest on the FIFO's formal job | yes | `make equiv` |
+| Paths between the routed units, no negative slack | hold at BC and setup at WC | hold met over all twelve units (126 pairs), worst +19.1 ps (bcy_regs to bcy_readout). Setup missed (known issues): -62.6 ps bcy_junction to bcy_cam, -25.9 ps bcy_junction to bcy_traj, -6.5 ps bcy_seq through bcy_junction to bcy_cam | no | `make between` |
+| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 107 s | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
 
@@ -309,32 +310,25 @@ with its reason.
 
 - The ports of each unit are timed in its layout against the clock's
   arrival at one of its own registers, which follows the tree at each
-  corner but may lie anywhere in the tree's spread (up to 69 ps, and
-  199 ps in bcy_seq with the clock pins of its macros; syn/README.rst
+  corner but may lie anywhere in the tree's spread (up to 77 ps, and
+  253 ps in bcy_seq with the clock pins of its macros; syn/README.rst
   section 2). The layout of a unit cannot see a register beyond its ports
   that the clock reaches earlier or later than that.
 - The full top is synthesized and timed as one netlist but laid out unit by
-  unit, because it has over a million cells. Setup of the paths between
-  units is timed by the synthesis of the top (`make synth`, worst +95.3 ps).
-  The assembled routed units were timed by `make between`
-  (syn/README.rst section 7) with ten of the eleven layouts, because
-  bcy_post's second layout was not finished then, and bcy_cam has no
-  layout. With the top clock aligning the units' reference registers, hold
+  unit, because it has over a million cells. The assembled routed units
+  are timed by `make between` (syn/README.rst section 7), all twelve of
+  them, with the top clock aligning the units' reference registers. Hold
   at BC has no negative slack (worst +19.1 ps, bcy_regs to bcy_readout),
-  but setup at WC fails by 41.5 ps from bcy_traj to bcy_fb (and by 6.1 and
-  1.6 ps from bcy_junction and bcy_locate). Each failing path runs through
-  three units with no register: a fault valid into bcy_fb, its fault ready
-  into bcy_readout, whose window ready now follows that ready in the same
-  cycle, into bcy_seq, and its pending window back into bcy_fb. One link of
-  that chain needs a register. `make between` therefore fails.
-- The synthesis of the full top misses the clock by 178.6 ps in the
-  multiplier stages of bcy_horner, bcy_traj, bcy_post and bcy_locate
-  (`make synth`), where release 1.3 met it by 39.1 ps. Each of these units
-  meets setup in its own synthesis and layout by 155 ps or more. The
-  first run of the current RTL failed first on the camera FIFO's read
-  crossing by 252.7 ps, because synthesis did not read the crossing's
-  maximum delay, and that constraint was mended. The cause of the
-  arithmetic paths' loss in the top alone was not found.
+  but setup at WC fails by 62.6 ps from bcy_junction to bcy_cam, by
+  25.9 ps from bcy_junction to bcy_traj and by 6.5 ps from bcy_seq through
+  bcy_junction to bcy_cam, so `make between` fails. Each unit gives every
+  port 400 ps of external delay and may spend up to 1,339 ps on its own
+  side, so two units' logic on one path can exceed the period. This is the
+  second run of `make between`: the first failed by 41.5 ps on a path
+  through three units into bcy_fb, which now registers that input, and had
+  no layout of bcy_cam or bcy_post. Setup budgets that add up to the period
+  at every port, or registers at the failing outputs, need every unit laid
+  out again.
 - `readout_flood` and `readout_flood_late` do not reproduce the lost
   `READOUT_TIMEOUT` faults on the earlier RTL, because the order in which
   the readout offers the faults of several channels is not specified and
@@ -344,18 +338,36 @@ with its reason.
 - A `READOUT_TIMEOUT` is offered in the tick of its post, two ticks earlier
   than in release 1.3, so its frame field, the abort it starts and its
   `FAULT_POP` read can come two ticks earlier.
-- bcy_lane_fault, shared by the trajectory and locator faults, keeps a
-  2-bit owed count per lane and kind on a rate argument. By reasoning
-  alone, eight lanes posting two kinds each against a saturated round robin
-  could wrap it, as the readout count did. No case drives it there.
-- A `DEADLOCK` found at a frame's snapshot is raised even when one of its
-  lanes withdrew its request later in that frame. No grant reaches the
-  withdrawn lane.
-- In the model, a drop that landed in phase 11 before an abort requested in
-  phases 12 to 15 is never posted, and an arm found lost at a sample point
-  can still be granted there. Neither is exercised by a case.
-- The cover points of `dv/tb/tb_cover.sv` that use `$changed` or `$rose`
-  can score a false hit across a reset of one or two cycles.
+- `late_start_flood` fails (listed in `KNOWN_FAIL`): bcy_lane_fault keeps a
+  2-bit owed count per lane and kind for the trajectory, locator and
+  `LATE_START` faults, and lane control offers `LATE_START` after the
+  faults that lanes hold. A reserved split partner that refuses a command
+  every 8 ticks, beside late starts on six lanes and a busy arbiter, wraps
+  the `LATE_START` count, and 28 faults are neither queued nor counted as
+  dropped (`a_no_fault_lost` in bcy_junction). `lane_fault_flood` and
+  `lane_fault_short` saturate the arbiter for most of 3,000 ticks with
+  every lane at its highest rate and lose nothing, because seven offering
+  sources give each of them a turn at least every 7 ticks. The trajectory
+  and locator counts would wrap only with DMA or camera faults offered
+  throughout as well, or, for the trajectories, with a short frame every
+  sixth frame, which needs a short first or second segment and so a start
+  that the model gives only as a range. No case drives them there.
+  A lane start cannot wait for its fault, so a mend has to drop a fault
+  that finds its count full at its source and count it in `FAULT_INFO`.
+- A `DEADLOCK` is not raised when a lane of its cycle withdraws before the
+  raise tick, and neither is a smaller cycle that shares lanes with it. Such
+  a smaller cycle, if it still stands, is raised one frame later, at the
+  next snapshot (section 8.2).
+- In the model, a lane disarmed in ticks 1 and 2 of a frame is still in
+  that frame's wait-for relation, which the block's snapshot never sees
+  it in. A cycle joined only through such a lane could differ. No case
+  exercises it.
+- The model does nothing else at the sample point at which an abort
+  takes effect, so an `ARM_NO_DECISION` or `RESULT_LOST` from the frame
+  before it, or a granted command due to start there (section 11), would
+  be missed by it, and it takes a `CTRL.ABORT` write as acting in the tick
+  in which it is performed rather than the next, one frame early for a
+  write in phase 15. Found by reading the model; no case reaches these.
 - The netlist run of `make gl` checks at the ports only. It cannot see
   decision ticks, lane starts, positions or latencies, has no line-filter
   check (the pole is read from a table write probe) and runs without
