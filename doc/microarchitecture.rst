@@ -1234,7 +1234,12 @@ clear, an electrode has at most one clamp fault waiting in bcy_post.
 bcy_seq marks a window pending with ``pend_valid`` in the cycle bcy_readout
 accepts its window command, which is the cycle the window leaves the window
 buffer, and bcy_fb shows the pending entry on ``results`` in the next cycle.
-Windows leave in issue order, so after window ``w`` of a channel has left,
+The mark arrives late in its cycle, behind the fault arbiter's ready, the
+readout's window ready and the sequencer's accept, so bcy_fb registers it
+and lays it over its entry for that one cycle, and the entry takes it a
+cycle later. A decision for the entry's window that arrives in the mark's
+cycle is overwritten by the mark, as it was when the entry took the mark at
+once. Windows leave in issue order, so after window ``w`` of a channel has left,
 the next pending mark on its entry is window ``w + 4``. bcy_seq_window,
 inside bcy_seq, keeps the latest window number of each channel in
 ``last_window_r``, which only reset clears.
