@@ -1199,6 +1199,42 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        from it accepted
      - 11
      - Passes
+   * - ``drop_abort_p12``, ``drop_abort_p15``
+     - A waiting request whose ``ACQUIRE_TIMEOUT`` limit is written to 1 in
+       phase 4, so it is dropped in phase 11, and ``CTRL.ABORT`` performed
+       in phase 12 or 15 of the same frame
+     - ``ACQUIRE_TIMEOUT`` posted with the drop's frame, the lane in ABORT
+       from the next sample point and IDLE after the clear
+     - 8.2, 10, 11
+     - Passes
+   * - ``drop_abort_fault``
+     - As ``drop_abort_p12`` with ``ACQUIRE_TIMEOUT`` enabled in
+       ``ABORT_ENABLE`` instead of the write
+     - The abort started by the drop's own fault, at the next sample point
+     - 8.2, 10, 11
+     - Passes
+   * - ``arm_lost_grant``, ``arm_lost_grant_odd``
+     - A waiting arm that becomes grantable when the holder releases, while
+       window 5 of its channel leaves the window buffer before window 1,
+       which the arm names, has decided (gate delay 255 on window 1, then
+       lowered), in phases 3 to 15 of the frame before the grant
+     - ``RESULT_LOST`` only, nothing granted to the lost arm, the other
+       lane started on its stamp, window 1's result posted and queued
+     - 6.2, 8.2, 8.3
+     - Passes
+   * - ``deadlock_withdraw``
+     - A two-lane wait-for cycle whose arm is disarmed by an UNDECIDED
+       result in phases 3 to 15 of the frame in which the cycle is found
+     - ``DEADLOCK`` only where both lanes still stage their requests in
+       phase 12, with the cycle's mask
+     - 8.2, 13
+     - Passes
+   * - ``deadlock_withdraw_three``
+     - A three-lane cycle in which one lane withdraws in phase 7
+     - No ``DEADLOCK`` in that frame, and the cycle left raised at a later
+       snapshot where it still stands
+     - 8.2, 13
+     - Passes
    * - ``readout_flood``
      - 32 lone one-frame windows fill the fault queue, then 20 rounds of
        windows that no gate opens on 28 channels, with 4 of them again two
