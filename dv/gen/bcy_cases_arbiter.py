@@ -37,6 +37,16 @@ def undecided_zone(case, channel, gate_delay):
                                         dark=-1000, gate_delay=gate_delay)
 
 
+def undecided_window(case, channel, number, first, length):
+    """Window number of channel, issued 100 ticks before its first frame,
+    whose zone keeps it UNDECIDED. Returns the tick in which it ends."""
+    case.action(16 * first, 16 * first - 100, "WINDOW", a=channel,
+                imm=length)
+    result, end = case.window(channel, number, first, length)
+    assert result == G.RES_UNDECIDED
+    return end
+
+
 def expect_no_decision(case, end):
     case.expect_fault(more.FLT_ARM_NO_DECISION, 1, end // 16,
                       (end + 17) // 16 + 2)
@@ -70,10 +80,7 @@ def disarm_timeout(case, limits):
             asked = last + 6 - limit
             case.at_tick(16 * (opened - 8) + 2,
                          more.write(more.REG_ACQUIRE_TIMEOUT, limit))
-            case.action(16 * opened, 16 * opened - 100, "WINDOW", a=g,
-                        imm=ARM_WINDOW)
-            result, end = case.window(g, number, opened, ARM_WINDOW)
-            assert result == G.RES_UNDECIDED
+            end = undecided_window(case, g, number, opened, ARM_WINDOW)
             assert end + 4 == 16 * (last + 4) + 2 + g
             issue = 16 * asked - 33
             case.lane_cmd(1, "LANE_ARM", issue + G.ISSUE_LATENCY,
@@ -148,10 +155,7 @@ def build_disarm_grant(case):
     for g in delays:
         opened = release - GRANT_WINDOW - 3
         last = opened + GRANT_WINDOW - 1
-        case.action(16 * opened, 16 * opened - 100, "WINDOW", a=g,
-                    imm=GRANT_WINDOW)
-        result, end = case.window(g, 1, opened, GRANT_WINDOW)
-        assert result == G.RES_UNDECIDED
+        end = undecided_window(case, g, 1, opened, GRANT_WINDOW)
         assert end + 4 == 16 * release + 2 + g and last + 4 == release
         issue = 16 * opened - 60
         case.lane_cmd(1, "LANE_ARM", issue + G.ISSUE_LATENCY, issue=issue,
@@ -498,10 +502,7 @@ def build_deadlock_withdraw(case):
     for g in delays:
         last = opened + ARM_WINDOW - 1
         found = last + 4
-        case.action(16 * opened, 16 * opened - 100, "WINDOW", a=g,
-                    imm=ARM_WINDOW)
-        result, end = case.window(g, 1, opened, ARM_WINDOW)
-        assert result == G.RES_UNDECIDED
+        end = undecided_window(case, g, 1, opened, ARM_WINDOW)
         assert end + 4 == 16 * found + 2 + g
         case.lane_cmd(1, "LANE_ARM", 16 * opened, issue=16 * opened - 60,
                       desc=candidates, arm=(g, 0, G.RES_BRIGHT))
@@ -560,10 +561,7 @@ def build_deadlock_withdraw_three(case):
     opened = first + 10
     last = opened + ARM_WINDOW - 1
     found = last + 4
-    case.action(16 * opened, 16 * opened - 100, "WINDOW", a=g,
-                imm=ARM_WINDOW)
-    result, end = case.window(g, 1, opened, ARM_WINDOW)
-    assert result == G.RES_UNDECIDED
+    end = undecided_window(case, g, 1, opened, ARM_WINDOW)
     assert end + 4 == 16 * found + 2 + g
     case.lane_cmd(1, "LANE_ARM", 16 * opened, issue=16 * opened - 60,
                   desc=candidates, arm=(g, 0, G.RES_BRIGHT))
