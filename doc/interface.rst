@@ -974,10 +974,12 @@ leaves. A command is late when it leaves its buffer in a tick later than its
 timestamp. It is still delivered, ``LATE_CMD`` is posted with the unit's
 index and the late count is incremented. The count of a command that leaves
 in tick ``L`` is included in every read of ``LATE_COUNT`` whose address is
-accepted in tick ``L + 1`` or later. A unit whose late faults have not yet
-been accepted by the fault arbiter holds at most 248 of them, and the
-sequencer also stalls on a command of that unit while 248 are owed. A
-readout channel owes at most two ``READOUT_TIMEOUT`` faults, because a
+accepted in tick ``L + 1`` or later. The command's late fault is owed from
+tick ``L + 2`` up to the tick before the sequencer first offers it to the
+fault arbiter, so the fault on offer is not owed. The sequencer stalls on a
+command of a unit while that unit owes 248 or more late faults. Commands
+issued before the stall can still turn late, so a unit can owe more than
+248. A readout channel owes at most two ``READOUT_TIMEOUT`` faults, because a
 window that ends TIMEOUT holds its place until its fault is accepted, and
 the windows for that channel wait in the buffer meanwhile (section 8.4). A
 command is checked when it leaves the buffer, not when it is issued, so a
@@ -1253,7 +1255,10 @@ that data (section 7.4), not at the error beat.
 7.3 Checks at the head of the queue
 -----------------------------------
 
-A load is checked when it reaches the head of the queue. A load into the
+A descriptor reaches the head of the queue in the tick after its
+``DMA_PUSH`` write is performed (section 9.1), or in the tick after the
+descriptor before it leaves the queue when that is later. A load is checked
+in the tick in which it reaches the head. A load into the
 playing bank ``P`` is refused with ``DMA_REFUSED``. A load into the instruction
 memory while the sequencer is not halted is refused with ``DMA_REFUSED``.
 ``CTRL.RUN`` is ignored while such a load is queued (section 6.1). A load
@@ -1265,6 +1270,11 @@ the next swap. That swap is cancelled with ``SWAP_CANCELLED`` and the bank
 pointer is left unchanged, so a partly loaded bank never plays.
 ``DMA_STATUS.DISCARD`` shows this state. A discarded load reads nothing,
 posts no fault and is not counted in ``DMA_STATUS``.
+
+A refused load, a discarded load and a cancelled swap leave the queue in the
+tick in which they reach the head. A refused load or a cancelled swap that
+finds an earlier DMA fault still on offer waits at the head, and leaves in
+the tick in which the fault arbiter accepts that fault.
 
 7.4 Bank swap and calibration valid
 -----------------------------------
@@ -1725,7 +1735,10 @@ cases with an empty queue, nothing staged and no reservation by another
 split or merge. Once the check has passed, every command that the partner
 or donor takes from tick ``E + 2`` on is refused with ``ILLEGAL_LANE``, up to
 and including the boundary at which the split or merge hands over the
-electrodes.
+electrodes. In the tick of a split's boundary the partner already counts as
+in HOLD and no longer reserved for the check of another lane's split or
+merge, although a command that the partner itself takes in that tick is
+still refused.
 
 The partner's boundary is the sample point ``16(G + 1)`` that ends the
 split's last settle frame ``G``. Up to that boundary the split lane owns the
@@ -1750,8 +1763,8 @@ and the second otherwise. It gives the place up in the cycle in which the
 channel posts its result (section 8.5), so a window waiting at the head of
 the sequencer's window buffer can leave in that cycle. A window whose result
 is TIMEOUT keeps its place until the fault arbiter has accepted its
-``READOUT_TIMEOUT``, and gives it up in the cycle of that acceptance when
-that is later than the post. A channel therefore owes at most two
+``READOUT_TIMEOUT`` (offered in the order of section 10), and gives it up
+in the cycle of that acceptance when that is later than the post. A channel therefore owes at most two
 ``READOUT_TIMEOUT`` faults, and while both of its places are held the
 windows for it wait in the window buffer (section 6.1). A window opens in the
 first frame ``F`` whose sample point ``16F`` is at or after its timestamp
@@ -2351,9 +2364,10 @@ source offers its own faults one at a time.
      - TTL
      - ``LATE_TTL``
 
-The trajectory source raises ``SHORT_SEGMENT`` in the fan-out cycle of the
-short frame, and ``ENDPOINT`` two ticks after the fan-out cycle of the
-endpoint frame. It offers the waiting ``ENDPOINT`` faults before the
+A lane raises ``SHORT_SEGMENT`` in the fan-out cycle of its short frame and
+``ENDPOINT`` two ticks after the fan-out cycle of its endpoint frame, and the
+trajectory source offers each two ticks later at the earliest (table of
+offer ticks below). It offers the waiting ``ENDPOINT`` faults before the
 waiting ``SHORT_SEGMENT`` faults. Each kind is offered in lane order,
 starting at the lane after the one whose fault of that kind was offered last
 (after reset, as if lane 0 had been) and wrapping from lane 7 to lane 0.
@@ -2365,6 +2379,11 @@ a ``DEADLOCK`` first, then ``ACQUIRE_TIMEOUT`` faults lowest lane first, then
 the faults that the lanes hold themselves (``RESULT_LOST`` of an arm,
 ``ILLEGAL_LANE`` and ``ARM_NO_DECISION``) lowest lane first, and then
 ``LATE_START`` faults in the order of section 8.1.
+
+The readout takes up the ``READOUT_TIMEOUT`` of the lowest channel that has
+one waiting, in the tick in which its offered fault is accepted or in any
+tick in which it offers none. It offers that fault until it is accepted,
+even when a lower channel times out meanwhile.
 
 The earliest tick in which the other sources offer a fault is listed in the
 table below. A source offers one fault at a time, so a fault that finds its
@@ -2381,8 +2400,9 @@ accepted.
    * - DMA
      - ``DMA_REFUSED``, ``DMA_ERROR``, ``SWAP_CANCELLED``
      - The tick after the refused or failed load, or the cancelled swap,
-       leaves the queue. It leaves the queue only in a tick in which no
-       earlier DMA fault is offered or that fault is accepted
+       leaves the queue (section 7.3, 7.4). It leaves the queue only in a
+       tick in which no earlier DMA fault is offered or that fault is
+       accepted
    * - Sequencer
      - ``ILLEGAL_INSTR``, ``RESULT_LOST``
      - Tick ``E + 2`` for a fault that halts the sequencer in tick ``E``
@@ -2395,6 +2415,12 @@ accepted.
    * - Lane control
      - ``DEADLOCK``
      - Tick ``16F + 14`` for a cycle found in frame ``F``
+   * - Trajectories
+     - ``SHORT_SEGMENT``
+     - Tick ``16F + 3`` for a short frame ``F`` (section 4.2)
+   * - Trajectories
+     - ``ENDPOINT``
+     - Tick ``16F + 5`` for an endpoint frame ``F``
    * - Locators
      - ``OUTSIDE_GRID``
      - Tick ``S + 3`` for a start position located outside at sample point
