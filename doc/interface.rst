@@ -1581,8 +1581,12 @@ saturates at 65,535 and is cleared only by reset, and, while
 index. The count of a late start at sample point ``S`` is included in every
 read of ``LATE_START`` whose address is accepted at tick ``S + 1`` or later,
 and in no read accepted earlier. Several lanes that start late at one sample
-point are all counted at that sample point and each posts its own fault. A
-late start never delays the lane's next command. An arm (``LANE_ARM``) waits
+point are all counted at that sample point and each posts its own fault.
+Lane control keeps at most three ``LATE_START`` faults of a lane waiting
+behind the one it offers: the fault of a late start that finds three
+waiting is dropped there and counted in ``FAULT_INFO`` (section 10), and the
+start is still counted in ``LATE_START.COUNT``. A late start never delays
+the lane's next command. An arm (``LANE_ARM``) waits
 for its decision by design and is never a late start, and ``LANE_RELEASE`` is
 not a start. A start held back only by a previous primitive whose last
 settle frame is ``G`` starts at ``16(G + 1)``, and it is late there when its
@@ -1669,7 +1673,9 @@ frame the count, including that frame, is compared with the value of
 ``ACQUIRE_TIMEOUT`` (section 9.2) left by the writes performed up to phase 9
 of the frame. A request whose count is at or above that value is dropped
 with ``ACQUIRE_TIMEOUT`` in phase 11 instead of being granted, so a limit
-written below the count drops the request in its next counted frame. The
+written below the count drops the request in its next counted frame. It is
+dropped even while earlier ``ACQUIRE_TIMEOUT`` faults of its lane wait in
+lane control (section 10). The
 owner map stores one lane per electrode and junction, so each has at most
 one owner in every frame.
 
@@ -2230,6 +2236,17 @@ it from its source (section 3.1). A full queue drops new faults and counts
 them in ``FAULT_INFO``, saturating at 65,535. A fault starts an abort when
 its bit in ``ABORT_ENABLE`` is set, and ``UNDERRUN`` always does. The codes
 are listed below.
+
+Lane control (``ACQUIRE_TIMEOUT``, ``LATE_START``), the trajectory source
+(``ENDPOINT``, ``SHORT_SEGMENT``) and the locator source (``OUTSIDE_GRID``)
+keep at most three faults of one lane and code waiting behind the fault
+they offer. A fault of these codes raised while three of its lane and code
+wait is dropped at its source and counted in ``FAULT_INFO`` like a fault
+that the full queue drops. The arbiter never accepts it, so it starts no
+abort; the three waiting ahead of it are accepted in turn, and the first of
+them starts the abort when its code is enabled in ``ABORT_ENABLE``. No other
+source drops a fault before the arbiter accepts it; the camera faults of
+section 14.10 are merged as that section gives.
 
 .. list-table:: Fault codes
    :header-rows: 1

@@ -539,9 +539,10 @@ held back by the stage timer at ``r > 1``. The lane raises
 
 bcy_junction registers the late starts of all lanes, adds their number to
 the saturating 16-bit count in the next cycle, and, while the enable from
-bcy_regs is set, posts them through its own bcy_lane_fault. That serializer
-counts up to three waiting faults per lane, and a lane starts at most once
-in three frames, so no late-start fault is lost. It is separate from the
+bcy_regs is set, posts them through its own bcy_lane_fault. Late starts are
+offered after every other fault of bcy_junction and can wait behind a long
+run of lane faults, and a late start that finds three of its lane waiting is
+dropped and counted (section 6.2). The serializer is separate from the
 lane's own fault slot, so a late start never holds up the lane's next
 command.
 
@@ -1206,11 +1207,32 @@ before the pulse.
 ----------
 
 Every unit posts faults on a valid/ready port that carries ``fault_t`` (code
-and index). A fault is held until accepted. bcy_fb accepts at most one fault
-per cycle, round robin over the sources from the one after the last
-accepted, and stamps it with the frame number of the cycle in which it was
-accepted. The record enters the 32-entry fault queue in the next cycle, and
-a record that finds the queue full is dropped and counted.
+and index). A fault on offer is held until accepted. bcy_fb accepts at most
+one fault per cycle, round robin over the sources from the one after the
+last accepted, and stamps it with the frame number of the cycle in which it
+was accepted. The record enters the 32-entry fault queue in the next cycle,
+and a record that finds the queue full is dropped.
+
+bcy_lane_fault serves ``LATE_START`` in bcy_junction, ``ENDPOINT`` and
+``SHORT_SEGMENT`` in bcy_traj_fault and ``OUTSIDE_GRID`` in bcy_locate. It
+keeps a 2-bit count of waiting faults per lane and kind and loads one at a
+time into its output register. A post that finds its count at three is
+dropped, unless that count loads a fault in the same cycle, and the number
+dropped in a cycle is shown on ``o_drops`` in the next. ``a_count_no_wrap``
+checks that a full count never wraps, and ``a_post_counted`` and
+``a_drops_shown`` check that every post is either counted or shown as
+dropped.
+
+Lane control also keeps the ``ACQUIRE_TIMEOUT`` faults in a 2-bit count
+per lane in bcy_junction_arbiter, so a request is dropped at its limit
+whatever waits, and a fourth waiting timeout is dropped and counted the
+same way.
+
+bcy_fb sums the drop counts of the sources (``i_fault_src_drops``, zero for
+the sources that never drop) into a register, and adds that sum and the
+queue's own drop to the saturating 16-bit dropped count of ``FAULT_INFO``.
+A queue drop is counted in the cycle after it happens and a drop at a
+source three cycles after its post.
 
 Each lane of bcy_junction holds at most one fault, with its code and index,
 and takes no command while it waits. The index is the lane, except for

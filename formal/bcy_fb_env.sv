@@ -5,28 +5,29 @@
 module bcy_fb_env
   import bcy_pkg::*;
 (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input frame_time_t                   i_time,
-    input logic        [      N_DET-1:0] i_dec_valid,
-    input result_t     [      N_DET-1:0] i_dec,
-    input logic                          i_pend_valid,
-    input logic        [      DET_W-1:0] i_pend_channel,
-    input win_num_t                      i_pend_window,
-    input logic                          i_result_pop,
-    input logic        [N_FAULT_SRC-1:0] i_fault_valid,
-    input fault_t      [N_FAULT_SRC-1:0] i_fault,
-    input logic                          i_fault_pop,
-    input logic        [           31:0] i_abort_enable,
-    input logic                          i_abort_req_reg,
-    input logic                          i_abort_req_seq,
-    input logic                          i_underrun,
-    input logic                          i_ramp_done,
-    input logic                          i_abort_clear_req,
+    input logic                                                i_clk,
+    input logic                                                i_rst_n,
+    input frame_time_t                                         i_time,
+    input logic        [      N_DET-1:0]                       i_dec_valid,
+    input result_t     [      N_DET-1:0]                       i_dec,
+    input logic                                                i_pend_valid,
+    input logic        [      DET_W-1:0]                       i_pend_channel,
+    input win_num_t                                            i_pend_window,
+    input logic                                                i_result_pop,
+    input logic        [N_FAULT_SRC-1:0]                       i_fault_valid,
+    input fault_t      [N_FAULT_SRC-1:0]                       i_fault,
+    input logic        [N_FAULT_SRC-1:0][FAULT_SRC_DROP_W-1:0] i_fault_src_drops,
+    input logic                                                i_fault_pop,
+    input logic        [           31:0]                       i_abort_enable,
+    input logic                                                i_abort_req_reg,
+    input logic                                                i_abort_req_seq,
+    input logic                                                i_underrun,
+    input logic                                                i_ramp_done,
+    input logic                                                i_abort_clear_req,
     // free choices of the checker
-    input logic                          i_fault_pick,
-    input logic                          i_result_pick,
-    input logic        [      DET_W-1:0] i_result_pick_channel
+    input logic                                                i_fault_pick,
+    input logic                                                i_result_pick,
+    input logic        [      DET_W-1:0]                       i_result_pick_channel
 );
 
   // Decisions come from four channels at both ends of the mask, which keeps
@@ -57,6 +58,7 @@ module bcy_fb_env
       .i_fault_valid       (i_fault_valid),
       .i_fault             (i_fault),
       .o_fault_ready       (),
+      .i_fault_src_drops   (i_fault_src_drops),
       .i_cam_pend_valid    (1'b0),
       .i_cam_pend_lane     ('0),
       .i_cam_pend_window   ('0),

@@ -100,6 +100,7 @@ module bcy_junction_env
       .o_gjmap          (gjmap),
       .o_timeout_pend   (timeout_pend),
       .i_timeout_take   (i_timeout_take),
+      .o_timeout_drops  (),
       .i_withdraw       (i_withdraw),
       .o_deadlock_pend  (deadlock_pend),
       .o_deadlock_mask  (deadlock_mask),
@@ -337,6 +338,8 @@ module bcy_junction_env
     end
     if (i_rst_n) begin
       m_lanes : assume (lanes_ok);
+      // Lane control takes only a waiting timeout
+      m_timeout_take : assume ((i_timeout_take & ~timeout_pend) == '0);
     end
   end
 

@@ -622,8 +622,7 @@ module bcy_junction_props
       drop_due_r[l] <= i_rst_n && frame_r && (i_phase == PHASE_W'(PH_DROP - 1)) && snap_r[l].valid
                     && snap_r[l].eligible && (waitfor[l] != '0)
                     && i_req[l].valid && (i_req[l].tag == snap_r[l].tag)
-                    && (i_acquire_timeout != '0) && (wait_count_r[l] >= i_acquire_timeout)
-                    && !i_timeout_pend[l];
+                    && (i_acquire_timeout != '0) && (wait_count_r[l] >= i_acquire_timeout);
     end
   end
 

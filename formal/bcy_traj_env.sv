@@ -43,7 +43,8 @@ module bcy_traj_env
       .o_done          (),
       .o_fault_valid   (),
       .o_fault         (),
-      .i_fault_ready   (i_fault_ready)
+      .i_fault_ready   (i_fault_ready),
+      .o_fault_drops   ()
   );
 
   // ==========================================================================

@@ -5,28 +5,29 @@
 module bcy_fb
   import bcy_pkg::*;
 (
-    input  logic                                                i_clk,
-    input  logic                                                i_rst_n,
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
     // Only the sample flag and the frame number bits are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_time_t                                         i_time,
+    input  frame_time_t                                           i_time,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [        N_DET-1:0]                     i_dec_valid,
-    input  result_t     [        N_DET-1:0]                     i_dec,
-    input  logic                                                i_pend_valid,
-    input  logic        [        DET_W-1:0]                     i_pend_channel,
-    input  win_num_t                                            i_pend_window,
-    output result_t     [        N_DET-1:0][N_RESULT_SLOTS-1:0] o_results,
-    output logic        [        N_DET-1:0]                     o_bcast_valid,
-    output result_t     [        N_DET-1:0]                     o_bcast,
-    input  logic                                                i_result_pop,
-    output logic                                                o_result_head_valid,
-    output result_rec_t                                         o_result_head,
-    output logic        [QUEUE_COUNT_W-1:0]                     o_result_count,
-    output logic        [QUEUE_COUNT_W-1:0]                     o_result_drops,
-    input  logic        [  N_FAULT_SRC-1:0]                     i_fault_valid,
-    input  fault_t      [  N_FAULT_SRC-1:0]                     i_fault,
-    output logic        [  N_FAULT_SRC-1:0]                     o_fault_ready,
+    input  logic        [        N_DET-1:0]                       i_dec_valid,
+    input  result_t     [        N_DET-1:0]                       i_dec,
+    input  logic                                                  i_pend_valid,
+    input  logic        [        DET_W-1:0]                       i_pend_channel,
+    input  win_num_t                                              i_pend_window,
+    output result_t     [        N_DET-1:0][  N_RESULT_SLOTS-1:0] o_results,
+    output logic        [        N_DET-1:0]                       o_bcast_valid,
+    output result_t     [        N_DET-1:0]                       o_bcast,
+    input  logic                                                  i_result_pop,
+    output logic                                                  o_result_head_valid,
+    output result_rec_t                                           o_result_head,
+    output logic        [QUEUE_COUNT_W-1:0]                       o_result_count,
+    output logic        [QUEUE_COUNT_W-1:0]                       o_result_drops,
+    input  logic        [  N_FAULT_SRC-1:0]                       i_fault_valid,
+    input  fault_t      [  N_FAULT_SRC-1:0]                       i_fault,
+    output logic        [  N_FAULT_SRC-1:0]                       o_fault_ready,
+    input  logic        [  N_FAULT_SRC-1:0][FAULT_SRC_DROP_W-1:0] i_fault_src_drops,
 
     // Camera correction lanes
     input  logic                                           i_cam_pend_valid,
@@ -61,6 +62,7 @@ module bcy_fb
   localparam int unsigned FAULT_DEPTH = 32;
   localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1);
   localparam int unsigned FAULT_DROP_W = EVENT_COUNT_W;
+  localparam int unsigned SRC_DROPS_W = $clog2(N_FAULT_SRC * (2 ** FAULT_SRC_DROP_W - 1) + 1);
   localparam int unsigned FRAME_LSB = PHASE_W;
   // The camera source follows the nine sources of release 1.3
   localparam int unsigned N_ARB_SRC = N_FAULT_SRC + 1;
@@ -301,11 +303,42 @@ module bcy_fb
       .o_count     (fault_count)
   );
 
+  // Drop count
+  // The drops at the sources are summed into a register first, which keeps
+  // the sum of nine terms out of the counter's carry path; the queue's own
+  // drop is counted in the cycle after it, as ever
+  logic                   queue_drop;
+  logic [SRC_DROPS_W-1:0] src_drops;
+  logic [SRC_DROPS_W-1:0] src_drops_r;
+  logic [ FAULT_DROP_W:0] drops_total;
+
+  assign queue_drop = accepted_valid_r && !fault_push;
+
+  always_comb begin
+    src_drops = '0;
+    for (int s = 0; s < N_FAULT_SRC; s++) begin
+      src_drops = src_drops + SRC_DROPS_W'(i_fault_src_drops[s]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      src_drops_r <= '0;
+    end else begin
+      src_drops_r <= src_drops;
+    end
+  end
+
+  assign drops_total = {1'b0, fault_drops_r} + (FAULT_DROP_W + 1)'(src_drops_r)
+                     + (FAULT_DROP_W + 1)'(queue_drop);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fault_drops_r <= '0;
-    end else if (accepted_valid_r && !fault_push && (fault_drops_r != '1)) begin
-      fault_drops_r <= fault_drops_r + 1'b1;
+    end else if (drops_total[FAULT_DROP_W]) begin
+      fault_drops_r <= '1;
+    end else begin
+      fault_drops_r <= drops_total[FAULT_DROP_W-1:0];
     end
   end
 

@@ -69,9 +69,10 @@ module bcy_junction
     input logic i_abort_clear,
 
     // Faults
-    output logic   o_fault_valid,
-    output fault_t o_fault,
-    input  logic   i_fault_ready
+    output logic                          o_fault_valid,
+    output fault_t                        o_fault,
+    input  logic                          i_fault_ready,
+    output logic   [FAULT_SRC_DROP_W-1:0] o_fault_drops
 );
 
   // The lanes compare a stamp over two registers from PH_PREP - 2, so the
@@ -117,53 +118,55 @@ module bcy_junction
   // Interconnect
   // ==========================================================================
 
-  logic       [    N_LANES-1:0]                    lane_full;
-  logic       [    N_LANES-1:0]                    push;
-  logic       [    N_LANES-1:0]                    free_idle;
-  logic       [    N_LANES-1:0]                    free_hold;
-  logic       [    N_LANES-1:0][      N_LANES-1:0] reserve;
-  logic       [    N_LANES-1:0]                    reserved;
-  junc_mask_t [    N_LANES-1:0]                    own_junc;
+  logic       [         N_LANES-1:0]                    lane_full;
+  logic       [         N_LANES-1:0]                    push;
+  logic       [         N_LANES-1:0]                    free_idle;
+  logic       [         N_LANES-1:0]                    free_hold;
+  logic       [         N_LANES-1:0][      N_LANES-1:0] reserve;
+  logic       [         N_LANES-1:0]                    reserved;
+  junc_mask_t [         N_LANES-1:0]                    own_junc;
 
-  logic       [    N_LANES-1:0]                    fetch_req;
-  fetch_req_t [    N_LANES-1:0]                    fetch_info;
-  logic       [    N_LANES-1:0]                    fetch_take;
-  logic                                            rd_valid;
-  lane_t                                           rd_lane;
-  logic                                            rd_cand;
-  logic       [DESC_WORD_W-1:0]                    rd_word;
-  logic       [     WORD_W-1:0]                    rd_data;
-  logic                                            rd_last;
+  logic       [         N_LANES-1:0]                    fetch_req;
+  fetch_req_t [         N_LANES-1:0]                    fetch_info;
+  logic       [         N_LANES-1:0]                    fetch_take;
+  logic                                                 rd_valid;
+  lane_t                                                rd_lane;
+  logic                                                 rd_cand;
+  logic       [     DESC_WORD_W-1:0]                    rd_word;
+  logic       [          WORD_W-1:0]                    rd_data;
+  logic                                                 rd_last;
 
-  lane_req_t  [    N_LANES-1:0]                    req;
-  logic       [    N_LANES-1:0]                    grant;
-  logic       [    N_LANES-1:0]                    drop;
-  logic       [    N_LANES-1:0]                    withdraw;
-  owner_t     [     N_ELEC-1:0]                    gmap;
-  owner_t     [     N_JUNC-1:0]                    gjmap;
-  owner_t     [     N_ELEC-1:0]                    view;
-  owner_t     [     N_JUNC-1:0]                    jview;
-  owner_t     [     N_JUNC-1:0]                    jowner;
+  lane_req_t  [         N_LANES-1:0]                    req;
+  logic       [         N_LANES-1:0]                    grant;
+  logic       [         N_LANES-1:0]                    drop;
+  logic       [         N_LANES-1:0]                    withdraw;
+  owner_t     [          N_ELEC-1:0]                    gmap;
+  owner_t     [          N_JUNC-1:0]                    gjmap;
+  owner_t     [          N_ELEC-1:0]                    view;
+  owner_t     [          N_JUNC-1:0]                    jview;
+  owner_t     [          N_JUNC-1:0]                    jowner;
 
-  lane_act_t  [    N_LANES-1:0]                    act;
-  logic       [    N_LANES-1:0]                    donor_idle;
-  logic       [    N_LANES-1:0]                    correct_busy;
-  logic       [    N_LANES-1:0]                    stranded;
-  logic       [    N_LANES-1:0]                    split_in;
-  logic       [    N_LANES-1:0][N_TABLE_BANKS-1:0] bank_ref;
-  logic       [    N_LANES-1:0]                    late_start;
+  lane_act_t  [         N_LANES-1:0]                    act;
+  logic       [         N_LANES-1:0]                    donor_idle;
+  logic       [         N_LANES-1:0]                    correct_busy;
+  logic       [         N_LANES-1:0]                    stranded;
+  logic       [         N_LANES-1:0]                    split_in;
+  logic       [         N_LANES-1:0][N_TABLE_BANKS-1:0] bank_ref;
+  logic       [         N_LANES-1:0]                    late_start;
 
-  logic       [    N_LANES-1:0]                    lane_fault_valid;
-  fault_t     [    N_LANES-1:0]                    lane_fault;
-  logic       [    N_LANES-1:0]                    lane_fault_take;
-  logic       [    N_LANES-1:0]                    timeout_pend;
-  logic       [    N_LANES-1:0]                    timeout_take;
-  logic                                            deadlock_pend;
-  logic       [    N_LANES-1:0]                    deadlock_mask;
-  logic                                            deadlock_take;
-  logic                                            late_fault_valid;
-  fault_t                                          late_fault;
-  logic                                            late_fault_take;
+  logic       [         N_LANES-1:0]                    lane_fault_valid;
+  fault_t     [         N_LANES-1:0]                    lane_fault;
+  logic       [         N_LANES-1:0]                    lane_fault_take;
+  logic       [         N_LANES-1:0]                    timeout_pend;
+  logic       [         N_LANES-1:0]                    timeout_take;
+  logic       [FAULT_SRC_DROP_W-1:0]                    timeout_drops;
+  logic       [FAULT_SRC_DROP_W-1:0]                    late_drops;
+  logic                                                 deadlock_pend;
+  logic       [         N_LANES-1:0]                    deadlock_mask;
+  logic                                                 deadlock_take;
+  logic                                                 late_fault_valid;
+  fault_t                                               late_fault;
+  logic                                                 late_fault_take;
 
   // ==========================================================================
   // Command queues
@@ -274,65 +277,65 @@ module bcy_junction
     bcy_junction_lane #(
         .LANE(l)
     ) u_lane (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_phase          (i_time.phase),
-        .i_sample         (i_time.sample),
-        .i_fanout         (i_time.fanout),
-        .i_sample_tick    (sample_tick_r[SAMPLE_COPIES-1]),
-        .i_bank           (i_bank),
-        .i_abort          (i_abort),
-        .i_abort_clear    (i_abort_clear),
-        .i_push           (push[l]),
-        .i_cmd            (i_lane_cmd),
-        .o_full           (lane_full[l]),
-        .i_free_idle      (free_idle),
-        .i_free_hold      (free_hold),
-        .i_reserved       (reserved[l]),
-        .i_own_junc       (own_junc[l]),
-        .o_free_idle      (free_idle[l]),
-        .o_free_hold      (free_hold[l]),
-        .o_reserve        (reserve[l]),
-        .o_fetch_req      (fetch_req[l]),
-        .o_fetch          (fetch_info[l]),
-        .i_fetch_take     (fetch_take[l]),
-        .i_rd_valid       (rd_valid && (rd_lane == LANE_W'(l))),
-        .i_rd_cand        (rd_cand),
-        .i_rd_word        (rd_word),
-        .i_rd_data        (rd_data),
-        .i_rd_last        (rd_last),
-        .i_traj_stage_sent(o_traj_stage_valid[l]),
-        .i_traj_stage_done(i_traj_stage_done[l]),
-        .i_loc_stage_sent (o_loc_stage_valid[l]),
-        .i_loc_stage_done (i_loc_stage_done[l]),
-        .i_mark           (mark_r),
-        .i_results        (i_results),
-        .i_bcast_valid    (i_bcast_valid),
-        .i_bcast          (i_bcast),
-        .o_req            (req[l]),
-        .i_grant          (grant[l]),
-        .i_drop           (drop[l]),
-        .o_withdraw       (withdraw[l]),
-        .i_traj_done      (i_traj_done[l]),
-        .i_donor_idle     (donor_idle[l]),
-        .i_split_in       (split_in[l]),
-        .o_act            (act[l]),
-        .o_go_cand        (o_go_cand[l]),
-        .o_ctx            (o_lane_ctx[l]),
-        .o_state          (o_lane_state[l]),
-        .o_bank_ref       (bank_ref[l]),
-        .o_late_start     (late_start[l]),
-        .i_trim_differs   (i_trim_differs[l]),
-        .i_correct_busy   (correct_busy),
-        .o_correctable    (o_lane_correctable[l]),
-        .o_correcting     (o_lane_correcting[l]),
-        .o_correct_busy   (correct_busy[l]),
-        .o_correct_step   (o_lane_step[l]),
-        .o_correct_done   (o_lane_play_done[l]),
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_phase           (i_time.phase),
+        .i_sample          (i_time.sample),
+        .i_fanout          (i_time.fanout),
+        .i_sample_tick     (sample_tick_r[SAMPLE_COPIES-1]),
+        .i_bank            (i_bank),
+        .i_abort           (i_abort),
+        .i_abort_clear     (i_abort_clear),
+        .i_push            (push[l]),
+        .i_cmd             (i_lane_cmd),
+        .o_full            (lane_full[l]),
+        .i_free_idle       (free_idle),
+        .i_free_hold       (free_hold),
+        .i_reserved        (reserved[l]),
+        .i_own_junc        (own_junc[l]),
+        .o_free_idle       (free_idle[l]),
+        .o_free_hold       (free_hold[l]),
+        .o_reserve         (reserve[l]),
+        .o_fetch_req       (fetch_req[l]),
+        .o_fetch           (fetch_info[l]),
+        .i_fetch_take      (fetch_take[l]),
+        .i_rd_valid        (rd_valid && (rd_lane == LANE_W'(l))),
+        .i_rd_cand         (rd_cand),
+        .i_rd_word         (rd_word),
+        .i_rd_data         (rd_data),
+        .i_rd_last         (rd_last),
+        .i_traj_stage_sent (o_traj_stage_valid[l]),
+        .i_traj_stage_done (i_traj_stage_done[l]),
+        .i_loc_stage_sent  (o_loc_stage_valid[l]),
+        .i_loc_stage_done  (i_loc_stage_done[l]),
+        .i_mark            (mark_r),
+        .i_results         (i_results),
+        .i_bcast_valid     (i_bcast_valid),
+        .i_bcast           (i_bcast),
+        .o_req             (req[l]),
+        .i_grant           (grant[l]),
+        .i_drop            (drop[l]),
+        .o_withdraw        (withdraw[l]),
+        .i_traj_done       (i_traj_done[l]),
+        .i_donor_idle      (donor_idle[l]),
+        .i_split_in        (split_in[l]),
+        .o_act             (act[l]),
+        .o_go_cand         (o_go_cand[l]),
+        .o_ctx             (o_lane_ctx[l]),
+        .o_state           (o_lane_state[l]),
+        .o_bank_ref        (bank_ref[l]),
+        .o_late_start      (late_start[l]),
+        .i_trim_differs    (i_trim_differs[l]),
+        .i_correct_busy    (correct_busy),
+        .o_correctable     (o_lane_correctable[l]),
+        .o_correcting      (o_lane_correcting[l]),
+        .o_correct_busy    (correct_busy[l]),
+        .o_correct_step    (o_lane_step[l]),
+        .o_correct_done    (o_lane_play_done[l]),
         .o_correct_stranded(stranded[l]),
-        .o_fault_valid    (lane_fault_valid[l]),
-        .o_fault          (lane_fault[l]),
-        .i_fault_take     (lane_fault_take[l])
+        .o_fault_valid     (lane_fault_valid[l]),
+        .o_fault           (lane_fault[l]),
+        .i_fault_take      (lane_fault_take[l])
     );
 
     assign o_go[l] = act[l].go;
@@ -386,6 +389,7 @@ module bcy_junction
       .o_gjmap          (gjmap),
       .o_timeout_pend   (timeout_pend),
       .i_timeout_take   (timeout_take),
+      .o_timeout_drops  (timeout_drops),
       .i_withdraw       (withdraw),
       .o_deadlock_pend  (deadlock_pend),
       .o_deadlock_mask  (deadlock_mask),
@@ -458,16 +462,20 @@ module bcy_junction
       .i_post       (late_start_r & {N_LANES{i_late_start_enable}}),
       .o_fault_valid(late_fault_valid),
       .o_fault      (late_fault),
-      .i_fault_ready(late_fault_take)
+      .i_fault_ready(late_fault_take),
+      .o_drops      (late_drops)
   );
+
+  assign o_fault_drops = late_drops + timeout_drops;
 
   // ==========================================================================
   // Fault port
   // ==========================================================================
 
   // Deadlock first, then timeouts, then lane faults, lowest lane first, then
-  // late starts. Every source holds its fault until taken, so nothing is
-  // lost. A lane fault carries its own index, which is the channel for
+  // late starts. Timeouts and late starts that find three of their lane
+  // waiting are dropped and counted; the lanes hold their own faults until
+  // taken. A lane fault carries its own index, which is the channel for
   // RESULT_LOST.
   logic   fault_valid_r;
   fault_t fault_r;
@@ -680,8 +688,7 @@ module bcy_junction
                       ? (free_hold & ~o_lane_correcting & i_trim_differs) : '0;
 
   property p_pending_trim_ends;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      (trim_pending & ~(o_lane_step ^ o_lane_leave)) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n) (trim_pending & ~(o_lane_step ^ o_lane_leave)) == '0;
   endproperty
   a_pending_trim_ends :
   assert property (p_pending_trim_ends);

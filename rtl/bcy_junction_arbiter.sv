@@ -30,12 +30,13 @@ module bcy_junction_arbiter
     output owner_t [ NUM_JUNC-1:0] o_gjmap,
 
     // Faults
-    output logic [NUM_LANES-1:0] o_timeout_pend,
-    input  logic [NUM_LANES-1:0] i_timeout_take,
-    input  logic [NUM_LANES-1:0] i_withdraw,
-    output logic                 o_deadlock_pend,
-    output logic [NUM_LANES-1:0] o_deadlock_mask,
-    input  logic                 i_deadlock_take
+    output logic [       NUM_LANES-1:0] o_timeout_pend,
+    input  logic [       NUM_LANES-1:0] i_timeout_take,
+    output logic [FAULT_SRC_DROP_W-1:0] o_timeout_drops,
+    input  logic [       NUM_LANES-1:0] i_withdraw,
+    output logic                        o_deadlock_pend,
+    output logic [       NUM_LANES-1:0] o_deadlock_mask,
+    input  logic                        i_deadlock_take
 );
 
   typedef logic [NUM_ELEC-1:0] emask_t;
@@ -327,9 +328,16 @@ module bcy_junction_arbiter
 
   logic [NUM_LANES-1:0] grant_r;
   logic [NUM_LANES-1:0] drop_r;
-  logic [NUM_LANES-1:0] timeout_pend_r;
-  logic [NUM_LANES-1:0] same_req;
-  logic [NUM_LANES-1:0] grant_live;
+  // Up to three ACQUIRE_TIMEOUT faults wait per lane behind the one that
+  // lane control offers; a drop that finds three waiting loses its fault,
+  // which is counted as dropped
+  localparam int unsigned TO_WAIT_W = 2;
+
+  logic [NUM_LANES-1:0][TO_WAIT_W-1:0] timeout_count_r;
+  logic [NUM_LANES-1:0]                timeout_post;
+  logic [NUM_LANES-1:0]                timeout_lost;
+  logic [NUM_LANES-1:0]                same_req;
+  logic [NUM_LANES-1:0]                grant_live;
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_LANES; i++) begin
@@ -349,8 +357,7 @@ module bcy_junction_arbiter
       for (int unsigned i = 0; i < NUM_LANES; i++) begin
         grant_r[i] <= cand_r[i] && same_req[i];
         drop_r[i]  <= !cand_r[i] && same_req[i] && req_r[i].valid && req_r[i].eligible
-                   && (i_acquire_timeout != '0) && (count_r[i] >= i_acquire_timeout)
-                   && !timeout_pend_r[i];
+                   && (i_acquire_timeout != '0) && (count_r[i] >= i_acquire_timeout);
       end
     end else if (stage_r[ST_GRANT]) begin
       grant_r <= grant_live;
@@ -359,18 +366,36 @@ module bcy_junction_arbiter
   end
 
   assign o_grant = stage_r[ST_GRANT] ? grant_live : '0;
-  assign o_drop  = stage_r[ST_GRANT] ? (drop_r & same_req) : '0;
+  assign o_drop = stage_r[ST_GRANT] ? (drop_r & same_req) : '0;
 
   // A lane that disarms in the tick of its drop keeps only its own fault
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      timeout_pend_r <= '0;
-    end else begin
-      timeout_pend_r <= (timeout_pend_r & ~i_timeout_take) | (o_drop & ~i_withdraw);
+  assign timeout_post = o_drop & ~i_withdraw;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_LANES; i++) begin
+      o_timeout_pend[i] = timeout_count_r[i] != '0;
+      timeout_lost[i]   = timeout_post[i] && (timeout_count_r[i] == '1) && !i_timeout_take[i];
     end
   end
 
-  assign o_timeout_pend = timeout_pend_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timeout_count_r <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_LANES; i++) begin
+        timeout_count_r[i] <= timeout_count_r[i] - TO_WAIT_W'(i_timeout_take[i])
+                            + TO_WAIT_W'(timeout_post[i] && !timeout_lost[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_timeout_drops <= '0;
+    end else begin
+      o_timeout_drops <= FAULT_SRC_DROP_W'($countones(timeout_lost));
+    end
+  end
 
   // ==========================================================================
   // Grant map
@@ -566,11 +591,20 @@ module bcy_junction_arbiter
 
   // A raised deadlock names only requests that stood in the tick it was raised
   property p_deadlock_standing;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      !reset_began_r && $rose(deadlock_pend_r) |-> ((deadlock_mask_r & ~$past(stand)) == '0);
+    @(posedge i_clk) disable iff (!i_rst_n) !reset_began_r && $rose(
+        deadlock_pend_r
+    ) |-> ((deadlock_mask_r & ~$past(
+        stand
+    )) == '0);
   endproperty
   a_deadlock_standing :
   assert property (p_deadlock_standing);
+
+  property p_timeout_take_waiting;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_timeout_take & ~o_timeout_pend) == '0;
+  endproperty
+  a_timeout_take_waiting :
+  assert property (p_timeout_take_waiting);
 `endif
 
 endmodule

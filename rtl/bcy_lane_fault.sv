@@ -9,17 +9,18 @@ module bcy_lane_fault
     // Code of each kind, kind 0 offered first
     parameter logic [N_KINDS-1:0][$bits(fault_e)-1:0] CODES = FLT_ENDPOINT
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic   [N_KINDS-1:0][N_LANES-1:0] i_post,
-    output logic                              o_fault_valid,
-    output fault_t                            o_fault,
-    input  logic                              i_fault_ready
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic   [         N_KINDS-1:0][N_LANES-1:0] i_post,
+    output logic                                       o_fault_valid,
+    output fault_t                                     o_fault,
+    input  logic                                       i_fault_ready,
+    output logic   [FAULT_SRC_DROP_W-1:0]              o_drops
 );
 
-  // A lane posts each kind at most once per primitive, three frames apart,
-  // so three waiting faults per lane and kind cover the slowest round-robin
-  // service
+  // Up to three faults wait per lane and kind. A lane start cannot wait for
+  // its fault, so a post that finds its count full is dropped here and shown
+  // on o_drops in the next cycle.
   localparam int unsigned WAIT_W = 2;
 
   typedef logic [WAIT_W-1:0] wait_t;
@@ -33,6 +34,9 @@ module bcy_lane_fault
   logic  [N_KINDS-1:0][N_LANES-1:0] pick;
   lane_t [N_KINDS-1:0]              pick_lane;
   logic  [N_KINDS-1:0]              take;
+  logic  [N_KINDS-1:0][N_LANES-1:0] full;
+  logic  [N_KINDS-1:0][N_LANES-1:0] leave;
+  logic  [N_KINDS-1:0][N_LANES-1:0] accept;
   logic                             valid_r;
   logic                             valid_nxt;
   logic                             load;
@@ -83,11 +87,14 @@ module bcy_lane_fault
   // Counts and round-robin state
   // ==========================================================================
 
+  // A full count that sends a fault in the same cycle still takes the post
   always_comb begin
     for (int k = 0; k < N_KINDS; k++) begin
       for (int l = 0; l < N_LANES; l++) begin
-        count_nxt[k][l] = count_r[k][l] + wait_t'(i_post[k][l])
-                        - wait_t'(load && take[k] && pick[k][l]);
+        full[k][l]      = count_r[k][l] == '1;
+        leave[k][l]     = load && take[k] && pick[k][l];
+        accept[k][l]    = i_post[k][l] && (!full[k][l] || leave[k][l]);
+        count_nxt[k][l] = count_r[k][l] + wait_t'(accept[k][l]) - wait_t'(leave[k][l]);
       end
       last_nxt[k] = (load && take[k]) ? pick_lane[k] : last_r[k];
     end
@@ -107,6 +114,43 @@ module bcy_lane_fault
   end
 
   assign o_fault_valid = valid_r;
+
+  // ==========================================================================
+  // Drop count
+  // ==========================================================================
+
+  if (N_KINDS * N_LANES >= 2 ** FAULT_SRC_DROP_W) begin : g_drop_width_check
+    $error("bcy_lane_fault: %0d counts overflow the drop count", N_KINDS * N_LANES);
+  end
+
+  logic [FAULT_SRC_DROP_W-1:0] full_posts;
+  logic                        full_leave;
+  logic [FAULT_SRC_DROP_W-1:0] drops_r;
+
+  // The send depends on the arbiter's ready, which arrives late, so it only
+  // selects between the two counts
+  always_comb begin
+    full_posts = '0;
+    full_leave = 1'b0;
+    for (int k = 0; k < N_KINDS; k++) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        full_posts = full_posts + FAULT_SRC_DROP_W'(i_post[k][l] && full[k][l]);
+        full_leave = full_leave || (i_post[k][l] && full[k][l] && leave[k][l]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drops_r <= '0;
+    end else if (full_leave) begin
+      drops_r <= full_posts - FAULT_SRC_DROP_W'(1);
+    end else begin
+      drops_r <= full_posts;
+    end
+  end
+
+  assign o_drops = drops_r;
 
   // ==========================================================================
   // Output register
@@ -161,14 +205,53 @@ module bcy_lane_fault
   a_fault_held :
   assert property (p_fault_held);
 
+  // Count and drops that each cycle's posts call for
+  logic  [FAULT_SRC_DROP_W-1:0]              drops_seen;
+  logic  [FAULT_SRC_DROP_W-1:0]              drops_seen_r;
+  wait_t [         N_KINDS-1:0][N_LANES-1:0] count_want_r;
+
+  always_comb begin
+    drops_seen = '0;
+    for (int k = 0; k < N_KINDS; k++) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        if (i_post[k][l] && (count_r[k][l] == '1) && !leave[k][l]) begin
+          drops_seen = drops_seen + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drops_seen_r <= drops_seen;
+    for (int k = 0; k < N_KINDS; k++) begin
+      for (int l = 0; l < N_LANES; l++) begin
+        count_want_r[k][l] <= count_r[k][l] + 1'b1 - wait_t'(leave[k][l]);
+      end
+    end
+  end
+
+  property p_drops_shown;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> o_drops == drops_seen_r;
+  endproperty
+  a_drops_shown :
+  assert property (p_drops_shown);
+
   for (genvar k = 0; k < N_KINDS; k++) begin : g_kind_check
     for (genvar l = 0; l < N_LANES; l++) begin : g_lane_check
-      property p_no_fault_lost;
+      property p_post_counted;
         @(posedge i_clk) disable iff (!i_rst_n)
-          i_post[k][l] |-> count_r[k][l] != '1 || (load && take[k] && pick[k][l]);
+          i_rst_n && i_post[k][l] && (count_r[k][l] != '1 || leave[k][l]) |=>
+            count_r[k][l] == count_want_r[k][l];
       endproperty
-      a_no_fault_lost :
-      assert property (p_no_fault_lost);
+      a_post_counted :
+      assert property (p_post_counted);
+
+      property p_count_no_wrap;
+        @(posedge i_clk) disable iff (!i_rst_n)
+          i_rst_n && (count_r[k][l] == '1) |=> count_r[k][l] != '0;
+      endproperty
+      a_count_no_wrap :
+      assert property (p_count_no_wrap);
     end
   end
 `endif

@@ -5,26 +5,27 @@
 module bcy_locate
   import bcy_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  frame_time_t               i_time,
-    input  logic        [N_LANES-1:0] i_pos_next_valid,
-    input  pos_t        [N_LANES-1:0] i_pos_next,
-    input  pos_t        [N_LANES-1:0] i_pos,
-    input  pos_t        [N_LANES-1:0] i_trim,
-    input  logic        [N_LANES-1:0] i_correcting,
-    input  logic        [N_LANES-1:0] i_stage_valid,
-    input  logic        [N_LANES-1:0] i_stage_cand,
-    input  grid_t       [N_LANES-1:0] i_stage_grid,
-    input  pos_t        [N_LANES-1:0] i_stage_pos,
-    output logic        [N_LANES-1:0] o_stage_done,
-    output logic        [N_LANES-1:0] o_stage_outside,
-    input  logic        [N_LANES-1:0] i_go,
-    input  logic        [N_LANES-1:0] i_go_cand,
-    output loc_t        [N_LANES-1:0] o_loc,
-    output logic                      o_fault_valid,
-    output fault_t                    o_fault,
-    input  logic                      i_fault_ready
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  frame_time_t                        i_time,
+    input  logic        [         N_LANES-1:0] i_pos_next_valid,
+    input  pos_t        [         N_LANES-1:0] i_pos_next,
+    input  pos_t        [         N_LANES-1:0] i_pos,
+    input  pos_t        [         N_LANES-1:0] i_trim,
+    input  logic        [         N_LANES-1:0] i_correcting,
+    input  logic        [         N_LANES-1:0] i_stage_valid,
+    input  logic        [         N_LANES-1:0] i_stage_cand,
+    input  grid_t       [         N_LANES-1:0] i_stage_grid,
+    input  pos_t        [         N_LANES-1:0] i_stage_pos,
+    output logic        [         N_LANES-1:0] o_stage_done,
+    output logic        [         N_LANES-1:0] o_stage_outside,
+    input  logic        [         N_LANES-1:0] i_go,
+    input  logic        [         N_LANES-1:0] i_go_cand,
+    output loc_t        [         N_LANES-1:0] o_loc,
+    output logic                               o_fault_valid,
+    output fault_t                             o_fault,
+    input  logic                               i_fault_ready,
+    output logic        [FAULT_SRC_DROP_W-1:0] o_fault_drops
 );
 
   logic [N_LANES-1:0] outside;
@@ -68,7 +69,8 @@ module bcy_locate
       .i_post       (outside),
       .o_fault_valid(o_fault_valid),
       .o_fault      (o_fault),
-      .i_fault_ready(i_fault_ready)
+      .i_fault_ready(i_fault_ready),
+      .o_drops      (o_fault_drops)
   );
 
   // ==========================================================================

@@ -688,6 +688,10 @@ package bcy_pkg;
 
   localparam int unsigned N_FAULT_SRC = 9;
 
+  // Faults that one source may drop in a cycle because their lane and kind
+  // already have the most waiting faults
+  localparam int unsigned FAULT_SRC_DROP_W = $clog2(2 * N_LANES + 1);
+
   typedef enum int unsigned {
     FSRC_REGS     = 0,
     FSRC_SEQ      = 1,

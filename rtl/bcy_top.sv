@@ -73,156 +73,157 @@ module bcy_top
   // Interconnect
   // ==========================================================================
 
-  frame_time_t                                           frame_time;
-  tick_t                                                 tick_ahead;
-  tbl_wr_t                                               tbl_wr;
-  logic                                                  bank;
-  logic                                                  stage_bank;
-  logic         [ N_TABLE_BANKS-1:0]                     bank_ref;
-  logic                                                  cal_valid;
+  frame_time_t                                             frame_time;
+  tick_t                                                   tick_ahead;
+  tbl_wr_t                                                 tbl_wr;
+  logic                                                    bank;
+  logic                                                    stage_bank;
+  logic         [ N_TABLE_BANKS-1:0]                       bank_ref;
+  logic                                                    cal_valid;
 
   // Sequencer control
-  logic                                                  seq_run;
-  pc_t                                                   seq_start_pc;
-  logic                                                  seq_halt;
-  logic                                                  seq_halted;
-  logic                                                  tick_load;
-  tick_t                                                 tick_load_value;
-  pc_t                                                   seq_pc;
-  logic                                                  seq_irq;
-  logic         [ EVENT_COUNT_W-1:0]                     seq_late_count;
+  logic                                                    seq_run;
+  pc_t                                                     seq_start_pc;
+  logic                                                    seq_halt;
+  logic                                                    seq_halted;
+  logic                                                    tick_load;
+  tick_t                                                   tick_load_value;
+  pc_t                                                     seq_pc;
+  logic                                                    seq_irq;
+  logic         [ EVENT_COUNT_W-1:0]                       seq_late_count;
 
   // Sequencer commands
-  logic                                                  lane_cmd_valid;
-  lane_cmd_t                                             lane_cmd;
-  logic                                                  lane_cmd_ready;
-  logic                                                  win_cmd_valid;
-  win_cmd_t                                              win_cmd;
-  logic                                                  win_cmd_ready;
-  logic                                                  ttl_evt_valid;
-  ttl_evt_t                                              ttl_evt;
-  logic                                                  ttl_evt_ready;
-  logic                                                  pend_valid;
-  logic         [         DET_W-1:0]                     pend_channel;
-  win_num_t                                              pend_window;
+  logic                                                    lane_cmd_valid;
+  lane_cmd_t                                               lane_cmd;
+  logic                                                    lane_cmd_ready;
+  logic                                                    win_cmd_valid;
+  win_cmd_t                                                win_cmd;
+  logic                                                    win_cmd_ready;
+  logic                                                    ttl_evt_valid;
+  ttl_evt_t                                                ttl_evt;
+  logic                                                    ttl_evt_ready;
+  logic                                                    pend_valid;
+  logic         [         DET_W-1:0]                       pend_channel;
+  win_num_t                                                pend_window;
 
   // Lane control
-  logic         [       N_LANES-1:0]                     traj_stage_valid;
-  logic         [       N_LANES-1:0]                     traj_stage_cand;
-  traj_start_t  [       N_LANES-1:0]                     traj_stage;
-  logic         [       N_LANES-1:0]                     traj_stage_done;
-  logic         [       N_LANES-1:0]                     lane_go;
-  logic         [       N_LANES-1:0]                     lane_go_cand;
-  logic         [       N_LANES-1:0]                     traj_set_valid;
-  pos_t         [       N_LANES-1:0]                     traj_set_pos;
-  logic         [       N_LANES-1:0]                     traj_done;
-  logic         [       N_LANES-1:0]                     loc_stage_valid;
-  logic         [       N_LANES-1:0]                     loc_stage_cand;
-  grid_t        [       N_LANES-1:0]                     loc_stage_grid;
-  pos_t         [       N_LANES-1:0]                     loc_stage_pos;
-  logic         [       N_LANES-1:0]                     loc_stage_done;
-  logic         [       N_LANES-1:0]                     loc_stage_outside;
-  lane_ctx_t    [       N_LANES-1:0]                     lane_ctx;
-  owner_t       [        N_ELEC-1:0]                     owner;
-  lane_state_e  [       N_LANES-1:0]                     lane_state;
+  logic         [       N_LANES-1:0]                       traj_stage_valid;
+  logic         [       N_LANES-1:0]                       traj_stage_cand;
+  traj_start_t  [       N_LANES-1:0]                       traj_stage;
+  logic         [       N_LANES-1:0]                       traj_stage_done;
+  logic         [       N_LANES-1:0]                       lane_go;
+  logic         [       N_LANES-1:0]                       lane_go_cand;
+  logic         [       N_LANES-1:0]                       traj_set_valid;
+  pos_t         [       N_LANES-1:0]                       traj_set_pos;
+  logic         [       N_LANES-1:0]                       traj_done;
+  logic         [       N_LANES-1:0]                       loc_stage_valid;
+  logic         [       N_LANES-1:0]                       loc_stage_cand;
+  grid_t        [       N_LANES-1:0]                       loc_stage_grid;
+  pos_t         [       N_LANES-1:0]                       loc_stage_pos;
+  logic         [       N_LANES-1:0]                       loc_stage_done;
+  logic         [       N_LANES-1:0]                       loc_stage_outside;
+  lane_ctx_t    [       N_LANES-1:0]                       lane_ctx;
+  owner_t       [        N_ELEC-1:0]                       owner;
+  lane_state_e  [       N_LANES-1:0]                       lane_state;
 
   // Lane positions
-  logic         [       N_LANES-1:0]                     pos_next_valid;
-  pos_t         [       N_LANES-1:0]                     pos_next;
-  pos_t         [       N_LANES-1:0]                     pos;
-  pos_t         [       N_LANES-1:0]                     vel;
-  loc_t         [       N_LANES-1:0]                     loc;
+  logic         [       N_LANES-1:0]                       pos_next_valid;
+  pos_t         [       N_LANES-1:0]                       pos_next;
+  pos_t         [       N_LANES-1:0]                       pos;
+  pos_t         [       N_LANES-1:0]                       vel;
+  loc_t         [       N_LANES-1:0]                       loc;
 
   // Frame datapath
-  htag_t        [       N_PIPES-1:0]                     htag;
-  hslot_t       [       N_PIPES-1:0]                     hslot;
-  pslot_t       [       N_PIPES-1:0]                     pslot;
-  logic                                                  dac_restart;
-  code_t        [        N_ELEC-1:0]                     applied;
-  logic                                                  underrun;
-  logic                                                  ramp_done;
-  logic                                                  clamp_clear;
-  logic         [        N_ELEC-1:0]                     clamp_sticky;
-  logic         [ EVENT_COUNT_W-1:0]                     clamp_count;
+  htag_t        [       N_PIPES-1:0]                       htag;
+  hslot_t       [       N_PIPES-1:0]                       hslot;
+  pslot_t       [       N_PIPES-1:0]                       pslot;
+  logic                                                    dac_restart;
+  code_t        [        N_ELEC-1:0]                       applied;
+  logic                                                    underrun;
+  logic                                                    ramp_done;
+  logic                                                    clamp_clear;
+  logic         [        N_ELEC-1:0]                       clamp_sticky;
+  logic         [ EVENT_COUNT_W-1:0]                       clamp_count;
 
   // Readout and feedback
-  zone_cfg_t    [         N_DET-1:0]                     zone_cfg;
-  ttl_cfg_t     [         N_TTL-1:0]                     ttl_cfg;
-  logic         [ABORT_ENABLE_W-1:0]                     abort_enable;
-  zone_count_t  [         N_DET-1:0]                     zone_count;
-  logic         [         N_DET-1:0]                     dec_valid;
-  result_t      [         N_DET-1:0]                     dec;
-  result_t      [         N_DET-1:0][N_RESULT_SLOTS-1:0] results;
-  logic         [         N_DET-1:0]                     bcast_valid;
-  result_t      [         N_DET-1:0]                     bcast;
-  logic                                                  result_pop;
-  logic                                                  result_head_valid;
-  result_rec_t                                           result_head;
-  logic         [ QUEUE_COUNT_W-1:0]                     result_count;
-  logic         [ QUEUE_COUNT_W-1:0]                     result_drops;
-  logic                                                  fault_pop;
-  logic                                                  fault_head_valid;
-  fault_rec_t                                            fault_head;
-  logic         [ EVENT_COUNT_W-1:0]                     fault_drops;
-  logic         [ QUEUE_COUNT_W-1:0]                     fault_count;
-  logic         [ EVENT_COUNT_W-1:0]                     ttl_late_count;
-  logic         [ ACQ_TIMEOUT_W-1:0]                     acquire_timeout;
-  logic                                                  late_start_enable;
-  logic         [ EVENT_COUNT_W-1:0]                     late_start_count;
+  zone_cfg_t    [         N_DET-1:0]                       zone_cfg;
+  ttl_cfg_t     [         N_TTL-1:0]                       ttl_cfg;
+  logic         [ABORT_ENABLE_W-1:0]                       abort_enable;
+  zone_count_t  [         N_DET-1:0]                       zone_count;
+  logic         [         N_DET-1:0]                       dec_valid;
+  result_t      [         N_DET-1:0]                       dec;
+  result_t      [         N_DET-1:0][  N_RESULT_SLOTS-1:0] results;
+  logic         [         N_DET-1:0]                       bcast_valid;
+  result_t      [         N_DET-1:0]                       bcast;
+  logic                                                    result_pop;
+  logic                                                    result_head_valid;
+  result_rec_t                                             result_head;
+  logic         [ QUEUE_COUNT_W-1:0]                       result_count;
+  logic         [ QUEUE_COUNT_W-1:0]                       result_drops;
+  logic                                                    fault_pop;
+  logic                                                    fault_head_valid;
+  fault_rec_t                                              fault_head;
+  logic         [ EVENT_COUNT_W-1:0]                       fault_drops;
+  logic         [ QUEUE_COUNT_W-1:0]                       fault_count;
+  logic         [ EVENT_COUNT_W-1:0]                       ttl_late_count;
+  logic         [ ACQ_TIMEOUT_W-1:0]                       acquire_timeout;
+  logic                                                    late_start_enable;
+  logic         [ EVENT_COUNT_W-1:0]                       late_start_count;
 
   // Abort
-  logic                                                  abort_req_reg;
-  logic                                                  abort_req_seq;
-  logic                                                  abort_clear_req;
-  logic                                                  abort;
-  logic                                                  abort_done;
-  logic                                                  abort_clear;
+  logic                                                    abort_req_reg;
+  logic                                                    abort_req_seq;
+  logic                                                    abort_clear_req;
+  logic                                                    abort;
+  logic                                                    abort_done;
+  logic                                                    abort_clear;
 
   // Faults
-  logic         [   N_FAULT_SRC-1:0]                     fault_valid;
-  fault_t       [   N_FAULT_SRC-1:0]                     fault;
-  logic         [   N_FAULT_SRC-1:0]                     fault_ready;
+  logic         [   N_FAULT_SRC-1:0]                       fault_valid;
+  fault_t       [   N_FAULT_SRC-1:0]                       fault;
+  logic         [   N_FAULT_SRC-1:0]                       fault_ready;
+  logic         [   N_FAULT_SRC-1:0][FAULT_SRC_DROP_W-1:0] fault_src_drops;
 
   // ==========================================================================
   // Camera correction
   // ==========================================================================
 
-  pos_t         [       N_LANES-1:0]                     cam_trim;
-  logic         [       N_LANES-1:0]                     cam_trim_differs;
-  logic         [       N_LANES-1:0]                     cam_lane_correctable;
-  logic         [       N_LANES-1:0]                     cam_lane_correcting;
-  logic         [       N_LANES-1:0]                     cam_lane_step;
-  logic         [       N_LANES-1:0]                     cam_lane_play_done;
-  logic         [       N_LANES-1:0]                     cam_lane_leave;
-  logic         [       N_LANES-1:0]                     cam_lane_clear;
-  logic                                                  cam_split_valid;
-  lane_t                                                 cam_split_from;
-  lane_t                                                 cam_split_to;
+  pos_t         [       N_LANES-1:0]                       cam_trim;
+  logic         [       N_LANES-1:0]                       cam_trim_differs;
+  logic         [       N_LANES-1:0]                       cam_lane_correctable;
+  logic         [       N_LANES-1:0]                       cam_lane_correcting;
+  logic         [       N_LANES-1:0]                       cam_lane_step;
+  logic         [       N_LANES-1:0]                       cam_lane_play_done;
+  logic         [       N_LANES-1:0]                       cam_lane_leave;
+  logic         [       N_LANES-1:0]                       cam_lane_clear;
+  logic                                                    cam_split_valid;
+  lane_t                                                   cam_split_from;
+  lane_t                                                   cam_split_to;
 
-  logic         [        GAIN_W-1:0]                     cam_gain;
-  pos_t                                                  cam_err_max;
-  pos_t                                                  cam_trim_max;
-  pos_t                                                  cam_trim_step;
-  logic                                                  cam_target_wr_valid;
-  lane_t                                                 cam_target_wr_lane;
-  pos_t                                                  cam_target_wr_value;
-  pos_t         [       N_LANES-1:0]                     cam_target;
-  logic         [ EVENT_COUNT_W-1:0]                     cam_stray_count;
-  logic         [ EVENT_COUNT_W-1:0]                     cam_drop_count;
-  logic                                                  cam_win_valid;
-  cam_win_t                                              cam_win;
-  logic                                                  cam_win_ready;
-  logic                                                  cam_pend_valid;
-  lane_t                                                 cam_pend_lane;
-  win_num_t                                              cam_pend_window;
-  win_num_t     [       N_LANES-1:0][N_RESULT_SLOTS-1:0] cam_windows;
-  cam_outcome_e [       N_LANES-1:0][N_RESULT_SLOTS-1:0] cam_outcomes;
-  logic                                                  cam_result_valid;
-  cam_result_t                                           cam_result;
-  logic                                                  cam_fault_valid;
-  fault_t                                                cam_fault;
-  logic                                                  cam_fault_ready;
-  logic                                                  result_head_source;
+  logic         [        GAIN_W-1:0]                       cam_gain;
+  pos_t                                                    cam_err_max;
+  pos_t                                                    cam_trim_max;
+  pos_t                                                    cam_trim_step;
+  logic                                                    cam_target_wr_valid;
+  lane_t                                                   cam_target_wr_lane;
+  pos_t                                                    cam_target_wr_value;
+  pos_t         [       N_LANES-1:0]                       cam_target;
+  logic         [ EVENT_COUNT_W-1:0]                       cam_stray_count;
+  logic         [ EVENT_COUNT_W-1:0]                       cam_drop_count;
+  logic                                                    cam_win_valid;
+  cam_win_t                                                cam_win;
+  logic                                                    cam_win_ready;
+  logic                                                    cam_pend_valid;
+  lane_t                                                   cam_pend_lane;
+  win_num_t                                                cam_pend_window;
+  win_num_t     [       N_LANES-1:0][  N_RESULT_SLOTS-1:0] cam_windows;
+  cam_outcome_e [       N_LANES-1:0][  N_RESULT_SLOTS-1:0] cam_outcomes;
+  logic                                                    cam_result_valid;
+  cam_result_t                                             cam_result;
+  logic                                                    cam_fault_valid;
+  fault_t                                                  cam_fault;
+  logic                                                    cam_fault_ready;
+  logic                                                    result_head_source;
 
   // ==========================================================================
   // Registers and DMA
@@ -428,7 +429,8 @@ module bcy_top
       .i_abort_clear      (abort_clear),
       .o_fault_valid      (fault_valid[FSRC_JUNCTION]),
       .o_fault            (fault[FSRC_JUNCTION]),
-      .i_fault_ready      (fault_ready[FSRC_JUNCTION])
+      .i_fault_ready      (fault_ready[FSRC_JUNCTION]),
+      .o_fault_drops      (fault_src_drops[FSRC_JUNCTION])
   );
 
   // ==========================================================================
@@ -456,7 +458,8 @@ module bcy_top
       .o_done          (traj_done),
       .o_fault_valid   (fault_valid[FSRC_TRAJ]),
       .o_fault         (fault[FSRC_TRAJ]),
-      .i_fault_ready   (fault_ready[FSRC_TRAJ])
+      .i_fault_ready   (fault_ready[FSRC_TRAJ]),
+      .o_fault_drops   (fault_src_drops[FSRC_TRAJ])
   );
 
   bcy_locate u_locate (
@@ -479,7 +482,8 @@ module bcy_top
       .o_loc           (loc),
       .o_fault_valid   (fault_valid[FSRC_LOCATE]),
       .o_fault         (fault[FSRC_LOCATE]),
-      .i_fault_ready   (fault_ready[FSRC_LOCATE])
+      .i_fault_ready   (fault_ready[FSRC_LOCATE]),
+      .o_fault_drops   (fault_src_drops[FSRC_LOCATE])
   );
 
   // ==========================================================================
@@ -563,6 +567,14 @@ module bcy_top
       .o_zone_count   (zone_count)
   );
 
+  // Only lane control, the trajectories and the locators drop at the source
+  assign fault_src_drops[FSRC_REGS]    = '0;
+  assign fault_src_drops[FSRC_SEQ]     = '0;
+  assign fault_src_drops[FSRC_POST]    = '0;
+  assign fault_src_drops[FSRC_DACOUT]  = '0;
+  assign fault_src_drops[FSRC_READOUT] = '0;
+  assign fault_src_drops[FSRC_TTL]     = '0;
+
   bcy_fb u_fb (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -583,6 +595,7 @@ module bcy_top
       .i_fault_valid       (fault_valid),
       .i_fault             (fault),
       .o_fault_ready       (fault_ready),
+      .i_fault_src_drops   (fault_src_drops),
       .i_cam_pend_valid    (cam_pend_valid),
       .i_cam_pend_lane     (cam_pend_lane),
       .i_cam_pend_window   (cam_pend_window),

@@ -5,27 +5,28 @@
 module bcy_traj
   import bcy_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  frame_time_t               i_time,
-    input  tbl_wr_t                   i_tbl_wr,
-    input  logic        [N_LANES-1:0] i_stage_valid,
-    input  logic        [N_LANES-1:0] i_stage_cand,
-    input  traj_start_t [N_LANES-1:0] i_stage,
-    output logic        [N_LANES-1:0] o_stage_done,
-    input  logic        [N_LANES-1:0] i_go,
-    input  logic        [N_LANES-1:0] i_go_cand,
-    input  logic        [N_LANES-1:0] i_set_valid,
-    input  pos_t        [N_LANES-1:0] i_set_pos,
-    input  logic                      i_abort,
-    output logic        [N_LANES-1:0] o_pos_next_valid,
-    output pos_t        [N_LANES-1:0] o_pos_next,
-    output pos_t        [N_LANES-1:0] o_pos,
-    output pos_t        [N_LANES-1:0] o_vel,
-    output logic        [N_LANES-1:0] o_done,
-    output logic                      o_fault_valid,
-    output fault_t                    o_fault,
-    input  logic                      i_fault_ready
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  frame_time_t                        i_time,
+    input  tbl_wr_t                            i_tbl_wr,
+    input  logic        [         N_LANES-1:0] i_stage_valid,
+    input  logic        [         N_LANES-1:0] i_stage_cand,
+    input  traj_start_t [         N_LANES-1:0] i_stage,
+    output logic        [         N_LANES-1:0] o_stage_done,
+    input  logic        [         N_LANES-1:0] i_go,
+    input  logic        [         N_LANES-1:0] i_go_cand,
+    input  logic        [         N_LANES-1:0] i_set_valid,
+    input  pos_t        [         N_LANES-1:0] i_set_pos,
+    input  logic                               i_abort,
+    output logic        [         N_LANES-1:0] o_pos_next_valid,
+    output pos_t        [         N_LANES-1:0] o_pos_next,
+    output pos_t        [         N_LANES-1:0] o_pos,
+    output pos_t        [         N_LANES-1:0] o_vel,
+    output logic        [         N_LANES-1:0] o_done,
+    output logic                               o_fault_valid,
+    output fault_t                             o_fault,
+    input  logic                               i_fault_ready,
+    output logic        [FAULT_SRC_DROP_W-1:0] o_fault_drops
 );
 
   // Bank readers, prefetches below the candidate stagings
@@ -242,7 +243,8 @@ module bcy_traj
       .i_short      (short_frame),
       .o_fault_valid(o_fault_valid),
       .o_fault      (o_fault),
-      .i_fault_ready(i_fault_ready)
+      .i_fault_ready(i_fault_ready),
+      .o_fault_drops(o_fault_drops)
   );
 
   // ==========================================================================

@@ -5,13 +5,14 @@
 module bcy_traj_fault
   import bcy_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic   [N_LANES-1:0] i_endpoint,
-    input  logic   [N_LANES-1:0] i_short,
-    output logic                 o_fault_valid,
-    output fault_t               o_fault,
-    input  logic                 i_fault_ready
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic   [         N_LANES-1:0] i_endpoint,
+    input  logic   [         N_LANES-1:0] i_short,
+    output logic                          o_fault_valid,
+    output fault_t                        o_fault,
+    input  logic                          i_fault_ready,
+    output logic   [FAULT_SRC_DROP_W-1:0] o_fault_drops
 );
 
   localparam int unsigned N_KINDS = 2;
@@ -33,7 +34,8 @@ module bcy_traj_fault
       .i_post       (post),
       .o_fault_valid(o_fault_valid),
       .o_fault      (o_fault),
-      .i_fault_ready(i_fault_ready)
+      .i_fault_ready(i_fault_ready),
+      .o_drops      (o_fault_drops)
   );
 
 endmodule

@@ -32,28 +32,29 @@ module tb_bcy_locate;
   // Clock, reset and frame time
   // ==========================================================================
 
-  logic                      clk;
-  logic                      rst_n;
-  frame_time_t               frame_time;
-  tick_t                     tick;
+  logic                               clk;
+  logic                               rst_n;
+  frame_time_t                        frame_time;
+  tick_t                              tick;
 
-  logic        [N_LANES-1:0] pos_next_valid;
-  pos_t        [N_LANES-1:0] pos_next;
-  pos_t        [N_LANES-1:0] pos;
-  pos_t        [N_LANES-1:0] trim;
-  logic        [N_LANES-1:0] correcting;
-  logic        [N_LANES-1:0] stage_valid;
-  logic        [N_LANES-1:0] stage_cand;
-  grid_t       [N_LANES-1:0] stage_grid;
-  pos_t        [N_LANES-1:0] stage_pos;
-  logic        [N_LANES-1:0] stage_done;
-  logic        [N_LANES-1:0] stage_outside;
-  logic        [N_LANES-1:0] go;
-  logic        [N_LANES-1:0] go_cand;
-  loc_t        [N_LANES-1:0] loc;
-  logic                      fault_valid;
-  fault_t                    fault;
-  logic                      fault_ready;
+  logic        [         N_LANES-1:0] pos_next_valid;
+  pos_t        [         N_LANES-1:0] pos_next;
+  pos_t        [         N_LANES-1:0] pos;
+  pos_t        [         N_LANES-1:0] trim;
+  logic        [         N_LANES-1:0] correcting;
+  logic        [         N_LANES-1:0] stage_valid;
+  logic        [         N_LANES-1:0] stage_cand;
+  grid_t       [         N_LANES-1:0] stage_grid;
+  pos_t        [         N_LANES-1:0] stage_pos;
+  logic        [         N_LANES-1:0] stage_done;
+  logic        [         N_LANES-1:0] stage_outside;
+  logic        [         N_LANES-1:0] go;
+  logic        [         N_LANES-1:0] go_cand;
+  loc_t        [         N_LANES-1:0] loc;
+  logic                               fault_valid;
+  fault_t                             fault;
+  logic                               fault_ready;
+  logic        [FAULT_SRC_DROP_W-1:0] fault_drops;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -95,7 +96,8 @@ module tb_bcy_locate;
       .o_loc           (loc),
       .o_fault_valid   (fault_valid),
       .o_fault         (fault),
-      .i_fault_ready   (fault_ready)
+      .i_fault_ready   (fault_ready),
+      .o_fault_drops   (fault_drops)
   );
 
   // ==========================================================================
@@ -202,6 +204,9 @@ module tb_bcy_locate;
     forever begin
       @(negedge clk);
       fault_ready = rst_n && ($urandom_range(0, 3) != 0);
+      if (rst_n && fault_drops != '0) begin
+        fail($sformatf("%0d OUTSIDE_GRID faults dropped at the source", fault_drops));
+      end
       if (fault_valid && fault_ready) begin
         if (fault.code != FLT_OUTSIDE_GRID || int'(fault.index) >= N_LANES) begin
           fail($sformatf("unexpected fault code %0d index %0d", fault.code, fault.index));

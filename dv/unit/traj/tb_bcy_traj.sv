@@ -80,29 +80,30 @@ module tb_bcy_traj;
   // Clock, reset and frame time
   // ==========================================================================
 
-  logic                      clk;
-  logic                      rst_n;
-  frame_time_t               frame_time;
-  tick_t                     tick;
+  logic                               clk;
+  logic                               rst_n;
+  frame_time_t                        frame_time;
+  tick_t                              tick;
 
-  tbl_wr_t                   tbl_wr;
-  logic        [N_LANES-1:0] stage_valid;
-  logic        [N_LANES-1:0] stage_cand;
-  traj_start_t [N_LANES-1:0] stage;
-  logic        [N_LANES-1:0] stage_done;
-  logic        [N_LANES-1:0] go;
-  logic        [N_LANES-1:0] go_cand;
-  logic        [N_LANES-1:0] set_valid;
-  pos_t        [N_LANES-1:0] set_pos;
-  logic                      abort;
-  logic        [N_LANES-1:0] pos_next_valid;
-  pos_t        [N_LANES-1:0] pos_next;
-  pos_t        [N_LANES-1:0] pos;
-  pos_t        [N_LANES-1:0] vel;
-  logic        [N_LANES-1:0] done;
-  logic                      fault_valid;
-  fault_t                    fault;
-  logic                      fault_ready;
+  tbl_wr_t                            tbl_wr;
+  logic        [         N_LANES-1:0] stage_valid;
+  logic        [         N_LANES-1:0] stage_cand;
+  traj_start_t [         N_LANES-1:0] stage;
+  logic        [         N_LANES-1:0] stage_done;
+  logic        [         N_LANES-1:0] go;
+  logic        [         N_LANES-1:0] go_cand;
+  logic        [         N_LANES-1:0] set_valid;
+  pos_t        [         N_LANES-1:0] set_pos;
+  logic                               abort;
+  logic        [         N_LANES-1:0] pos_next_valid;
+  pos_t        [         N_LANES-1:0] pos_next;
+  pos_t        [         N_LANES-1:0] pos;
+  pos_t        [         N_LANES-1:0] vel;
+  logic        [         N_LANES-1:0] done;
+  logic                               fault_valid;
+  fault_t                             fault;
+  logic                               fault_ready;
+  logic        [FAULT_SRC_DROP_W-1:0] fault_drops;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -156,7 +157,8 @@ module tb_bcy_traj;
       .o_done          (done),
       .o_fault_valid   (fault_valid),
       .o_fault         (fault),
-      .i_fault_ready   (fault_ready)
+      .i_fault_ready   (fault_ready),
+      .o_fault_drops   (fault_drops)
   );
 
   // ==========================================================================
@@ -465,9 +467,13 @@ module tb_bcy_traj;
     fault_waits.push_back(entry);
   endfunction
 
+  // Every raised fault must be offered, so none is dropped at the source
   function automatic void check_faults(input longint now);
     int   found;
     logic fresh;
+    if (fault_drops != '0) begin
+      fail($sformatf("%0d faults dropped at the source", fault_drops));
+    end
     if (fault_valid) begin
       if (fault_was_valid && !fault_was_ready && fault != fault_was) begin
         fail($sformatf(
