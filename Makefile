@@ -276,7 +276,8 @@ FORMAL_JOBS    := bcy_fb:fault bcy_fb:result bcy_ttl:prove bcy_dacout:prove \
                   bcy_traj_jump:formula_c bcy_traj_jump:formula_d bcy_traj_jump:jump \
                   bcy_csa_tree:few bcy_csa_tree:hist bcy_csa_tree:mix \
                   bcy_traj:refill bcy_traj:cover \
-                  bcy_cam_fifo:idle bcy_cam_fifo:reset
+                  bcy_cam_fifo:idle bcy_cam_fifo:reset \
+                  bcy_lane_fault:prove
 
 FORMAL_RCS     := $(foreach j,$(FORMAL_JOBS),$(BUILD)/formal/$(subst :,.,$(j)).rc)
 
