@@ -74,7 +74,10 @@ TOP_RUNS       := smoke.1 lanes8.2 knots.3 accuracy.4 throughput.5 smoke.6 smoke
                   deadlock_withdraw_three.242 \
                   readout_flood.225 readout_flood_late.226 readout_flood_abort.227 \
                   clamp_clear_p2.228 clamp_clear_p8.229 clamp_clear_p14.250 \
-                  lane_fault_flood.251 lane_fault_short.252 late_start_flood.253
+                  lane_fault_flood.251 lane_fault_short.252 late_start_flood.253 \
+                  late_start_refused.254 late_start_abort.255 \
+                  srcwait_short.256 srcwait_endpoint.257 srcwait_short.258 \
+                  srcwait_endpoint.259 acquire_timeout_backlog.260
 ARGS.smoke.6   := +reset_mid=1
 ARGS.smoke.7   := +dac_stress=1
 ARGS.smoke.8   := +test=regs
@@ -107,7 +110,7 @@ ARGS.lanes8.224      := $(FORMAL_CHECKERS) +reset_mid=1 +reset_cycles=1 +reset_p
 
 # Runs that fail today and are listed in the README's known issues; they
 # run and are reported, but do not fail the suite
-KNOWN_FAIL     := top_cam_merge_donor.211 top_late_start_flood.253
+KNOWN_FAIL     := top_cam_merge_donor.211 top_late_start_refused.254 top_late_start_abort.255
 
 # Runs start longest first, by the times that dv/run_times.py measured in
 # a full make test; a run missing from the table starts first
@@ -172,10 +175,7 @@ run_seconds = echo $$(( $$(date +%s) - $(1) )) > $(@:.rc=.seconds)
 
 cases: $(CASE_FILES)
 
-$(BUILD)/cases/%/case.txt: dv/gen/bcy_gen.py dv/gen/bcy_cases_more.py \
-                           dv/gen/bcy_cases_rate.py dv/gen/bcy_cases_couple.py \
-                           dv/gen/bcy_cases_cam.py dv/gen/bcy_cases_arbiter.py \
-                           dv/gen/bcy_cases_faults.py dv/gen/bcy_cases_lanefault.py
+$(BUILD)/cases/%/case.txt: $(wildcard dv/gen/*.py)
 	$(PYTHON) dv/gen/bcy_gen.py --case $* --out $(BUILD)/cases/$* --seed $(SEED) > /dev/null
 
 unit: $(UNIT_RCS)

@@ -1235,6 +1235,21 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        snapshot where it still stands
      - 8.2, 13
      - Passes
+   * - ``acquire_timeout_backlog``
+     - Lane 0 plays on electrodes 0 to 47. Lanes 1 to 6 queue three starts
+       and lane 7 two, all asking for electrodes 0 to 23. ``ACQUIRE_TIMEOUT``
+       is written to 1 in frame ``F``, so lanes 1 to 6 drop a request in
+       ``F``, ``F + 2`` and ``F + 4``. Lane 7's first request becomes
+       eligible when its own hold ends in ``F + 3``, and its second reaches
+       the limit in ``F + 5``. Refused DMA loads, late TTL commands, clamps
+       and readout timeouts keep lane control to every sixth tick of the
+       fault arbiter, so lane 7's first fault still waits then. Lane 0
+       releases at ``F + 6``
+     - Every request dropped and nothing started after the release, lane 7
+       read in HOLD two frames later, and ``FAULT_INFO``, ``LATE_COUNT``
+       and ``CLAMP_COUNT`` read at the end against the generator's counts
+     - 8.1, 8.2, 10
+     - Passes
    * - ``readout_flood``
      - 32 lone one-frame windows fill the fault queue, then 20 rounds of
        windows that no gate opens on 28 channels, with 4 of them again two
@@ -1303,6 +1318,50 @@ faults, TTL edges, lane starts, endpoints and register state compared.
        ``LATE_START`` counted
      - 8.1, 8.3, 10
      - Fails, 28 ``LATE_START`` faults lost (known issues)
+   * - ``late_start_refused``
+     - 32 lone windows fill the fault queue. Lane 7 splits with lane 6 as
+       its partner, and the program then sets its cursor 400 ticks back
+       and runs 10 to 14 outer passes of 3 to 5 inner passes over 12
+       pairs of a start for lane 6 and a TTL event that moves no pin, with
+       one start each for lanes 0 and 1 after the inner loop. Lane 6
+       refuses every start, so lane control loads an ``ILLEGAL_LANE``
+       each time and four or more ``LATE_START`` faults of a lane come to
+       wait
+     - ``FAULT_INFO``, ``LATE_COUNT`` and ``LATE_START`` read at the end
+       against the generator's counts, so every ``LATE_START`` dropped at
+       its source is counted, and no assertion of bcy_lane_fault fires
+     - 6.1, 8.1, 8.3, 10
+     - Fails, lanes 0 and 1 start 1 to 29 frames away from the model's
+       frames, because the model gives lane 6 no wait for the fault
+       arbiter
+   * - ``late_start_abort``
+     - As ``late_start_refused`` with ``LATE_START`` in ``ABORT_ENABLE``,
+       and ``CTRL.ABORT_CLEAR`` after the split's boundary
+     - The abort started by the first ``LATE_START`` that the arbiter
+       accepts, ``STATUS.ABORT`` read set before the clear and clear after
+       it
+     - 8.1, 10, 11
+     - Fails, the model aborts in the frame after the first late start,
+       while the block accepts the first ``LATE_START`` only after four
+       to six starts of lane 0
+   * - ``srcwait_short``
+     - As ``lane_fault_short``, with late TTL commands that keep the
+       sequencer's backlog up to the end of the flood, and two loads into
+       the playing bank, each followed by a swap, pushed in the free
+       script time between result pops. Each load is refused and
+       cancels its swap, so the DMA offers faults beside the other busy
+       sources
+     - As ``lane_fault_short``, with every ``DMA_REFUSED``,
+       ``SWAP_CANCELLED`` and ``LATE_CMD`` counted
+     - 4.2, 7.3, 10
+     - Passes
+   * - ``srcwait_endpoint``
+     - As ``srcwait_short`` with the one-step primitives of
+       ``lane_fault_flood``, started every fourth frame
+     - As ``lane_fault_flood``, with every ``DMA_REFUSED``,
+       ``SWAP_CANCELLED`` and ``LATE_CMD`` counted
+     - 4.2, 4.3, 7.3, 10
+     - Passes
    * - Formal checkers in simulation
      - ``lanes8``, ``junction_tie``, ``split_merge``, ``abort_pass``,
        ``acquire_timeout``, ``collision``, ``photon_gate`` and

@@ -2,6 +2,7 @@
 # bcy_cases_arbiter.py : arbiter outcomes against withdrawn requests, ramp ends
 # ============================================================================
 
+import bcy_cases_faults as faults
 import bcy_cases_more as more
 
 # The generator module, set by bcy_gen.py when it loads the cases
@@ -583,6 +584,198 @@ def build_deadlock_withdraw_three(case):
     return abort_and_clear(case, abort, (0, 1, 2))
 
 
+# ============================================================================
+# Timeout drops while earlier faults of the lane wait in lane control
+# ============================================================================
+
+HOLDER = 0
+VICTIM = 7
+LOWER_LANES = range(1, 7)
+LOWER_REQUESTS = 3
+VICTIM_REQUESTS = 2
+
+# Frames from the limit write to the victim's first counted frame and to
+# the holder's release
+VICTIM_AFTER = 3
+RELEASE_AFTER = 6
+
+# Electrodes under the holder that every request asks for, and those of the
+# holder and the victim whose codes clamp in every frame they are evaluated
+ASKED = (0, 23)
+CLAMPED = list(range(24, 48)) + list(range(168, 192))
+
+# Double-late TTL commands at the end of the program, each posting LATE_CMD
+# and LATE_TTL. Every event sets its pin low, where it already is, so a
+# sequencer stalled by the TTL unit's limit moves no edge.
+STREAM_EVENTS = 48
+STREAM_BACK = 64
+STREAM_CHANNELS = range(40, 48)
+
+# Refused loads into the playing bank, each followed by a swap that the
+# refusal cancels. The DMA queue loses a descriptor at every acceptance of a
+# DMA fault, at least every sixth tick while no more than six sources offer,
+# so a push every PUSH_GAP ticks never finds it full.
+REFUSED_TABLE = 5
+PUSH_GAP = 6
+PUSH_LEAD = 3
+WRITE_GAP = 3
+
+
+def dma_pushes(first, last, fixed):
+    """Refused loads and the swaps they cancel, in turn, from tick first to
+    tick last and WRITE_GAP ticks clear of the writes at the ticks fixed.
+    The first three go PUSH_LEAD apart to fill the queue. Returns (tick,
+    X line) pairs and the number of pushes."""
+    pushed = []
+    tick = first
+    while tick <= last or len(pushed) % 2:
+        if any(abs(tick - t) < WRITE_GAP for t in fixed):
+            tick += 1
+            continue
+        kind = "DMA_PUSH_SWAP" if len(pushed) % 2 else "DMA_PUSH_LOAD"
+        pushed.append((tick, faults.write_at(tick, G.REG_DMA_PUSH,
+                                             G.H[kind])))
+        tick += PUSH_LEAD if len(pushed) < 3 else PUSH_GAP
+    return pushed, len(pushed)
+
+
+def build_acquire_timeout_backlog(case):
+    """Lane 0 plays on 0-47 and lanes 1 to 7 ask for 0-23, so every request
+    waits on it. ACQUIRE_TIMEOUT is written to 1 in frame F, and lanes 1 to
+    6 drop one request each in F, F + 2 and F + 4. Lane 7's first request
+    becomes eligible at the end of its own hold in F + 3 and its second
+    reaches the limit in F + 5. Meanwhile the DMA, the sequencer, the
+    post-processing, the readout and the TTL unit keep offering faults, so
+    lane control is passed every sixth tick and loads lane 7's first fault
+    only after the twelve of lanes 1 to 6 raised in F + 2 and F + 4. The
+    second request must still be dropped in F + 5, so it is never granted
+    when lane 0 releases 0-47 at F + 6."""
+    x = G.elec_x
+    flood = faults.Flood(case, 0, lane=False)
+    first = flood.prefill(flood.start, 0)
+    tally = {}
+
+    def count(code, index, n=1):
+        tally[(code, index)] = tally.get((code, index), 0) + n
+
+    # Clamped codes on the two playing lanes
+    for e in CLAMPED:
+        case.cal[e].update(f0=32768, f1=0, gain=0,
+                           offset=300 if e % 2 else -300, min=0, max=0,
+                           step=4095)
+
+    # Frame of the first drops, the victim's eligible frame and the release
+    limit_frame = first + 16
+    eligible = limit_frame + VICTIM_AFTER
+    release = limit_frame + RELEASE_AFTER
+    hold0 = G.span_shape(case, "hold0", 0, 47, 0, 47)
+    hold7 = G.span_shape(case, "hold7", 168, 191, 168, 191)
+    asked = G.span_shape(case, "asked", ASKED[0], ASKED[1], ASKED[0],
+                         ASKED[1])
+    steps0 = release - first - G.AFTER_STEPS
+    steps7 = eligible + 1 - first - G.AFTER_STEPS
+    play0 = G.prim(case, hold0, "linear",
+                   G.Trajectory(x(12), [[0, 0, 0, steps0]], x(12)))
+    play7 = G.prim(case, hold7, "linear",
+                   G.Trajectory(x(180), [[0, 0, 0, steps7]], x(180)))
+    reach = G.prim(case, asked, "linear", G.hold(x(6)))
+    assert case.lane_cmd(HOLDER, "LANE_START", 16 * first, desc=play0,
+                         start=first) == release
+    assert case.lane_cmd(VICTIM, "LANE_START", 16 * first, desc=play7,
+                         start=first) == eligible + 1
+    for e in CLAMPED:
+        count(G.FLT_WINDOW_CLAMP, e, 2)
+    clamped = len(CLAMPED) // 2 * (steps0 + steps7 + 2 * G.AFTER_STEPS)
+
+    # Every request is issued once lane 0 holds 0-47, with the timeout off,
+    # and stamped after the last of them leaves the sequencer
+    issue = 16 * first + 32
+    stamp = issue + 48
+    case.lane_cmd(HOLDER, "LANE_RELEASE", 16 * release, issue=issue)
+    for _ in range(LOWER_REQUESTS):
+        for lane in LOWER_LANES:
+            case.lane_cmd(lane, "LANE_START", stamp, issue=issue, desc=reach)
+    for _ in range(VICTIM_REQUESTS):
+        case.lane_cmd(VICTIM, "LANE_START", stamp, issue=issue, desc=reach)
+    case.emit_issued()
+    for lane in LOWER_LANES:
+        count(more.FLT_ACQUIRE_TIMEOUT, lane, LOWER_REQUESTS)
+    count(more.FLT_ACQUIRE_TIMEOUT, VICTIM, VICTIM_REQUESTS)
+
+    # One window on every channel, posting READOUT_TIMEOUT in phase 1 of
+    # the frame before the first drops
+    opened = limit_frame - 5
+    stamps = []
+    for ch in range(G.N_DET):
+        post = flood.window(ch, opened, 0)
+        assert post == 16 * (limit_frame - 1) + 1
+        stamps.append((ch, 16 * opened))
+        count(G.FLT_READOUT_TIMEOUT, ch)
+    flood.issue(16 * opened - 100, stamps)
+
+    # The stream closes the program
+    prog = case.prog
+    prog.wait_time(16 * (limit_frame - 1))
+    prog.emit("DELAY", imm=-STREAM_BACK)
+    prog.cursor -= STREAM_BACK
+    for n in range(STREAM_EVENTS):
+        ch = STREAM_CHANNELS[n % len(STREAM_CHANNELS)]
+        prog.emit("TTL", a=ch, b=0)
+        count(G.FLT_LATE_TTL, ch)
+    count(G.FLT_LATE_CMD, 2, STREAM_EVENTS)
+    prog.emit("HALT")
+
+    # Sticky clear two frames ahead, the limit written in phase 4 of F and
+    # the DMA pushes around them
+    bank = case.bank_sets[-1]["bank"]
+    dest = (REFUSED_TABLE << G.H["DMA_DEST_TABLE_SHIFT"]) | \
+        (bank << G.H["DMA_DEST_BANK_SHIFT"])
+    case.at_tick(16 * (limit_frame - 4) + 2,
+                 faults.write(G.REG_DMA_ADDR_LO, G.HOST_BASE & 0xFFFFFFFF),
+                 faults.write(G.REG_DMA_ADDR_HI, G.HOST_BASE >> 32),
+                 faults.write(G.REG_DMA_LENGTH, 1),
+                 faults.write(G.REG_DMA_DEST, dest))
+    clear = 16 * (limit_frame - 2) + 4
+    limit = 16 * limit_frame + 4
+    fixed = [(clear, faults.write_at(clear, G.REG_CTRL, G.CTRL_CLAMP_CLEAR)),
+             (limit, faults.write_at(limit, more.REG_ACQUIRE_TIMEOUT, 1))]
+    pushed, pushes = dma_pushes(16 * (limit_frame - 1), 16 * release,
+                                [clear, limit])
+    case.at_tick(clear - 12, *[line for _, line in sorted(fixed + pushed)])
+    count(G.H["FAULT_DMA_REFUSED"], REFUSED_TABLE, pushes // 2)
+    count(G.FLT_SWAP_CANCELLED, 0, pushes // 2)
+
+    # Nothing starts on 0-23 after the release. A start there would still
+    # play its hold when lane 7 is read.
+    case.at_tick(16 * (release + 2) + 2,
+                 more.read(more.lane_state(VICTIM), 0xF, G.LANE_HOLD),
+                 *[more.read(more.lane_state(lane), 0xF, G.LANE_IDLE)
+                   for lane in [HOLDER] + list(LOWER_LANES)])
+    case.at_tick(16 * (release + 6) + 2, "Q")
+
+    # Totals once every source has drained
+    done = release + 40
+    for (code, index), n in sorted(tally.items()):
+        case.expect.append("faults %d %d %d %d %d" % (
+            code, index, n, first - 4, done))
+    total = sum(tally.values()) + G.N_DET
+    case.at_tick(16 * done + 2,
+                 faults.read(G.H["REG_FAULT_INFO"], 0x00FFFFFF,
+                             (G.FAULT_DEPTH << 16) |
+                             (total - G.FAULT_DEPTH)),
+                 faults.read(more.REG_LATE_COUNT, 0xFFFFFFFF,
+                             (STREAM_EVENTS << 16) | STREAM_EVENTS),
+                 faults.read(G.REG_CLAMP_COUNT, 0xFFFF, clamped))
+    case.keys["start_check"] = 1
+    case.notes.append("limit written in frame %d, lane 7 eligible in frame "
+                      "%d, lane 0 released at frame %d, %d DMA pushes" %
+                      (limit_frame, eligible, release, pushes))
+    case.end_state.update({lane: G.LANE_IDLE
+                           for lane in [HOLDER] + list(LOWER_LANES)})
+    case.end_state[VICTIM] = G.LANE_HOLD
+    return done + 10
+
+
 CASES = {
     "disarm_timeout_10": build_disarm_timeout_10,
     "disarm_timeout_13": build_disarm_timeout_13,
@@ -596,6 +789,7 @@ CASES = {
     "arm_lost_grant_odd": build_arm_lost_grant_odd,
     "deadlock_withdraw": build_deadlock_withdraw,
     "deadlock_withdraw_three": build_deadlock_withdraw_three,
+    "acquire_timeout_backlog": build_acquire_timeout_backlog,
 }
 
 RANDOM_CASES = {}

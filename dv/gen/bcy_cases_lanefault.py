@@ -63,6 +63,14 @@ CLEAR_PHASE = 7
 # Frames after the flood for the sources to drain
 TAIL_FRAMES = 60
 
+# Refused stream: pairs of a partner start and a TTL event in the inner
+# loop, the split's steps, and the cursor set back STREAM_BACK ticks
+# STREAM_AFTER ticks after the split
+STREAM_PAIRS = 12
+SPLIT_STEPS = 250
+STREAM_AFTER = 120
+STREAM_BACK = 400
+
 
 # ============================================================================
 # Program timeline
@@ -121,6 +129,35 @@ class Timeline:
                 if name == "DELAY":
                     prog.cursor += fields["imm"]
                 prog.emit(name, **fields)
+
+
+# ============================================================================
+# Prefill
+# ============================================================================
+
+def lone_window(case, numbers, ch, frame):
+    """Plans a one-frame window and returns its post tick"""
+    numbers[ch] += 1
+    result, _ = case.window(ch, numbers[ch], frame, 1, gate_delay=0)
+    assert result == G.RES_TIMEOUT
+    return faults.result_tick(frame, 0)
+
+
+def fill_queue(case, timeline, numbers, first):
+    """One window on every channel, two frames apart from frame first and
+    issued at once. Their READOUT_TIMEOUT faults fill the fault queue in
+    a known order."""
+    ops = []
+    for ch in range(G.N_DET):
+        frame = first + 2 * ch
+        post = lone_window(case, numbers, ch, frame)
+        case.expect_fault(G.FLT_READOUT_TIMEOUT, ch, post // 16,
+                          (post + 2) // 16)
+        if ch:
+            ops.append(("DELAY", dict(imm=32)))
+        ops.append(("WINDOW", dict(a=ch, imm=1)))
+    timeline.add(16 * first - 100, ops, 16 * first)
+    case.at_tick(faults.result_tick(first + 2 * G.N_DET, 0), "Q")
 
 
 # ============================================================================
@@ -211,26 +248,10 @@ class LaneFlood:
 
     def window(self, ch, frame):
         """Plans a one-frame window and returns its post tick"""
-        self.numbers[ch] += 1
-        result, _ = self.case.window(ch, self.numbers[ch], frame, 1,
-                                     gate_delay=0)
-        assert result == G.RES_TIMEOUT
-        return faults.result_tick(frame, 0)
+        return lone_window(self.case, self.numbers, ch, frame)
 
     def fill(self):
-        """One window on every channel, two frames apart, issued at once"""
-        case = self.case
-        ops = []
-        for ch in range(G.N_DET):
-            frame = self.prefill + 2 * ch
-            post = self.window(ch, frame)
-            case.expect_fault(G.FLT_READOUT_TIMEOUT, ch, post // 16,
-                              (post + 2) // 16)
-            if ch:
-                ops.append(("DELAY", dict(imm=32)))
-            ops.append(("WINDOW", dict(a=ch, imm=1)))
-        self.timeline.add(16 * self.prefill - 100, ops, 16 * self.prefill)
-        case.at_tick(faults.result_tick(self.prefill + 2 * G.N_DET, 0), "Q")
+        fill_queue(self.case, self.timeline, self.numbers, self.prefill)
 
     def rounds(self, partner=None, desc=None):
         """A late window on every channel each ROUND_FRAMES, in one run
@@ -499,6 +520,175 @@ def build_late_start_flood(case):
 
 
 # ============================================================================
+# Late starts behind a refusing partner
+# ============================================================================
+
+class RefusedStream:
+    """Lane 7 splits with lane 6 as its partner, and the program then sets
+    its cursor back and runs nested loops of starts for lane 6 and TTL
+    events, with one start for lanes 0 and 1 after each inner loop. Every
+    command is late, lane 6 refuses each of its starts, and the two lanes
+    start late every outer pass.
+
+    Lane 6 takes its next start when lane control first offers the fault
+    of the one before, so while the arbiter is busy a new ILLEGAL_LANE is
+    waiting each time lane control loads a fault, and the LATE_START
+    faults of lanes 0 and 1 pile up behind them. The TTL events set their
+    channels to the level they already have, so the stream moves no pin.
+
+    How fast lane 6 refuses depends on the fault arbiter, so the plan
+    times no start of lanes 0 and 1 and gives no LATE_START count. The
+    counts are read at the end instead."""
+
+    def __init__(self, case):
+        self.case = case
+        self.numbers = [0] * G.N_DET
+        rng = case.rng
+        self.outer = int(rng.integers(10, 15))
+        self.inner = int(rng.integers(3, 6))
+        self.channels = [int(ch) for ch in rng.integers(0, G.H["N_TTL"],
+                                                         STREAM_PAIRS)]
+        for ch in range(G.N_DET):
+            case.zones[ch] = G.zone(0, G.elec_x(0), 0, 0)
+
+        self.prefill = case.f0 + 10
+        self.go = self.prefill + 2 * G.N_DET + 12
+        self.timeline = Timeline(16 * self.prefill - 200, 16 * self.go)
+
+    def lane_desc(self, lane):
+        """One step of one micrometer from the middle of the lane's window"""
+        lo = 24 * lane
+        shp = G.span_shape(self.case, "late%d" % lane, lo, lo + 23, lo,
+                           lo + 23)
+        home = G.elec_x(lo + 11)
+        return G.prim(self.case, shp, "linear",
+                      G.Trajectory(home, [[G.ONE_UM, 0, 0, 1]],
+                                   home + G.ONE_UM))
+
+    def build(self, abort=False):
+        case = self.case
+        prog = case.prog
+        split, partner = 7, 6
+        lo = 24 * partner
+        shp = G.span_shape(case, "split", lo, lo + 47, lo, lo + 47)
+        part_end = G.elec_x(lo + 36)
+        home = G.elec_x(lo + 12)
+        sp = G.prim(case, shp, "split",
+                    G.Trajectory(home, [[0, 0, 0, SPLIT_STEPS]], home),
+                    part=(lo + 24, lo + 47, part_end))
+        rest = G.prim(case, G.span_shape(case, "rest", lo + 24, lo + 47,
+                                         lo + 24, lo + 47),
+                      "linear", G.hold(part_end))
+        starts = {lane: self.lane_desc(lane) for lane in (0, 1)}
+
+        # Queue filled, then the split on its stamp
+        fill_queue(case, self.timeline, self.numbers, self.prefill)
+        self.timeline.add(16 * self.go - 100,
+                          [("SPLIT", dict(a=split, b=sp, c=partner))],
+                          16 * self.go)
+        self.timeline.emit(prog)
+        case.starts.append(dict(lane=split, desc=sp, frame=self.go,
+                                steps=SPLIT_STEPS, op="SPLIT",
+                                partner=partner, cal=None, ts=None, rate=1))
+        boundary = self.go + SPLIT_STEPS + G.AFTER_STEPS
+        case.sets.append((partner, boundary, part_end))
+        self.part_end = part_end
+
+        late_enable = G.H["LATE_START_ENABLE_FAULT_MASK"]
+        case.at_tick(16 * self.prefill - 300,
+                     faults.write(G.H["REG_LATE_START_ENABLE"], late_enable))
+        if abort:
+            case.at_tick(16 * self.prefill - 280,
+                         faults.write(G.REG_ABORT_ENABLE,
+                                      1 << G.H["FAULT_LATE_START"]),
+                         faults.write(G.REG_CTRL, G.CTRL_COMMIT))
+
+        # Stream
+        prog.wait_time(prog.exec_tick - 1 + STREAM_AFTER)
+        back = prog.exec_tick - STREAM_BACK
+        prog.emit("DELAY", imm=back - prog.cursor)
+        prog.cursor = back
+        prog.emit("LOOP_SET", a=0, imm=self.outer)
+        prog.label("outer")
+        prog.emit("LOOP_SET", a=1, imm=self.inner)
+        prog.label("inner")
+        for ch in self.channels:
+            prog.emit("LANE_START", a=partner, b=rest)
+            prog.emit("TTL", a=ch, b=0)
+        prog.emit_jump("LOOP", "inner", a=1)
+        for lane in (0, 1):
+            prog.emit("LANE_START", a=lane, b=starts[lane])
+        prog.emit_jump("LOOP", "outer", a=0)
+        prog.emit("HALT")
+
+        # Every command is late, every partner start refused and every
+        # start of lanes 0 and 1 late
+        pairs = self.outer * self.inner * STREAM_PAIRS
+        tally = {(G.FLT_LATE_CMD, 0): pairs + 2 * self.outer,
+                 (G.FLT_LATE_CMD, 2): pairs,
+                 (G.FLT_ILLEGAL_LANE, partner): pairs}
+        for lane in (0, 1):
+            tally[(G.H["FAULT_LATE_START"], lane)] = self.outer
+        for ch in self.channels:
+            key = (G.FLT_LATE_TTL, ch)
+            tally[key] = tally.get(key, 0) + self.outer * self.inner
+        self.tally = tally
+        self.late_cmds = 2 * pairs + 2 * self.outer
+        self.late_ttls = pairs
+        self.late_starts = 2 * self.outer
+
+        case.notes.append("split at frame %d, lane %d reserved until frame "
+                          "%d" % (self.go, partner, boundary))
+        case.notes.append("%d outer passes of %d inner passes, %d partner "
+                          "starts" % (self.outer, self.inner, pairs))
+        return boundary
+
+    def counts(self, done):
+        """Fault groups and the counts read at frame done"""
+        case = self.case
+        for (code, index), n in sorted(self.tally.items()):
+            case.expect.append("faults %d %d %d %d %d" % (
+                code, index, n, self.go, done))
+        total = sum(self.tally.values()) + G.N_DET
+        case.at_tick(16 * done + 2,
+                     faults.read(G.H["REG_FAULT_INFO"], 0x00FFFFFF,
+                                 (G.FAULT_DEPTH << 16) |
+                                 (total - G.FAULT_DEPTH)),
+                     faults.read(G.H["REG_LATE_COUNT"], 0xFFFFFFFF,
+                                 (self.late_ttls << 16) | self.late_cmds),
+                     faults.read(G.H["REG_LATE_START"], 0xFFFF,
+                                 self.late_starts))
+
+
+def build_late_start_refused(case):
+    """Late starts of lanes 0 and 1 behind a stream of starts that a
+    reserved split partner refuses"""
+    stream = RefusedStream(case)
+    boundary = stream.build()
+    stream.counts(boundary + 10)
+    case.end_pos[6] = stream.part_end
+    case.end_state.update({lane: G.LANE_HOLD for lane in (0, 1, 6, 7)})
+    return boundary + 20
+
+
+def build_late_start_abort(case):
+    """late_start_refused with LATE_START enabled to abort. The first
+    LATE_START that the arbiter accepts starts the abort, which halts the
+    stream, and the abort is cleared once the waiting faults have left."""
+    stream = RefusedStream(case)
+    boundary = stream.build(abort=True)
+    status_abort = G.H["STATUS_ABORT_MASK"]
+    case.at_tick(16 * boundary + 2,
+                 faults.read(G.REG_STATUS, status_abort, status_abort),
+                 faults.write(G.REG_CTRL, G.CTRL_ABORT_CLEAR))
+    case.at_tick(16 * (boundary + 10) + 2,
+                 faults.read(G.REG_STATUS, status_abort, 0))
+    case.aborted = 0
+    case.end_state.update({lane: G.LANE_IDLE for lane in range(G.N_LANES)})
+    return boundary + 20
+
+
+# ============================================================================
 # Registration
 # ============================================================================
 
@@ -506,6 +696,8 @@ CASES = {
     "lane_fault_flood": build_lane_fault_flood,
     "lane_fault_short": build_lane_fault_short,
     "late_start_flood": build_late_start_flood,
+    "late_start_refused": build_late_start_refused,
+    "late_start_abort": build_late_start_abort,
 }
 
 RANDOM_CASES = {}

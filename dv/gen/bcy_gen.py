@@ -3177,9 +3177,10 @@ import bcy_cases_cam  # noqa: E402
 import bcy_cases_arbiter  # noqa: E402
 import bcy_cases_faults  # noqa: E402
 import bcy_cases_lanefault  # noqa: E402
+import bcy_cases_srcwait  # noqa: E402
 for module in (bcy_cases_more, bcy_cases_rate, bcy_cases_couple,
                bcy_cases_cam, bcy_cases_arbiter, bcy_cases_faults,
-               bcy_cases_lanefault):
+               bcy_cases_lanefault, bcy_cases_srcwait):
     module.G = sys.modules[__name__]
     BUILDERS.update(module.CASES)
     BUILDERS.update(module.RANDOM_CASES)
