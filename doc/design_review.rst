@@ -510,12 +510,22 @@ of different units. The findings are listed below.
      - The top is built at high effort, which also makes the default build and keeps the better of the two.
      - ``make synth``
    * - 68
-     - The owed count of ``LATE_START`` faults of a lane wraps when lane control's share of a busy fault arbiter goes to the faults that lanes hold, and the lost faults are neither queued nor counted as dropped. The trajectory and locator counts of the same kind have no case that wraps them.
+     - The waiting count of ``LATE_START`` faults of a lane wrapped when lane control's share of a busy fault arbiter went to the faults that lanes hold, and the lost faults were neither queued nor counted as dropped. The trajectory and locator counts have the same form.
      - high
-     - Open (README, known issues). A lane start cannot wait for its fault, so a fault that finds its count full has to be dropped at its source and counted in ``FAULT_INFO``.
-     - top-level ``late_start_flood`` (fails, ``a_no_fault_lost``), ``lane_fault_flood`` and ``lane_fault_short``
+     - Every source count of bcy_lane_fault keeps at most three faults waiting per lane and kind; a fault that finds three waiting is dropped there and counted in ``FAULT_INFO`` (sections 8.1 and 10). bcy_fb adds the drops of lane control, the trajectories and the locators to its dropped count.
+     - top-level ``late_start_flood`` (fails on the earlier RTL, ``a_no_fault_lost``), ``late_start_refused`` and ``late_start_abort`` (known issues), ``lane_fault_flood``, ``lane_fault_short``, ``srcwait_short``, ``srcwait_endpoint``; formal job ``bcy_lane_fault``
    * - 69
      - With every unit laid out, setup between units fails at WC by 62.6 ps from bcy_junction to bcy_cam, 25.9 ps from bcy_junction to bcy_traj and 6.5 ps from bcy_seq through bcy_junction to bcy_cam. Each unit budgets 400 ps of external delay at every port and may use up to 1,339 ps on its own side.
      - high
      - Open (README, known issues). Setup budgets that add up to the period at every port, or registers at the failing outputs, with every unit laid out again.
      - ``make between`` (fails)
+   * - 70
+     - A request of a lane whose earlier ``ACQUIRE_TIMEOUT`` still waited in lane control was neither dropped nor counted at its limit; it was dropped in a later frame or granted when its resources came free, and its fault was never raised.
+     - high
+     - Lane control keeps up to three ``ACQUIRE_TIMEOUT`` faults waiting per lane, so a request is always dropped at its limit; a fourth fault is dropped at the source and counted in ``FAULT_INFO`` (sections 8.2 and 10).
+     - top-level ``acquire_timeout_backlog`` (fails on the earlier RTL: an unplanned start of lane 7 and one fault missing from ``FAULT_INFO``)
+   * - 71
+     - The model has no fault arbiter. A reserved partner that refuses a command takes its next one when lane control first offers its fault (section 8.1), which the model gives two ticks after the refusal, and after an ``ACQUIRE_TIMEOUT`` drop the model lets the lane take its next command at the next sample point rather than in the tick after the drop.
+     - medium
+     - Open (README, known issues). Only the faults' totals are compared under such load.
+     - top-level ``late_start_refused`` and ``late_start_abort`` (fail on lane starts)

@@ -255,7 +255,7 @@ cycles later.
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +6.7 ps, 0 failing endpoints, 1,848,687 cells, built at high effort (worst endpoint in the mixing stage of bcy_post). Worst path between units +218.3 ps, all 46 unit outputs driven through logic timed, worst +218.3 ps. | yes | `make synth` |
 | Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all twelve from the current RTL, bcy_cam included. Worst WC setup +155.4 ps in bcy_post (894,833 cells), worst BC hold +3.7 ps and worst WC hold +5.7 ps in bcy_readout, no router violation. bcy_post keeps a hold margin of 15 ps and bcy_horner one of 30 ps | yes | `make pnr` |
-| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 9 s to 350 s a unit. bcy_cam is proved with both clocks and the checker's control rule off, so its clock crossings rest on the FIFO's formal job | yes | `make equiv` |
+| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 12 s to 446 s a unit. bcy_cam is proved with both clocks and the checker's control rule off, so its clock crossings rest on the FIFO's formal job | yes | `make equiv` |
 | Paths between the routed units, no negative slack | hold at BC and setup at WC | hold met over all twelve units (126 pairs), worst +19.1 ps (bcy_regs to bcy_readout). Setup missed (known issues): -62.6 ps bcy_junction to bcy_cam, -25.9 ps bcy_junction to bcy_traj, -6.5 ps bcy_seq through bcy_junction to bcy_cam | no | `make between` |
 | Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 107 s | yes | `make gl` |
 
@@ -288,12 +288,7 @@ with its reason.
   uncounted. Neither depth reaches a full recovery after a reset in
   traffic. Each side's pointer keeps its value through its own reset, so
   that the other side can count exactly what it had not read.
-- The camera features still lack their cover points, mutant rows,
-  synthesis of the top, layouts, equivalence proofs and netlist run, and
-  the constraints of the camera clock and its crossings (which pick the
-  FIFO's registers by name) have not been read by a synthesis run. The
-  layouts and proofs in the results above are of the release 1.3 RTL of
-  each unit.
+- The camera features still lack their cover points and mutant rows.
 - Only the lowest of several splits that end at one sample point passes its
   trim to its partner (section 14.8), because lane control gives bcy_cam
   one split at a time.
@@ -310,7 +305,7 @@ with its reason.
 
 - The ports of each unit are timed in its layout against the clock's
   arrival at one of its own registers, which follows the tree at each
-  corner but may lie anywhere in the tree's spread (up to 77 ps, and
+  corner but may lie anywhere in the tree's spread (up to 80 ps, and
   253 ps in bcy_seq with the clock pins of its macros; syn/README.rst
   section 2). The layout of a unit cannot see a register beyond its ports
   that the clock reaches earlier or later than that.
@@ -336,22 +331,38 @@ with its reason.
 - A `READOUT_TIMEOUT` is offered in the tick of its post, two ticks earlier
   than in release 1.3, so its frame field, the abort it starts and its
   `FAULT_POP` read can come two ticks earlier.
-- `late_start_flood` fails (listed in `KNOWN_FAIL`): bcy_lane_fault keeps a
-  2-bit owed count per lane and kind for the trajectory, locator and
-  `LATE_START` faults, and lane control offers `LATE_START` after the
-  faults that lanes hold. A reserved split partner that refuses a command
-  every 8 ticks, beside late starts on six lanes and a busy arbiter, wraps
-  the `LATE_START` count, and 28 faults are neither queued nor counted as
-  dropped (`a_no_fault_lost` in bcy_junction). `lane_fault_flood` and
-  `lane_fault_short` saturate the arbiter for most of 3,000 ticks with
-  every lane at its highest rate and lose nothing, because seven offering
-  sources give each of them a turn at least every 7 ticks. The trajectory
-  and locator counts would wrap only with DMA or camera faults offered
-  throughout as well, or, for the trajectories, with a short frame every
-  sixth frame, which needs a short first or second segment and so a start
-  that the model gives only as a range. No case drives them there.
-  A lane start cannot wait for its fault, so a mend has to drop a fault
-  that finds its count full at its source and count it in `FAULT_INFO`.
+- `late_start_refused` and `late_start_abort` fail (listed in
+  `KNOWN_FAIL`) on lane starts and codes, not on faults: a reserved split
+  partner that refuses a command takes its next one when lane control
+  first offers the fault of the one before (section 8.1), which under a
+  busy fault arbiter is many ticks later, while the model, which has no
+  fault arbiter, gives it two ticks. The stream therefore runs slower in
+  the block, and lanes 0 and 1 start 1 to 29 frames later than the model
+  plans, and `late_start_abort` accepts its first `LATE_START` only after
+  four to six starts of lane 0. `FAULT_INFO`, `LATE_COUNT` and
+  `LATE_START` read at the end match the model, and no assertion fires.
+- After an `ACQUIRE_TIMEOUT` drop the model lets the lane take its next
+  command at the next sample point, not in the tick after the drop
+  (section 8.1). In `acquire_timeout_backlog` this puts two of the model's
+  drops a frame late, which no check there sees because those faults are
+  only counted. Found by reading the model while writing that case.
+- No top-level case fills a waiting count of the trajectory or locator
+  faults. `srcwait_short` and `srcwait_endpoint` add DMA faults and a late
+  command backlog to the floods of `lane_fault_short` and
+  `lane_fault_flood`; by the rates of the specification a count of these
+  kinds reaches four only with the camera and the DMA offering faults in
+  nearly every tick as well, which the testbench cannot time. The drop at
+  a full count is shown for `LATE_START` by `late_start_flood`, for
+  `ACQUIRE_TIMEOUT` by `acquire_timeout_backlog`, and for two kinds on
+  free input by the formal job `bcy_lane_fault`.
+- A fault dropped at its source and one dropped by the full queue add the
+  same to `FAULT_INFO`, so the testbench checks their sum only, and the
+  model does not say which faults a source drops: a case in which a source
+  drops a fault before the queue is full would show a mismatch in the
+  faults popped at the end. No case does.
+- The camera unit keeps one waiting fault per lane and code and merges a
+  repeat into it, uncounted, as section 14.10 gives; the `FAULT_INFO`
+  dropped count has no input from bcy_cam.
 - A `DEADLOCK` is not raised when a lane of its cycle withdraws before the
   raise tick, and neither is a smaller cycle that shares lanes with it. Such
   a smaller cycle, if it still stands, is raised one frame later, at the
