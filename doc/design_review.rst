@@ -515,7 +515,7 @@ of different units. The findings are listed below.
      - Every source count of bcy_lane_fault keeps at most three faults waiting per lane and kind; a fault that finds three waiting is dropped there and counted in ``FAULT_INFO`` (sections 8.1 and 10). bcy_fb adds the drops of lane control, the trajectories and the locators to its dropped count.
      - top-level ``late_start_flood`` (fails on the earlier RTL, ``a_no_fault_lost``), ``late_start_refused`` and ``late_start_abort`` (known issues), ``lane_fault_flood``, ``lane_fault_short``, ``srcwait_short``, ``srcwait_endpoint``; formal job ``bcy_lane_fault``
    * - 69
-     - With every unit laid out, setup between units fails at WC by 62.6 ps from bcy_junction to bcy_cam, 25.9 ps from bcy_junction to bcy_traj and 6.5 ps from bcy_seq through bcy_junction to bcy_cam. Each unit budgets 400 ps of external delay at every port and may use up to 1,339 ps on its own side.
+     - With every unit laid out, setup between units fails at WC by 114.0 ps from bcy_junction to bcy_traj and 31.4 ps from bcy_seq through bcy_fb to bcy_traj. Each unit budgets 400 ps of external delay at every port and may use up to 1,339 ps on its own side, so which pairs fail moves with each layout.
      - high
      - Open (README, known issues). Setup budgets that add up to the period at every port, or registers at the failing outputs, with every unit laid out again.
      - ``make between`` (fails)

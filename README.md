@@ -114,9 +114,9 @@ The targets are listed below. The run times of the CI targets in the table
 are those of the release 1.3 `.ci/run` from a fresh clone, with `JOBS` at
 its default of one per core, on an 8-core machine with no other jobs, which
 took 37 minutes (2,201 s). The whole `.ci/run` of the current tree, with the
-runs started longest first, took 25 minutes (1,492 s) from a fresh clone on
-the same machine beside a synthesis run, with `make test` giving 168 passed,
-0 failed and two known failures. The run times of the implementation targets
+runs started longest first, took 24 minutes (1,447 s) from a fresh clone on
+the same machine beside `make between`, with `make test` giving 174 passed,
+0 failed and three known failures. The run times of the implementation targets
 come from the release runs, beside other jobs.
 
 | Target | Runs | Run time |
@@ -247,16 +247,16 @@ cycles later.
 | Decision to TTL edge | at most 16 cycles | 14 cycles | yes | `make test` (`ttl_latency`) |
 | Trajectories ending bit-exactly on their endpoints | every trajectory | every trajectory of every case | yes | `make test` |
 | Photon counts read from `ZONE_COUNT` equal to the reference model | every read | every read of every run | yes | `make test` |
-| RTL line coverage (after exclusions) | at least 90% | 98.8% over the current tree (4,506 of 4,559 lines), camera correction included (the release 1.3 RTL alone had 99.3%, 3,910 of 3,936 lines) | yes | `make coverage` |
-| RTL branch coverage (after exclusions) | at least 90% | 97.5% over the current tree (1,670 of 1,713 branches), camera correction included (the release 1.3 RTL alone had 98.0%, 1,401 of 1,429 branches) | yes | `make coverage` |
+| RTL line coverage (after exclusions) | at least 90% | 98.8% over the current tree (4,540 of 4,597 lines), camera correction included (the release 1.3 RTL alone had 99.3%, 3,910 of 3,936 lines) | yes | `make coverage` |
+| RTL branch coverage (after exclusions) | at least 90% | 97.5% over the current tree (1,677 of 1,720 branches), camera correction included (the release 1.3 RTL alone had 98.0%, 1,401 of 1,429 branches) | yes | `make coverage` |
 | Test plan cover points hit | every one | every one of the 40 of release 1.3, with the crosstalk points (neighbor kinds, offset classes, slot crossings, resting electrodes, rest values beside a restarted lane, a swap while resting). The camera correction has no cover points yet (known issues) | yes | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 43 of 52 killed (M48 to M59 drawn from the lines changed by release 1.3; M55 and M56 by the cases `split_refuse_hold` and `abort_load_coef`; M33 and M56 by checks of the testbench with the assertions of their units compiled out), 9 proved equivalent (M15, M16, M32, M34, M42, M54, M57, M58, M59), none waived. M12 and M21 follow their lines as changed by the camera correction, and M32's proof was run again on it. M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
-| Formal proofs | every job | 19 of 19 jobs pass: the refill wait at the segment port of bcy_traj (at most 7 cycles with free lanes and staging reads, k-induction at depth 2, and its cover), the camera FIFO on two free clocks losing, repeating and reordering no record with a reset of either side (bounded at 66 and 19 steps, section 4.9 of formal/README.rst), ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), and the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits) | yes | `make formal` |
+| Formal proofs | every job | 20 of 20 jobs pass: the refill wait at the segment port of bcy_traj (at most 7 cycles with free lanes and staging reads, k-induction at depth 2, and its cover), the camera FIFO on two free clocks losing, repeating and reordering no record with a reset of either side (bounded at 66 and 19 steps, section 4.9 of formal/README.rst), ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits), and the waiting faults of bcy_lane_fault (two kinds, drops at a full count, offer order and conservation, bounded at 16 steps) | yes | `make formal` |
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +6.7 ps, 0 failing endpoints, 1,848,687 cells, built at high effort (worst endpoint in the mixing stage of bcy_post). Worst path between units +218.3 ps, all 46 unit outputs driven through logic timed, worst +218.3 ps. | yes | `make synth` |
 | Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all twelve from the current RTL, bcy_cam included. Worst WC setup +155.4 ps in bcy_post (894,833 cells), worst BC hold +3.7 ps and worst WC hold +5.7 ps in bcy_readout, no router violation. bcy_post keeps a hold margin of 15 ps and bcy_horner one of 30 ps | yes | `make pnr` |
 | Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 12 s to 446 s a unit. bcy_cam is proved with both clocks and the checker's control rule off, so its clock crossings rest on the FIFO's formal job | yes | `make equiv` |
-| Paths between the routed units, no negative slack | hold at BC and setup at WC | hold met over all twelve units (126 pairs), worst +19.1 ps (bcy_regs to bcy_readout). Setup missed (known issues): -62.6 ps bcy_junction to bcy_cam, -25.9 ps bcy_junction to bcy_traj, -6.5 ps bcy_seq through bcy_junction to bcy_cam | no | `make between` |
+| Paths between the routed units, no negative slack | hold at BC and setup at WC | hold met over all twelve units (126 pairs), worst +19.1 ps (bcy_regs to bcy_readout). Setup missed (known issues): -114.0 ps bcy_junction to bcy_traj, -31.4 ps bcy_seq through bcy_fb to bcy_traj; the reference registers of bcy_junction and bcy_traj are aligned within 0.8 ps, past the run's limit of 0.05 ps | no | `make between` |
 | Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 107 s | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
@@ -314,14 +314,17 @@ with its reason.
   are timed by `make between` (syn/README.rst section 7), all twelve of
   them, with the top clock aligning the units' reference registers. Hold
   at BC has no negative slack (worst +19.1 ps, bcy_regs to bcy_readout),
-  but setup at WC fails by 62.6 ps from bcy_junction to bcy_cam, by
-  25.9 ps from bcy_junction to bcy_traj and by 6.5 ps from bcy_seq through
-  bcy_junction to bcy_cam, so `make between` fails. Each unit gives every
+  but setup at WC fails by 114.0 ps from bcy_junction's lane state to
+  bcy_traj and by 31.4 ps from bcy_seq through bcy_fb's fault arbiter to
+  bcy_traj, and the top clock aligns the reference registers of
+  bcy_junction and bcy_traj only within 0.8 ps where the run asks for
+  0.05 ps, so `make between` fails. Each unit gives every
   port 400 ps of external delay and may spend up to 1,339 ps on its own
   side, so two units' logic on one path can exceed the period. Setup
   budgets that add up to the period at every port, or registers at the
-  failing outputs, need every unit laid out again. Listed as a miss after
-  two runs of `make between`.
+  failing outputs, need every unit laid out again. Which pairs fail moves
+  with each layout of the units on either side. Listed as a miss after
+  three runs of `make between`.
 - `readout_flood` and `readout_flood_late` do not reproduce the lost
   `READOUT_TIMEOUT` faults on the earlier RTL, because the order in which
   the readout offers the faults of several channels is not specified and
