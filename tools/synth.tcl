@@ -65,8 +65,8 @@ if {$proof eq "proof"} {
   # its clock by as much, which in the top slows the multiplier stages past
   # the clock. The high effort build also makes the medium one and keeps the
   # better of the two. The seed only changes the order in which gates are
-  # met (SYNTH_SEED, 0 by default).
-  set seed [expr {[info exists ::env(SYNTH_SEED)] ? $::env(SYNTH_SEED) : 0}]
+  # met (SYNTH_SEED, 1 by default).
+  set seed [expr {[info exists ::env(SYNTH_SEED)] ? $::env(SYNTH_SEED) : 1}]
   synthesize -effort high -seed $seed
 }
 write_netlist $out_dir/$top.v
