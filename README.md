@@ -253,11 +253,11 @@ cycles later.
 | Mutants killed or proved equivalent | every one, at most two waived | 43 of 52 killed (M48 to M59 drawn from the lines changed by release 1.3; M55 and M56 by the cases `split_refuse_hold` and `abort_load_coef`; M33 and M56 by checks of the testbench with the assertions of their units compiled out), 9 proved equivalent (M15, M16, M32, M34, M42, M54, M57, M58, M59), none waived. M12 and M21 follow their lines as changed by the camera correction, and M32's proof was run again on it. M37, M39, M40 and M41 left the table because their lines are gone (dv/mutants/README.rst) | yes | `make mutants` |
 | Formal proofs | every job | 20 of 20 jobs pass: the refill wait at the segment port of bcy_traj (at most 7 cycles with free lanes and staging reads, k-induction at depth 2, and its cover), the camera FIFO on two free clocks losing, repeating and reordering no record with a reset of either side (bounded at 66 and 19 steps, section 4.9 of formal/README.rst), ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits), and the waiting faults of bcy_lane_fault (two kinds, drops at a full count, offer order and conservation, bounded at 16 steps) | yes | `make formal` |
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
-| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +6.7 ps, 0 failing endpoints, 1,848,687 cells, built at high effort (worst endpoint in the mixing stage of bcy_post). Worst path between units +218.3 ps, all 46 unit outputs driven through logic timed, worst +218.3 ps. | yes | `make synth` |
+| Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +40.8 ps, 0 failing endpoints, 1,848,674 cells, built at high effort with seed 1 (worst endpoint in the pre-emphasis history of bcy_post). Worst path between units +142.8 ps, all 47 unit outputs driven through logic timed, worst +294.9 ps. | yes | `make synth` |
 | Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all twelve from the current RTL, bcy_cam included. Worst WC setup +155.4 ps in bcy_post (894,833 cells), worst BC hold +3.7 ps and worst WC hold +5.7 ps in bcy_readout, no router violation. bcy_post keeps a hold margin of 15 ps and bcy_horner one of 30 ps | yes | `make pnr` |
 | Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 12 s to 446 s a unit. bcy_cam is proved with both clocks and the checker's control rule off, so its clock crossings rest on the FIFO's formal job | yes | `make equiv` |
 | Paths between the routed units, no negative slack | hold at BC and setup at WC | hold met over all twelve units (126 pairs), worst +19.1 ps (bcy_regs to bcy_readout). Setup missed (known issues): -114.0 ps bcy_junction to bcy_traj, -31.4 ps bcy_seq through bcy_fb to bcy_traj; the reference registers of bcy_junction and bcy_traj are aligned within 0.8 ps, past the run's limit of 0.05 ps | no | `make between` |
-| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 107 s | yes | `make gl` |
+| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 132 s | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
 
@@ -398,7 +398,9 @@ with its reason.
   cells (syn/README.rst section 5.1).
 - Slack in the synthesis of the top moves by up to about 70 ps between runs
   with unrelated RTL changes. In the release run the worst endpoints are in
-  bcy_locate (+39.1 ps) and bcy_post (+49.0 ps).
+  bcy_locate (+39.1 ps) and bcy_post (+49.0 ps). The seed alone moves it by
+  64 ps on the current RTL (seed 0 misses the clock by 23.4 ps), so the top
+  is built with seed 1.
 - `late_owed` fills the sequencer's allowance of 248 owed late faults for
   TTL commands only. Its lane releases have their faults accepted first and
   never owe more than a few, and it issues no window, so a block that let
