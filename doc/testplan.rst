@@ -1317,7 +1317,8 @@ faults, TTL edges, lane starts, endpoints and register state compared.
      - As ``lane_fault_flood``, with every ``ILLEGAL_LANE`` and
        ``LATE_START`` counted
      - 8.1, 8.3, 10
-     - Fails, 28 ``LATE_START`` faults lost (known issues)
+     - Passes, with the faults dropped at their source counted in
+       ``FAULT_INFO``
    * - ``late_start_refused``
      - 32 lone windows fill the fault queue. Lane 7 splits with lane 6 as
        its partner, and the program then sets its cursor 400 ticks back
