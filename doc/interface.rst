@@ -1582,10 +1582,13 @@ index. The count of a late start at sample point ``S`` is included in every
 read of ``LATE_START`` whose address is accepted at tick ``S + 1`` or later,
 and in no read accepted earlier. Several lanes that start late at one sample
 point are all counted at that sample point and each posts its own fault.
-Lane control keeps at most three ``LATE_START`` faults of a lane waiting
-behind the one it offers: the fault of a late start that finds three
-waiting is dropped there and counted in ``FAULT_INFO`` (section 10), and the
-start is still counted in ``LATE_START.COUNT``. A late start never delays
+Lane control holds the next ``LATE_START`` apart in a register once it is
+picked in the lane order below, which it does as soon as none is held or in
+the tick in which it loads the held one to offer it (section 10). It keeps at
+most three more ``LATE_START`` faults of a lane waiting behind the held one.
+The fault of a late start that finds three of its lane waiting is dropped
+there and counted in ``FAULT_INFO``, and the start is still counted in
+``LATE_START.COUNT``. A late start never delays
 the lane's next command. An arm (``LANE_ARM``) waits
 for its decision by design and is never a late start, and ``LANE_RELEASE`` is
 not a start. A start held back only by a previous primitive whose last
@@ -2239,14 +2242,15 @@ are listed below.
 
 Lane control (``ACQUIRE_TIMEOUT``, ``LATE_START``), the trajectory source
 (``ENDPOINT``, ``SHORT_SEGMENT``) and the locator source (``OUTSIDE_GRID``)
-keep at most three faults of one lane and code waiting behind the fault
-they offer. A fault of these codes raised while three of its lane and code
-wait is dropped at its source and counted in ``FAULT_INFO`` like a fault
-that the full queue drops. The arbiter never accepts it, so it starts no
-abort; the three waiting ahead of it are accepted in turn, and the first of
-them starts the abort when its code is enabled in ``ABORT_ENABLE``. No other
-source drops a fault before the arbiter accepts it; the camera faults of
-section 14.10 are merged as that section gives.
+keep at most three faults of one lane and code waiting behind the fault they
+offer. For ``LATE_START`` the three wait behind the one that lane control
+holds apart (section 8.1). A fault of these codes raised while three of its
+lane and code wait is dropped at its source and counted in ``FAULT_INFO``
+like a fault that the full queue drops. The arbiter never accepts it, so it
+starts no abort; the faults waiting ahead of it are accepted in turn, and the
+first of them starts the abort when its code is enabled in ``ABORT_ENABLE``.
+No other source drops a fault before the arbiter accepts it; the camera
+faults of section 14.10 are merged as that section gives.
 
 .. list-table:: Fault codes
    :header-rows: 1
@@ -2388,6 +2392,7 @@ offer ticks below). It offers the waiting ``ENDPOINT`` faults before the
 waiting ``SHORT_SEGMENT`` faults. Each kind is offered in lane order,
 starting at the lane after the one whose fault of that kind was offered last
 (after reset, as if lane 0 had been) and wrapping from lane 7 to lane 0.
+The locator source offers its ``OUTSIDE_GRID`` faults in the same lane order.
 
 Lane control holds one fault for the arbiter and loads the next in the tick
 in which that one is accepted, or at once when it holds none. The fault is
