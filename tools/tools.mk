@@ -40,13 +40,15 @@ ROUTER_EXE      = $(shell command -v $(ROUTER))
 GL_MODELS       = $(wildcard $(ASAP7_MODELS)/*_RVT_*.v) $(ASAP7_MODELS)/empty.v
 
 # Synthesize module $(1) from list $(2) into folder $(3); $(4) = proof adds
-# the reference and stages for the equivalence check
+# the reference and stages for the equivalence check. A constraint that
+# gatesyn could not run is only a warning there (SDC-002), so it fails here.
 synth_cmd = mkdir -p $(3) && \
             SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
             SYNTH_THREADS=$(SYNTH_THREADS) \
             $(SYNTH) tools/synth.tcl $(1) $(2) syn/constraints.sdc $(3) $(4) \
             > $(3)/synth.log 2>&1 && \
-            { grep -h "FLOW-040" $(3)/synth.log || true; }
+            { grep -h "FLOW-040" $(3)/synth.log || true; } && \
+            { ! grep -h "SDC-002" $(3)/synth.log; }
 
 # Lay out unit $(1) from netlist $(2) in folder $(3) with the stock flow,
 # whose steps must run one at a time
@@ -99,3 +101,9 @@ between_top_cmd = mkdir -p $(dir $(3)) && \
 
 # Run timing script $(1) on the assembled top, log to $(2)
 between_cmd = $(ROUTER) -exit $(1) > $(2) 2>&1
+
+# Delays behind the ports of module $(1), laid out in results folder $(2),
+# into table $(3)
+port_delays_cmd = PORT_DELAYS_MODULE=$(1) PORT_DELAYS_RESULTS=$(2) PORT_DELAYS_OUT=$(3) \
+                  PORT_DELAYS_LIBS='$(SYNTH_LIBS)' \
+                  $(ROUTER) -exit syn/port_delays.tcl > $(basename $(3)).log 2>&1
