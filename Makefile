@@ -133,7 +133,7 @@ test_target     = $(if $(filter verilate,$(1)),$(BUILD)/verilator/vtb,$(BUILD)/t
 all: lint elab test
 
 help:
-	@echo "make setup | lint | elab | test | unit | top | coverage | formal | mutants | synth | pnr | between | equiv | gl | clean"
+	@echo "make setup | lint | elab | test | unit | top | coverage | formal | mutants | synth | pnr | budgets | between | equiv | gl | clean"
 
 # ============================================================================
 # Set-up
@@ -327,7 +327,7 @@ IMPL           := $(BUILD)/impl
 
 # The implementation targets take the ASAP7 platform from the OpenROAD flow
 # scripts, so they stop at once when FLOW_HOME is not set
-ifneq ($(filter synth pnr equiv gl between $(IMPL)/%,$(MAKECMDGOALS)),)
+ifneq ($(filter synth pnr equiv gl between budgets $(IMPL)/%,$(MAKECMDGOALS)),)
 ifeq ($(FLOW_HOME),)
 $(error FLOW_HOME must name the flow folder of OpenROAD-flow-scripts, which holds platforms/asap7)
 endif
@@ -336,7 +336,12 @@ endif
 RTL_FILES      := $(shell cat $(RTL_LIST))
 PNR_UNITS      ?= fb dacout seq traj regs ttl horner locate junction readout post cam
 
-.PHONY: synth pnr equiv gl between
+# Allowance at each join of two units (ps) and load of each reading unit on
+# an output (fF), for the port budgets
+BUDGET_JOIN    ?= 20
+BUDGET_LOAD    ?= 8
+
+.PHONY: synth pnr equiv gl between budgets
 .PRECIOUS: $(IMPL)/synth/%/done $(IMPL)/pnr/%/done $(IMPL)/equiv/%/status
 .SECONDEXPANSION:
 
@@ -357,7 +362,7 @@ synth: $(IMPL)/synth/top/bcy_top.v
 	  echo "FAIL synth: a path between units was not timed"; exit 1; fi
 
 # Each unit alone, with the reference and stages for the equivalence check
-$(IMPL)/synth/%/done: $(RTL_FILES) syn/constraints.sdc tools/synth.tcl
+$(IMPL)/synth/%/done: $(RTL_FILES) syn/constraints.sdc syn/budgets.sdc tools/synth.tcl
 	$(call synth_cmd,bcy_$*,$(RTL_LIST),$(IMPL)/synth/$*,proof)
 	@touch $@
 
@@ -398,6 +403,21 @@ between: $(BETWEEN_DIR)/bcy_top.v
 	  $(call between_cmd,syn/between_units.tcl,$(BETWEEN_DIR)/between.log)
 	@grep -q '^PASS' $(BETWEEN_DIR)/summary.txt || \
 	  { echo "FAIL between: see $(BETWEEN_DIR)/summary.txt"; exit 1; }
+
+# Budgets of the ports between units from the delays of the routed units.
+# They rewrite syn/budgets.sdc, after which every unit is laid out again.
+BUDGET_DIR     := $(IMPL)/budgets
+sdc_value       = $(shell sed -n 's/^set $(1) *//p' syn/constraints.sdc)
+
+$(BUDGET_DIR)/%.tsv: $(IMPL)/pnr/%/done syn/port_delays.tcl
+	mkdir -p $(@D)
+	$(call port_delays_cmd,bcy_$*,$(IMPL)/pnr/$*/results/asap7/bcy_$*/base,$@)
+
+budgets: $(foreach u,$(PNR_UNITS),$(BUDGET_DIR)/$(u).tsv)
+	$(PYTHON) syn/budgets.py --period $(call sdc_value,clock_period) \
+	  --margin $(call sdc_value,setup_margin) --external $(call sdc_value,output_max) \
+	  --join $(BUDGET_JOIN) --load $(BUDGET_LOAD) \
+	  --out syn/budgets.sdc --table $(BUDGET_DIR)/nets.tsv $^
 
 # A change meant to keep behavior is proved by the reference of the current
 # RTL of one module against the netlist of the same module synthesized from

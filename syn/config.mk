@@ -16,6 +16,9 @@ export DESIGN_NICKNAME      = bcy_$(UNIT)
 export SYNTH_NETLIST_FILES  = $(abspath $(NETLIST))
 export SDC_FILE             = $(SYN_DIR)constraints.sdc
 
+# The flow runs a copy of the constraints, away from the budgets beside them
+export BCY_BUDGETS          = $(SYN_DIR)budgets.sdc
+
 # The reset is timed once the flow buffers it
 export BCY_LAYOUT           = 1
 

@@ -104,6 +104,41 @@ set_input_delay  -min $input_min  {*}$port_clock_args $data_inputs
 set_output_delay -max $output_max {*}$port_clock_args $data_outputs
 set_output_delay -min $output_min {*}$port_clock_args $data_outputs
 
+# ----------------------------------------------------------------------------
+# Ports between units
+# ----------------------------------------------------------------------------
+
+# The default delays let each side of a net between two units spend all but
+# 400 ps of the period, so two sides could exceed it together. A unit alone
+# therefore takes the maximum delay of each such port from budgets.sdc,
+# where the two sides of every net add up to the period. Its inputs are
+# driven by the port buffer of the driving unit, and its outputs carry the
+# port wires of the reading units. The top has no entry, since its own
+# ports meet no unit.
+set budget_file [expr {[info exists ::env(BCY_BUDGETS)] ? $::env(BCY_BUDGETS) :
+                       [file join [file dirname [info script]] budgets.sdc]}]
+source $budget_file
+set design [current_design]
+if {![catch {get_name $design} design_name]} {
+  set design $design_name
+}
+if {[dict exists $port_budgets $design]} {
+  dict for {name budget} [dict get $port_budgets $design] {
+    lassign $budget direction delay load
+    set ports [get_ports $name]
+    if {[llength $ports] == 0} {
+      error "budgets.sdc names $design port $name, which does not exist"
+    }
+    if {$direction eq "input"} {
+      set_input_delay -max $delay {*}$port_clock_args $ports
+      set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $ports
+    } else {
+      set_output_delay -max $delay {*}$port_clock_args $ports
+      set_load $load $ports
+    }
+  }
+}
+
 if {[llength $cam_inputs] > 0} {
   set_input_delay  -max $input_max  -clock cam_port_clock $cam_inputs
   set_input_delay  -min $input_min  -clock cam_port_clock $cam_inputs
