@@ -200,28 +200,74 @@ foreach corner {WC BC} {
   }
 }
 
+# The target is the latest early arrival, and the latest late arrival but
+# no closer to the early one than the widest early-to-late spread of any
+# unit. A narrower target would need an early delay above the late one on
+# the wire to that unit's tree, which the timer does not keep.
 set target [dict create]
 foreach corner {WC BC} {
-  foreach side {0 1} {
-    set latest -1e9
-    dict for {instance times} [dict get $arrival $corner] {
-      set latest [expr {max($latest, [lindex $times $side])}]
-    }
-    dict set target $corner $side $latest
+  set early -1e9
+  set late  -1e9
+  set spread 0
+  dict for {instance times} [dict get $arrival $corner] {
+    lassign $times first last
+    set early  [expr {max($early, $first)}]
+    set late   [expr {max($late, $last)}]
+    set spread [expr {max($spread, $last - $first)}]
   }
+  dict set target $corner 0 $early
+  dict set target $corner 1 [expr {max($late, $early + $spread)}]
 }
 
+# The delay on each wire changes the slew at the tree root, and with it the
+# tree's own delay, so the wire delays are set again from the arrivals they
+# give until every reference register is within the limit.
+set wire_delay [dict create]
 foreach corner {WC BC} {
   dict for {instance root_pins} $roots {
     set times [dict get $arrival $corner $instance]
     foreach root $root_pins {
       set wire [clock_arrival $root $corner]
-      foreach side {0 1} flag {-min -max} {
+      foreach side {0 1} {
         set offset [expr {[dict get $target $corner $side] - [lindex $times $side]}]
-        set_assigned_delay -net -corner $corner $flag -from [get_ports i_clk] -to $root \
-          [expr {[lindex $wire $side] + $offset}]
+        dict set wire_delay $corner $instance $root $side [expr {[lindex $wire $side] + $offset}]
       }
     }
+  }
+}
+
+proc apply_wire_delays {} {
+  dict for {corner instances} $::wire_delay {
+    dict for {instance roots} $instances {
+      dict for {root sides} $roots {
+        foreach side {0 1} flag {-min -max} {
+          set_assigned_delay -net -corner $corner $flag -from [get_ports i_clk] \
+            -to [get_pins $root] [dict get $sides $side]
+        }
+      }
+    }
+  }
+}
+
+set align_passes 4
+for {set pass 0} {$pass < $align_passes} {incr pass} {
+  apply_wire_delays
+  set worst_residue 0
+  foreach corner {WC BC} {
+    dict for {instance pin} $reference {
+      set after [clock_arrival $pin $corner]
+      foreach side {0 1} {
+        set residue [expr {[dict get $target $corner $side] - [lindex $after $side]}]
+        set worst_residue [expr {max($worst_residue, abs($residue))}]
+        dict for {root sides} [dict get $wire_delay $corner $instance] {
+          dict set wire_delay $corner $instance $root $side \
+            [expr {[dict get $sides $side] + $residue}]
+        }
+      }
+    }
+  }
+  if {$worst_residue <= $align_limit} {
+    break
   }
 }
 
