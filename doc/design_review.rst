@@ -477,8 +477,8 @@ of different units. The findings are listed below.
    * - 61
      - Every unit assumes its inputs change at least 50 ps after its own reference register's clock, and no driving unit's layout guarantees it, so hold between units is checked by no run.
      - high
-     - The paths between the routed units are timed on the assembled design with the top clock aligning the units' reference registers. Hold has no negative slack at BC over all twelve units (worst +19.1 ps).
-     - ``make between`` (hold met; its setup check fails, finding 69)
+     - The paths between the routed units are timed on the assembled design with the top clock aligning the units' reference registers. Hold has no negative slack at BC over all twelve units (worst +23.9 ps).
+     - ``make between``
    * - 62
      - A ``DEADLOCK`` found at a frame's snapshot was raised even when one of its lanes had withdrawn its request by the raise tick, so the fault named a cycle that no longer stood.
      - medium
@@ -515,10 +515,10 @@ of different units. The findings are listed below.
      - Every source count of bcy_lane_fault keeps at most three faults waiting per lane and kind; a fault that finds three waiting is dropped there and counted in ``FAULT_INFO`` (sections 8.1 and 10). bcy_fb adds the drops of lane control, the trajectories and the locators to its dropped count.
      - top-level ``late_start_flood`` (fails on the earlier RTL, ``a_no_fault_lost``), ``late_start_refused`` and ``late_start_abort`` (known issues), ``lane_fault_flood``, ``lane_fault_short``, ``srcwait_short``, ``srcwait_endpoint``; formal job ``bcy_lane_fault``
    * - 69
-     - With every unit laid out, setup between units fails at WC by 114.0 ps from bcy_junction to bcy_traj and 31.4 ps from bcy_seq through bcy_fb to bcy_traj. Each unit budgets 400 ps of external delay at every port and may use up to 1,339 ps on its own side, so which pairs fail moves with each layout.
+     - With every unit laid out, setup between units failed at WC by 114.0 ps from bcy_junction to bcy_traj and 31.4 ps from bcy_seq through bcy_fb to bcy_traj. Each unit gave 400 ps of external delay to every port and could use up to 1,339 ps on its own side, so which pairs failed moved with each layout. The run's own alignment of the reference registers could not be met where a unit's tree spread its early and late arrivals wider than the unit that set the target.
      - high
-     - Open (README, known issues). Setup budgets that add up to the period at every port, or registers at the failing outputs, with every unit laid out again.
-     - ``make between`` (fails)
+     - Every port between units takes a setup budget from ``syn/budgets.sdc``, split from the delays of routed units so that the two sides of each net, and every chain of units in one cycle, add up to the period (implementation notes, section 2.1). Every unit is synthesized and laid out against it. The reference registers are aligned to a target that every tree can reach, with the wire delays set again until aligned.
+     - ``make between`` (worst setup +345.0 ps, worst hold +23.9 ps)
    * - 70
      - A request of a lane whose earlier ``ACQUIRE_TIMEOUT`` still waited in lane control was neither dropped nor counted at its limit; it was dropped in a later frame or granted when its resources came free, and its fault was never raised.
      - high

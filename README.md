@@ -128,10 +128,11 @@ come from the release runs, beside other jobs.
 | `make coverage` | Line, branch and cover point coverage of the tests in Verilator (at least 90% of the RTL's lines and branches, every cover point) | 8 min |
 | `make formal` | SymbiYosys proofs of ownership, ordering, single counting, progress, exact jumps and the carry-save sums (formal/README.rst) | 4 min |
 | `make mutants` | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test | 9 min |
-| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 20 min, 9.4 GB |
+| `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 14 to 26 min, 9.4 GB |
 | `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 20 min a unit beside other jobs, bcy_post about an hour |
 | `make equiv` | Each routed unit netlist proved equal to its RTL | under 9 min a unit |
-| `make between` | Hold and setup of the paths between the routed units, on the top with every unit as a black box | 45 min with twelve units, 13 GB |
+| `make budgets` | Delays behind the ports of every routed unit, and the setup budgets of the ports between units made from them (rewrites `syn/budgets.sdc`; every unit is then laid out again) | 1 min after `make pnr` |
+| `make between` | Hold and setup of the paths between the routed units, on the top with every unit as a black box | 8 to 45 min with twelve units, 13 GB |
 | `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | 3 min after `make synth` |
 
 ## Features
@@ -254,10 +255,10 @@ cycles later.
 | Formal proofs | every job | 20 of 20 jobs pass: the refill wait at the segment port of bcy_traj (at most 7 cycles with free lanes and staging reads, k-induction at depth 2, and its cover), the camera FIFO on two free clocks losing, repeating and reordering no record with a reset of either side (bounded at 66 and 19 steps, section 4.9 of formal/README.rst), ownership, oldest first and progress (4 lanes, with the split junction lane), DAC frame rule (2 streams of 2 beats), single counting with blind intervals, fault order, result order and abort length, TTL issue order, a jump equal to its fine steps, crossing included (formula at 16 bits for every count, engine at 4 bits to depth 17), the carry-save tree's sum (operand counts of 2 to 36 at small widths, the trees of bcy_post_calc at their 62 bits), and the waiting faults of bcy_lane_fault (two kinds, drops at a full count, offer order and conservation, bounded at 16 steps) | yes | `make formal` |
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +40.8 ps, 0 failing endpoints, 1,848,674 cells, built at high effort with seed 1 (worst endpoint in the pre-emphasis history of bcy_post). Worst path between units +142.8 ps, all 47 unit outputs driven through logic timed, worst +294.9 ps. | yes | `make synth` |
-| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all twelve from the current RTL, bcy_cam included. Worst WC setup +155.4 ps in bcy_post (894,833 cells), worst BC hold +3.7 ps and worst WC hold +5.7 ps in bcy_readout, no router violation. bcy_post keeps a hold margin of 15 ps and bcy_horner one of 30 ps | yes | `make pnr` |
+| Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all twelve from the current RTL with the port budgets between units, bcy_cam included. Worst WC setup +26.5 ps in bcy_seq, worst BC hold +5.7 ps in bcy_traj and worst WC hold +12.1 ps in bcy_readout, no router violation. bcy_post keeps a hold margin of 15 ps and bcy_horner one of 30 ps | yes | `make pnr` |
 | Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 12 s to 446 s a unit. bcy_cam is proved with both clocks and the checker's control rule off, so its clock crossings rest on the FIFO's formal job | yes | `make equiv` |
-| Paths between the routed units, no negative slack | hold at BC and setup at WC | hold met over all twelve units (126 pairs), worst +19.1 ps (bcy_regs to bcy_readout). Setup missed (known issues): -114.0 ps bcy_junction to bcy_traj, -31.4 ps bcy_seq through bcy_fb to bcy_traj; the reference registers of bcy_junction and bcy_traj are aligned within 0.8 ps, past the run's limit of 0.05 ps | no | `make between` |
-| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 132 s | yes | `make gl` |
+| Paths between the routed units, no negative slack | hold at BC and setup at WC | met over all twelve units (126 pairs), every reference register aligned within 0.05 ps: worst WC setup +345.0 ps (bcy_seq to bcy_traj), worst BC hold +23.9 ps (bcy_regs to bcy_readout). Every port between units has a setup budget, the two sides of each net adding up to the period | yes | `make between` |
+| Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 147 s | yes | `make gl` |
 
 The implementation figures and their limits are detailed in syn/README.rst.
 
@@ -312,19 +313,16 @@ with its reason.
 - The full top is synthesized and timed as one netlist but laid out unit by
   unit, because it has over a million cells. The assembled routed units
   are timed by `make between` (syn/README.rst section 7), all twelve of
-  them, with the top clock aligning the units' reference registers. Hold
-  at BC has no negative slack (worst +19.1 ps, bcy_regs to bcy_readout),
-  but setup at WC fails by 114.0 ps from bcy_junction's lane state to
-  bcy_traj and by 31.4 ps from bcy_seq through bcy_fb's fault arbiter to
-  bcy_traj, and the top clock aligns the reference registers of
-  bcy_junction and bcy_traj only within 0.8 ps where the run asks for
-  0.05 ps, so `make between` fails. Each unit gives every
-  port 400 ps of external delay and may spend up to 1,339 ps on its own
-  side, so two units' logic on one path can exceed the period. Setup
-  budgets that add up to the period at every port, or registers at the
-  failing outputs, need every unit laid out again. Which pairs fail moves
-  with each layout of the units on either side. Listed as a miss after
-  three runs of `make between`.
+  them, with the top clock aligning the units' reference registers, and
+  meet setup and hold there. The wires between units are ideal in that run,
+  and the top clock tree that the alignment asks for is not built.
+- Each unit is laid out against setup budgets of its ports that were split
+  from the delays of layouts made before the budgets (`syn/budgets.sdc`,
+  syn/README.rst section 2.1). The join of two units is covered by a fixed
+  allowance of 20 ps and estimated port loads, not measured per net, and
+  hold between units has no budget, so both rest on `make between`. A
+  change that moves a unit's port delays far from those layouts may need
+  `make budgets` and a new layout of every unit.
 - `readout_flood` and `readout_flood_late` do not reproduce the lost
   `READOUT_TIMEOUT` faults on the earlier RTL, because the order in which
   the readout offers the faults of several channels is not specified and
