@@ -256,7 +256,7 @@ cycles later.
 | Setup slack of bcy_post at 1,739 ps (synthesis of the unit, slow corner) | no negative slack | +104.1 ps, 0 failing endpoints, 846,268 cells. The worst endpoint is the gain product of `bcy_post_calc`; the mixing stage alone meets with +120.1 ps, its worst path in the carry-save sum of the coupling products | yes | synthesis step of `make pnr` for `post` |
 | Setup slack of the full top at 1,739 ps (synthesis, slow corner) | no negative slack | +40.8 ps, 0 failing endpoints, 1,848,674 cells, built at high effort with seed 1 (worst endpoint in the pre-emphasis history of bcy_post). Worst path between units +142.8 ps, all 47 unit outputs driven through logic timed, worst +294.9 ps. | yes | `make synth` |
 | Units laid out clean at WC and BC (routed, no DRC, no negative setup or hold slack) | every unit | every unit, all twelve from the current RTL with the port budgets between units, bcy_cam included. Worst WC setup +26.5 ps in bcy_seq, worst BC hold +5.7 ps in bcy_traj and worst WC hold +12.1 ps in bcy_readout, no router violation. bcy_post keeps a hold margin of 15 ps and bcy_horner one of 30 ps | yes | `make pnr` |
-| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 12 s to 446 s a unit. bcy_cam is proved with both clocks and the checker's control rule off, so its clock crossings rest on the FIFO's formal job | yes | `make equiv` |
+| Routed unit netlists proved equal to the RTL | every unit | every unit laid out by `make pnr` above, in both jobs (RTL to synthesis and synthesis to layout); 8 s to 533 s a unit. bcy_cam is proved with both clocks and the checker's control rule off, so its clock crossings rest on the FIFO's formal job | yes | `make equiv` |
 | Paths between the routed units, no negative slack | hold at BC and setup at WC | met over all twelve units (126 pairs), every reference register aligned within 0.05 ps: worst WC setup +345.0 ps (bcy_seq to bcy_traj), worst BC hold +23.9 ps (bcy_regs to bcy_readout). Every port between units has a setup budget, the two sides of each net adding up to the period | yes | `make between` |
 | Synthesized top leaves reset with every control output known, and passes the smoke case at the ports | yes | every control output known through 16 reset and 64 idle cycles; smoke case 16,672 checks passed, 0 failed, in 147 s | yes | `make gl` |
 
