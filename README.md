@@ -114,8 +114,8 @@ The targets are listed below. The run times of the CI targets in the table
 are those of the release 1.3 `.ci/run` from a fresh clone, with `JOBS` at
 its default of one per core, on an 8-core machine with no other jobs, which
 took 37 minutes (2,201 s). The whole `.ci/run` of the current tree, with the
-runs started longest first, took 24 minutes (1,447 s) from a fresh clone on
-the same machine beside `make between`, with `make test` giving 174 passed,
+runs started longest first, took 37 minutes (2,219 s) from a fresh clone on
+the same machine with no other jobs, with `make test` giving 174 passed,
 0 failed and three known failures. The run times of the implementation targets
 come from the release runs, beside other jobs.
 
