@@ -131,7 +131,7 @@ come from the release runs, beside other jobs.
 | `make synth` | Synthesis of the full top at the slow corner, with failing paths by unit and the paths between units | 14 to 26 min, 9.4 GB |
 | `make pnr` | Synthesis and layout of each unit to GDS at the slow and fast corners | 1 to 20 min a unit beside other jobs, bcy_post about an hour |
 | `make equiv` | Each routed unit netlist proved equal to its RTL | under 9 min a unit |
-| `make budgets` | Delays behind the ports of every routed unit, and the setup budgets of the ports between units made from them (rewrites `syn/budgets.sdc`; every unit is then laid out again) | 1 min after `make pnr` |
+| `make budgets` | Delays behind the ports of every routed unit, and the setup budgets of the ports between units made from them (rewrites `syn/budgets.sdc`; every unit is then laid out again) | 2 min after `make pnr` |
 | `make between` | Hold and setup of the paths between the routed units, on the top with every unit as a black box | 8 to 45 min with twelve units, 13 GB |
 | `make gl` | The synthesized top from unknown state through reset, then the smoke case checked at the ports | 3 min after `make synth` |
 
@@ -306,8 +306,8 @@ with its reason.
 
 - The ports of each unit are timed in its layout against the clock's
   arrival at one of its own registers, which follows the tree at each
-  corner but may lie anywhere in the tree's spread (up to 80 ps, and
-  253 ps in bcy_seq with the clock pins of its macros; syn/README.rst
+  corner but may lie anywhere in the tree's spread (up to 72 ps, and
+  154 ps in bcy_seq with the clock pins of its macros; syn/README.rst
   section 2). The layout of a unit cannot see a register beyond its ports
   that the clock reaches earlier or later than that.
 - The full top is synthesized and timed as one netlist but laid out unit by
